@@ -4,9 +4,8 @@ Juniata-HN microarchitecture
 
 The slice is built from the units below. Every unit runs on ``clk`` and the
 synchronized reset from ``jun_reset_sync``, and the top ``jun_hn`` connects
-them by name. Types come from ``jun_pkg``, and the types that pass between the
-pass decision, the flow sequencer and the subordinate requester come from
-``jun_wflow_pkg``. The behaviour at the ports is given in the interface
+them by name. Every type, including those that pass between the pass decision, the flow
+sequencer and the subordinate requester, comes from ``jun_pkg``. The behaviour at the ports is given in the interface
 specification, and this note only covers what passes between the units as they
 are built.
 

@@ -1,7 +1,5 @@
 rtl/jun_pkg.sv
 +incdir+rtl/common
-rtl/units/jun_wflow_pkg.sv
-rtl/units/jun_sn_pkg.sv
 rtl/common/jun_fifo.sv
 rtl/common/jun_rr_arb.sv
 rtl/common/jun_secded_enc.sv

@@ -1,3 +1,2 @@
 rtl/jun_pkg.sv
-rtl/units/jun_wflow_pkg.sv
 rtl/units/jun_pass.sv

@@ -1,6 +1,4 @@
 rtl/jun_pkg.sv
-rtl/units/jun_wflow_pkg.sv
-rtl/units/jun_sn_pkg.sv
 rtl/common/jun_fifo.sv
 rtl/common/jun_rr_arb.sv
 rtl/common/jun_link_rx.sv

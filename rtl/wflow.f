@@ -1,5 +1,4 @@
 rtl/jun_pkg.sv
-rtl/units/jun_wflow_pkg.sv
 rtl/common/jun_rr_arb.sv
 rtl/units/jun_wflow_entry.sv
 rtl/units/jun_wflow.sv

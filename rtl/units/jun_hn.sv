@@ -1,7 +1,6 @@
 // Top level of the Juniata-HN home node slice.
 module jun_hn
   import jun_pkg::*;
-  import jun_wflow_pkg::*;
 #(
     parameter jun_cfg_t CFG = JUN_CFG_DEFAULT,
     parameter type req_flit_t = jun_pkg::req_flit_t,

@@ -1,7 +1,6 @@
 // P3 decision of the request pipeline: flow choice, SF and tag writes, replays and held ways.
 module jun_pass
   import jun_pkg::*;
-  import jun_wflow_pkg::*;
 #(
     parameter jun_cfg_t CFG = JUN_CFG_DEFAULT,
     parameter type pass_req_t = jun_pkg::pass_req_t,
@@ -9,7 +8,7 @@ module jun_pass
     parameter type sf_way_t = jun_pkg::sf_way_t,
     parameter type sf_lookup_t = jun_pkg::sf_lookup_t,
     parameter type tag_lookup_t = jun_pkg::tag_lookup_t,
-    parameter type pass_result_t = jun_wflow_pkg::pass_result_t,
+    parameter type pass_result_t = jun_pkg::pass_result_t,
     localparam int unsigned VictimIndexWidth = $clog2(SF_VICTIM_MAX),
     localparam int unsigned EvictIndexWidth = $clog2(EVICT_MAX)
 ) (

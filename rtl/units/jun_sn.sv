@@ -1,13 +1,12 @@
 // Subordinate requester: SN request slots, response matching and the SN links.
 module jun_sn
   import jun_pkg::*;
-  import jun_sn_pkg::*;
 #(
     parameter jun_cfg_t CFG = JUN_CFG_DEFAULT,
     parameter type req_flit_t = jun_pkg::req_flit_t,
     parameter type rsp_flit_t = jun_pkg::rsp_flit_t,
     parameter type dat_flit_t = jun_pkg::dat_flit_t,
-    parameter type sn_req_t = jun_wflow_pkg::sn_req_t,
+    parameter type sn_req_t = jun_pkg::sn_req_t,
     parameter type write_t = jun_pkg::dbuf_write_t,
     parameter type beat_t = jun_pkg::dbuf_beat_t,
     parameter int unsigned DBUF_READ_LATENCY = 2,

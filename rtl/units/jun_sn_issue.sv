@@ -1,11 +1,10 @@
 // SN request issue: slot choice, request flit build and the SN TXREQ link.
 module jun_sn_issue
   import jun_pkg::*;
-  import jun_sn_pkg::*;
 #(
     parameter jun_cfg_t CFG = JUN_CFG_DEFAULT,
     parameter type req_flit_t = jun_pkg::req_flit_t,
-    parameter type sn_req_t = jun_wflow_pkg::sn_req_t,
+    parameter type sn_req_t = jun_pkg::sn_req_t,
     localparam int unsigned SlotSpace = 2 ** SN_SLOT_W,
     localparam int unsigned EvictIndexWidth = $clog2(EVICT_MAX)
 ) (

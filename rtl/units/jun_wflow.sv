@@ -1,7 +1,6 @@
 // Transaction sequencer: per-entry flow state, message checks and the action arbiters.
 module jun_wflow
   import jun_pkg::*;
-  import jun_wflow_pkg::*;
 #(
     parameter jun_cfg_t CFG = JUN_CFG_DEFAULT,
     parameter type req_info_t = jun_pkg::req_info_t,
@@ -9,8 +8,8 @@ module jun_wflow
     parameter type dat_flit_t = jun_pkg::dat_flit_t,
     parameter type dbuf_write_t = jun_pkg::dbuf_write_t,
     parameter type err_report_t = jun_pkg::err_report_t,
-    parameter type pass_result_t = jun_wflow_pkg::pass_result_t,
-    parameter type sn_req_t = jun_wflow_pkg::sn_req_t,
+    parameter type pass_result_t = jun_pkg::pass_result_t,
+    parameter type sn_req_t = jun_pkg::sn_req_t,
     localparam int unsigned ErrorSlots = 5,
     localparam int unsigned SlcDoneSlots = CFG.slc_data_banks + 1,
     localparam int unsigned VictimIndexWidth = $clog2(SF_VICTIM_MAX)

@@ -1,9 +1,8 @@
 // Flow state of one tracker entry: owed responses, awaited messages and data moves.
 module jun_wflow_entry
   import jun_pkg::*;
-  import jun_wflow_pkg::*;
 #(
-    parameter type pass_result_t = jun_wflow_pkg::pass_result_t
+    parameter type pass_result_t = jun_pkg::pass_result_t
 ) (
     input logic clk,
     input logic rst_n,
