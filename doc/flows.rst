@@ -1322,7 +1322,9 @@ victim and an SF victim.
 
 1. Each response still owed to the requester that waits for this write is sent with
    the mapped RespErr, and the flow goes on.
-2. Home keeps the line and reissues the write once.
+2. Home keeps the line and reissues the write once. The reissue is the write alone.
+   A CMO that the failed write carried or was to follow is not sent again, because
+   the responses it owed have gone with the error.
 3. If that also fails, the line is written into the SLC in the poisoned state, and no
    CMO is sent downstream for it. CompCMO, Persist or CompPersist still owed are sent
    with the mapped RespErr.

@@ -102,6 +102,11 @@ with rumur's default options.
      - stopped at 5,250,000
      - 290 s on 2 threads
      - no error found
+   * - Messages with the CMO and persist write forms and a silent subordinate, no
+       victim faults
+     - stopped at 410,000
+     - 300 s on 2 threads, beside other jobs
+     - no error found
    * - Messages with every caching request (CleanUnique, MakeUnique, Evict, the
        CopyBacks and exclusives), two tracker entries, three requests in flight, no
        Home choices, no faults
@@ -246,13 +251,12 @@ why the model's result still holds, or what it leaves unchecked.
      - Holds, because I with ownership and UCE both hold no data. Partial stores from
        UCE are not modelled.
    * - Failed downstream write of Home's own data
-     - Owed responses go after the second failure, and the line is parked in the one
-       SLC copy the model has
-     - Owed responses go with the error at the first failure, then the write is
-       reissued. The line takes a way chosen as for an allocation
-     - The requester gets one response with the error in both. The order of that
-       response against the reissue, the way choice and the drop of a line with no
-       free way are not checked, and only silence is modelled as the failure.
+     - The line is parked in the one SLC copy the model has
+     - The line takes a way chosen as for an allocation
+     - Holds for the data and for the responses, which go with the error at the first
+       failure before the write alone is reissued, as in the specification. The way
+       choice and the drop of a line with no free way are not checked, and only
+       silence is modelled as the failure.
 
 Counterexamples
 ---------------
@@ -281,10 +285,10 @@ write goes downstream. Home sends Comp, then the subordinate falls silent on the
 write. The watchdog aborts the wait, nothing more is owed to RN 2, and the entry is
 released. Memory keeps D0 although the write completed without error. The same holds
 for any write Home sends downstream from a buffer line or from an SLC copy it has
-just made clean (persist and observed CMO flows). The model carries the fix we
-propose: retry the write once, and if it fails again keep the line in the SLC
-poisoned and barred from eviction, as for victims, and send any CompCMO or Persist
-still owed with an error. The specification now states this rule for every write
+just made clean (persist and observed CMO flows). The model carries the fix: send any
+Comp, CompCMO or Persist still owed with an error, retry the write alone once, and if
+it fails again keep the line in the SLC poisoned and barred from eviction, as for
+victims. The specification now states this rule for every write
 of Home's own data, including a line that has no SLC way yet (Errors in the flows,
 Writes after the requester's completion).
 

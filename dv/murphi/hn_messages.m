@@ -180,6 +180,7 @@ type
     down_done: boolean;
     pvalue: Data;
     aborted: boolean;
+    write_failed: boolean;
     note_dbid: boolean;
     note_data: boolean;
     note_persist: boolean;
@@ -430,6 +431,7 @@ begin
   txn.down_done := false;
   undefine txn.pvalue;
   txn.aborted := false;
+  txn.write_failed := false;
   txn.note_dbid := false;
   txn.note_data := false;
   txn.note_persist := false;
@@ -535,7 +537,7 @@ end;
 procedure SendCompCmo(r: Rn);
 begin
   assert !rn[r].rx_compcmo "second CompCMO";
-  if txn.observer & !txn.aborted then
+  if txn.observer & !txn.aborted & !txn.write_failed then
     assert mem = txn.pvalue & !isundefined(txn.pvalue)
       "observed CompCMO sent before the data reached memory";
   endif;
@@ -1504,24 +1506,40 @@ begin
   ClearJob(JobTxn);
 endrule;
 
+-- The first failure answers every response still waiting for the write with the
+-- error, and the write alone is reissued. Its CMO is not sent again, because the
+-- responses the CMO owed have gone.
 rule "Home watchdog reissues its downstream write"
   txn.busy & job[JobTxn].busy & job[JobTxn].silent & DOWNSTREAM_WRITE_RETRY
   & job[JobTxn].write & !job[JobTxn].dwt & !job[JobTxn].write_done & txn.down_tries = 1
 ==>
 var r: Rn;
-var cmo: Cmo;
-var combined: boolean;
 begin
   r := txn.rn;
-  cmo := job[JobTxn].cmo;
-  combined := job[JobTxn].combined;
+  txn.write_failed := true;
+  if txn.owe_comp then
+    SendComp(r, I, true);
+    txn.owe_comp := false;
+  endif;
+  if HasPersist(txn.op) & !txn.owe_persist & txn.persist_src != PersistHome
+     & job[JobTxn].cmo = CleanSharedPersistSep & !job[JobTxn].persist_sent then
+    SendPersist(r, false, false);
+  endif;
+  if txn.owe_persist then
+    SendPersist(r, false, false);
+    txn.owe_persist := false;
+  endif;
+  if txn.owe_compcmo then
+    SendCompCmo(r);
+    txn.owe_compcmo := false;
+  endif;
+  txn.down_cmo := CmoNone;
+  txn.cmo_issued := true;
   ClearJob(JobTxn);
   StartJob(JobTxn, r);
   job[JobTxn].write := true;
   job[JobTxn].wvalue := txn.down_value;
   job[JobTxn].wpoison := txn.down_poison;
-  job[JobTxn].cmo := cmo;
-  job[JobTxn].combined := combined;
   txn.down_tries := 2;
 endrule;
 
@@ -1557,7 +1575,7 @@ begin
     txn.owe_comp := false;
   endif;
   if HasPersist(txn.op) & !txn.owe_persist & txn.persist_src != PersistHome
-     & (!ABORT_SENDS_ONLY_OWED | !txn.note_persist) then
+     & !txn.write_failed & (!ABORT_SENDS_ONLY_OWED | !txn.note_persist) then
     SendPersist(r, false, false);
   endif;
   if txn.owe_persist then
