@@ -1104,7 +1104,9 @@ entry, and one at 64 or above follows CompData that the SN sent directly.
        victim data) have ``qos`` zero and ``mem_attr`` cacheable. An SLC
        eviction is always WriteNoSnpFull, and SF victim data goes down as
        WriteNoSnpFull or WriteNoSnpPtl by the bytes the RN returned. A
-       reissued write repeats its first request with a new TxnID. ``do_dwt``
+       reissued write is the write alone (WriteNoSnpFull or WriteNoSnpPtl by
+       the enabled bytes) with a new TxnID, Home's own return IDs and TagOp
+       Invalid, so the requester gets no second Persist or TagMatch. ``do_dwt``
        is set for a direct write. ``tag_op`` is the requester's TagOp on the
        write that carries the requester's data (or on the direct write), and
        Invalid on every other SN request.
@@ -1184,6 +1186,9 @@ following rules. The watchdog and the recovery rules depend on them.
   poisoned.
 * It writes exactly the enabled bytes, keeps a poison bit per 64-bit word, and
   returns the stored poison bits with read data.
+* It returns SN TXDAT link credits without waiting for its own SN RXRSP
+  sends to be taken. Home holds SN RXRSP back while its queue of
+  WriteDataCancel messages for dead slots has fewer than two free places.
 * A write answered with WriteDataCancel leaves memory unchanged.
 * Once it has answered a write with Comp or CompDBIDResp, a later request to
   the same line observes that write, even when the write's data arrives after
