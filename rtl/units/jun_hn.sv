@@ -1058,6 +1058,8 @@ module jun_hn
       .req                   (sn_req),
       .req_reissue           (1'b0),
       .req_txn_id            (sn_req_txn_id),
+      .owner_release_valid   (release_valid),
+      .owner_release_entry   (release_entry),
       .evict_write_valid     (evict_write_valid),
       .evict_write_ready     (evict_write_ready),
       .evict_write_index     (evict_write_index),

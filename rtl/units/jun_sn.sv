@@ -42,6 +42,10 @@ module jun_sn
     input  logic    req_reissue,  // second attempt of a failed write
     output logic    [TXN_ID_W-1:0] req_txn_id,  // SN TxnID of the request taken with req_ready
 
+    // Tracker entry releases, which free the slots of direct reads
+    input logic               owner_release_valid,
+    input logic [ENTRY_W-1:0] owner_release_entry,
+
     // Eviction queue write-backs
     input  logic                       evict_write_valid,
     output logic                       evict_write_ready,
@@ -66,7 +70,7 @@ module jun_sn
     // Response events
     output logic event_valid,
     output logic [DBUF_LINE_W-1:0] event_owner,
-    output logic event_comp,  // Comp or CompDBIDResp
+    output logic event_comp,  // Comp, counted once the write data has left
     output logic event_dbid,  // DBID response to Home, data follows
     output logic event_comp_cmo,
     output logic event_dbid_notice,  // requester got the SN's DBIDResp
@@ -106,7 +110,8 @@ module jun_sn
   typedef enum logic [1:0] {
     SLOT_FREE = 2'd0,
     SLOT_BUSY = 2'd1,  // request sent, messages outstanding
-    SLOT_DONE = 2'd2   // complete or aborted, completion not yet reported
+    SLOT_DONE = 2'd2,  // complete or aborted, completion not yet reported
+    SLOT_HOLD = 2'd3   // direct read reported, owner not yet released
   } slot_state_e;
 
   typedef struct packed {
@@ -162,6 +167,9 @@ module jun_sn
   resp_err_e   [SlotSpace-1:0]               resp_err_q;
   logic        [SlotSpace-1:0]               data_fault_q;
   logic        [SlotSpace-1:0]               aborted_q;
+  logic        [SlotSpace-1:0]               released_q;   // owner entry released
+  logic        [SlotSpace-1:0]               comp_owed_q;  // Comp taken, its event not yet sent
+  resp_err_e   [SlotSpace-1:0]               comp_err_q;
   logic        [SlotSpace-1:0]               free_slot;
   logic        [SlotSpace-1:0]               busy_slot;
 
@@ -207,10 +215,13 @@ module jun_sn
   );
 
   // LINK RECEIVERS
-  // SN RXRSP is popped every cycle, because every SN message is sunk. SN RXDAT is popped only
-  // while the data buffer is ready, which holds back its credits instead of losing a beat there.
-  // A popped beat reaches the data buffer two cycles later.
+  // SN RXRSP is popped unless a late Comp event or a full cancel queue needs the cycle, which
+  // holds back its credits for a cycle or two. SN RXDAT is popped only while the data buffer is
+  // ready, which holds back its credits instead of losing a beat there. A popped beat reaches the
+  // data buffer two cycles later.
   logic      rsp_in_valid;
+  logic      rsp_in_ready;
+  logic      rsp_in_pop;
   rsp_flit_t rsp_in;
   logic      dat_in_valid;
   logic      dat_in_pop;
@@ -234,7 +245,7 @@ module jun_sn
       .flit         (sn_rxrsp_flit),
       .credit_return(sn_rxrsp_credit_return),
       .out_valid    (rsp_in_valid),
-      .out_ready    (1'b1),
+      .out_ready    (rsp_in_ready),
       .out_flit     (rsp_in)
   );
 
@@ -253,6 +264,7 @@ module jun_sn
       .out_flit     (dat_in)
   );
 
+  assign rsp_in_pop = rsp_in_valid && rsp_in_ready;
   assign dat_in_pop = dat_in_valid && dbuf_write_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -260,13 +272,13 @@ module jun_sn
       rsp_valid_q <= 1'b0;
       dat_valid_q <= 1'b0;
     end else begin
-      rsp_valid_q <= rsp_in_valid;
+      rsp_valid_q <= rsp_in_pop;
       dat_valid_q <= dat_in_pop;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rsp_in_valid) begin
+    if (rsp_in_pop) begin
       rsp_q <= rsp_in;
     end
     if (dat_in_pop) begin
@@ -393,6 +405,8 @@ module jun_sn
   sn_txn_id_t                                  sent_txn;
   logic                                        cancel_valid;
   logic       [   DBID_W-1:0]                  cancel_dbid;
+  logic                                        cancel_ready;
+  logic                                        cancel_room;
   logic       [SlotSpace-1:0]                  abort_pending_q;
 
   always_comb begin
@@ -425,6 +439,8 @@ module jun_sn
       .send_take_slot     (send_take_slot),
       .cancel_valid       (cancel_valid),
       .cancel_dbid        (cancel_dbid),
+      .cancel_ready       (cancel_ready),
+      .cancel_room        (cancel_room),
       .sent_valid         (sent_valid),
       .sent_txn           (sent_txn),
       .dbuf_read_valid    (dbuf_read_valid),
@@ -440,8 +456,9 @@ module jun_sn
 
   // ABORTS
   // Aborts are taken one a cycle, and not in a cycle where a late DBID response already uses the
-  // cancel queue. A slot that completes in the cycle its abort is taken counts as complete. A slot
-  // with an abort pending starts no write data, so the cancel decision below needs no bypass.
+  // cancel queue or the queue is full. A slot that completes in the cycle its abort is taken counts
+  // as complete. A slot with an abort pending starts no write data, so the cancel decision below
+  // needs no bypass.
   logic [SlotSpace-1:0] abort_request;
   logic [SlotSpace-1:0] abort_onehot;
   logic [SlotSpace-1:0] abort_candidates;
@@ -452,7 +469,7 @@ module jun_sn
   logic                 abort_cancel;
 
   assign abort_candidates = abort_pending_q & busy_slot;
-  assign abort_pick_valid = (abort_candidates != '0) && !rsp_cancel;
+  assign abort_pick_valid = (abort_candidates != '0) && !rsp_cancel && cancel_ready;
 
   always_comb begin
     abort_pick = '0;
@@ -494,9 +511,10 @@ module jun_sn
   logic                 report_valid;
   logic [    Slots-1:0] done_slots;
 
+  // A slot reports only after its Comp event, so the flow sequencer sees the event first.
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
-      done_slots[slot] = (state_q[slot] == SLOT_DONE);
+      done_slots[slot] = (state_q[slot] == SLOT_DONE) && !comp_owed_q[slot];
     end
   end
 
@@ -512,6 +530,35 @@ module jun_sn
       .grant_valid(report_valid)
   );
 
+  // LATE COMP EVENTS
+  // A Comp that reaches a write before its data has left, CompDBIDResp in particular, counts only
+  // once both beats are on SN TXDAT. Its event then goes out in a cycle the SN RXRSP path leaves
+  // free, and SN RXRSP is held while one waits, so it waits at most one cycle.
+  logic [SlotSpace-1:0] late_ready;
+  logic                 late_any;
+  logic [SN_SLOT_W-1:0] late_slot;
+  logic                 rsp_event;
+  logic                 late_emit;
+  logic                 rsp_for_flow;
+  logic                 rsp_comp_now;
+
+  always_comb begin
+    late_slot = '0;
+    for (int slot = SlotSpace - 1; slot >= 0; slot--) begin
+      late_ready[slot] = comp_owed_q[slot] && got_q[slot].data_sent;
+      if (late_ready[slot]) begin
+        late_slot = SN_SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign late_any     = (late_ready != '0);
+  assign rsp_for_flow = info_q[rsp_txn.slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE);
+  assign rsp_comp_now = rsp_comp && (!rsp_expect.dbid || rsp_got.data_sent);
+  assign rsp_event    = rsp_take && rsp_for_flow;
+  assign late_emit    = late_any && !rsp_event;
+  assign rsp_in_ready = cancel_room && !late_any;
+
   // SLOT UPDATE
   logic [SlotSpace-1:0] sent_hits;
 
@@ -523,6 +570,8 @@ module jun_sn
       logic take_hit;
       logic sent_hit;
       logic report_hit;
+      logic release_hit;
+      logic released;
       got_t got_next;
 
       assign open_hit = open_valid && (alloc_slot == SN_SLOT_W'(slot));
@@ -533,6 +582,9 @@ module jun_sn
           (sent_txn.generation == generation_q[slot]);
       assign sent_hits[slot] = sent_hit;
       assign report_hit = report_valid && (report_slot == SN_SLOT_W'(slot));
+      assign release_hit = owner_release_valid && expect_q[slot].data_notice &&
+          (info_q[slot].owner == DBUF_LINE_W'(owner_release_entry));
+      assign released = released_q[slot] || release_hit;
 
       always_comb begin
         got_next = got_q[slot];
@@ -552,6 +604,8 @@ module jun_sn
 
       assign complete_now[slot] = busy_slot[slot] && complete_of(expect_q[slot], got_next);
 
+      // A direct read keeps its slot, and so its TxnID, until the owner entry is released, which
+      // is after the requester's CompAck. A late CompAck can then never name a reused slot.
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           state_q[slot]      <= SLOT_FREE;
@@ -563,6 +617,9 @@ module jun_sn
           resp_err_q[slot]   <= RESP_ERR_OK;
           data_fault_q[slot] <= 1'b0;
           aborted_q[slot]    <= 1'b0;
+          released_q[slot]   <= 1'b0;
+          comp_owed_q[slot]  <= 1'b0;
+          comp_err_q[slot]   <= RESP_ERR_OK;
         end else if (open_hit) begin
           state_q[slot]      <= SLOT_BUSY;
           expect_q[slot]     <= open_expect;
@@ -571,27 +628,50 @@ module jun_sn
           resp_err_q[slot]   <= RESP_ERR_OK;
           data_fault_q[slot] <= 1'b0;
           aborted_q[slot]    <= 1'b0;
-        end else if (busy_slot[slot]) begin
-          got_q[slot] <= got_next;
-          if (rsp_hit) begin
-            resp_err_q[slot]   <= worse(resp_err_q[slot], rsp_q.resp_err);
-            data_fault_q[slot] <= data_fault_q[slot] || (rsp_comp && rsp_q.data_fault);
-            if (rsp_keep_dbid) begin
-              dbid_q[slot] <= rsp_q.dbid;
+          released_q[slot]   <= 1'b0;
+          comp_owed_q[slot]  <= 1'b0;
+          comp_err_q[slot]   <= RESP_ERR_OK;
+        end else begin
+          if (state_q[slot] != SLOT_FREE && release_hit) begin
+            released_q[slot] <= 1'b1;
+          end
+          if (late_emit && (late_slot == SN_SLOT_W'(slot))) begin
+            comp_owed_q[slot] <= 1'b0;
+          end
+          if (busy_slot[slot]) begin
+            got_q[slot] <= got_next;
+            if (rsp_hit) begin
+              resp_err_q[slot]   <= worse(resp_err_q[slot], rsp_q.resp_err);
+              data_fault_q[slot] <= data_fault_q[slot] || (rsp_comp && rsp_q.data_fault);
+              if (rsp_keep_dbid) begin
+                dbid_q[slot] <= rsp_q.dbid;
+              end
+              if (rsp_comp) begin
+                comp_err_q[slot]  <= rsp_q.resp_err;
+                comp_owed_q[slot] <= rsp_for_flow && !rsp_comp_now;
+              end
             end
+            if (dat_hit) begin
+              resp_err_q[slot] <= worse(resp_err_q[slot], dat_q.resp_err);
+            end
+            if (complete_now[slot]) begin
+              state_q[slot] <= SLOT_DONE;
+            end else if (abort_taken[slot]) begin
+              state_q[slot]     <= SLOT_DONE;
+              aborted_q[slot]   <= 1'b1;
+              comp_owed_q[slot] <= 1'b0;  // the data never left, so the Comp never counts
+            end
+          end else if (report_hit) begin
+            if (expect_q[slot].data_notice && !released) begin
+              state_q[slot] <= SLOT_HOLD;
+            end else begin
+              state_q[slot]      <= SLOT_FREE;
+              generation_q[slot] <= next_generation(generation_q[slot]);
+            end
+          end else if (state_q[slot] == SLOT_HOLD && released) begin
+            state_q[slot]      <= SLOT_FREE;
+            generation_q[slot] <= next_generation(generation_q[slot]);
           end
-          if (dat_hit) begin
-            resp_err_q[slot] <= worse(resp_err_q[slot], dat_q.resp_err);
-          end
-          if (complete_now[slot]) begin
-            state_q[slot] <= SLOT_DONE;
-          end else if (abort_taken[slot]) begin
-            state_q[slot]   <= SLOT_DONE;
-            aborted_q[slot] <= 1'b1;
-          end
-        end else if (report_hit) begin
-          state_q[slot]      <= SLOT_FREE;
-          generation_q[slot] <= next_generation(generation_q[slot]);
         end
       end
     end else begin : gen_absent
@@ -604,6 +684,9 @@ module jun_sn
       assign resp_err_q[slot]   = RESP_ERR_OK;
       assign data_fault_q[slot] = 1'b0;
       assign aborted_q[slot]    = 1'b0;
+      assign released_q[slot]   = 1'b0;
+      assign comp_owed_q[slot]  = 1'b0;
+      assign comp_err_q[slot]   = RESP_ERR_OK;
       assign complete_now[slot] = 1'b0;
       assign sent_hits[slot]    = 1'b0;
     end
@@ -626,29 +709,35 @@ module jun_sn
   end
 
   // RESPONSE EVENT
-  logic rsp_for_flow;
-
-  assign rsp_for_flow = info_q[rsp_txn.slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_valid <= 1'b0;
     end else begin
-      event_valid <= rsp_take && rsp_for_flow;
+      event_valid <= rsp_event || late_emit;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rsp_take) begin
+    if (rsp_event) begin
       event_owner          <= info_q[rsp_txn.slot].owner;
-      event_comp           <= rsp_comp;
+      event_comp           <= rsp_comp_now;
       event_dbid           <= rsp_set.dbid;
       event_comp_cmo       <= rsp_cmo;
       event_dbid_notice    <= rsp_set.dbid_notice;
       event_data_notice    <= rsp_set.data_notice;
       event_persist_notice <= rsp_set.persist_notice;
       event_resp_err       <= rsp_q.resp_err;
-      event_data_fault     <= rsp_comp && rsp_q.data_fault;
+      event_data_fault     <= rsp_comp_now && rsp_q.data_fault;
+    end else if (late_emit) begin
+      event_owner          <= info_q[late_slot].owner;
+      event_comp           <= 1'b1;
+      event_dbid           <= 1'b0;
+      event_comp_cmo       <= 1'b0;
+      event_dbid_notice    <= 1'b0;
+      event_data_notice    <= 1'b0;
+      event_persist_notice <= 1'b0;
+      event_resp_err       <= comp_err_q[late_slot];
+      event_data_fault     <= data_fault_q[late_slot];
     end
   end
 
@@ -710,7 +799,7 @@ module jun_sn
       done_resp_err       <= report_resp_err;
       done_aborted        <= aborted_q[report_slot];
       done_read_data      <= expect_q[report_slot].read_data && (&report_got.beats);
-      done_comp           <= report_got.comp;
+      done_comp           <= report_got.comp && (!expect_q[report_slot].dbid || report_got.data_sent);
       done_comp_cmo       <= report_got.comp_cmo;
       done_dbid_notice    <= report_got.dbid_notice;
       done_data_notice    <= report_got.data_notice;

@@ -22,8 +22,10 @@ module jun_sn_txdat
     output logic    [SN_SLOT_W-1:0]                  send_take_slot,
 
     // WriteDataCancel for a DBID response that reached no live slot
-    input logic              cancel_valid,
-    input logic [DBID_W-1:0] cancel_dbid,
+    input  logic              cancel_valid,
+    input  logic [DBID_W-1:0] cancel_dbid,
+    output logic              cancel_ready,
+    output logic              cancel_room,  // two places free
 
     // Last beat of a write handed to the link
     output logic       sent_valid,
@@ -67,9 +69,8 @@ module jun_sn_txdat
   } out_entry_t;
 
   // CANCEL QUEUE
-  // Each slot generation can leave at most one late DBID response, and aborts are far apart, so
-  // one place per slot is ample. A cancel that finds the queue full is lost and asserts below.
-  logic                        cancel_ready;
+  // The queue is never offered a cancel it cannot hold. SN RXRSP is popped only while two places
+  // are free (one for the message already popped), and an abort waits for a free place.
   logic                        cancel_head_valid;
   logic [          DBID_W-1:0] cancel_head;
   logic                        cancel_pop;
@@ -89,6 +90,8 @@ module jun_sn_txdat
       .out_data (cancel_head),
       .count    (cancel_count)
   );
+
+  assign cancel_room = (cancel_count <= CancelCountWidth'(Slots - 2));
 
   // MESSAGE SELECT
   logic       [      Slots-1:0] send_grant;
