@@ -898,13 +898,22 @@ package jun_pkg;
     logic persist_notice;
   } expect_t;
 
-  // What a slot keeps of its request
+  // What a slot keeps of its request, enough to send it again
   typedef struct packed {
-    logic [DBUF_LINE_W-1:0] owner;
-    logic [LINE_ADDR_W-1:0] line;
-    logic [QOS_W-1:0]       qos;
-    tag_op_e                tag_op;
-    logic                   reissue;
+    logic [DBUF_LINE_W-1:0]   owner;
+    logic [LINE_ADDR_W-1:0]   line;
+    logic [LINE_OFFSET_W-1:0] offset;
+    req_opcode_e              opcode;
+    logic                     do_dwt;
+    logic                     direct;         // ReturnNID and ReturnTxnID are the requester's
+    logic [SIZE_W-1:0]        size;
+    logic                     ns;
+    mem_attr_t                mem_attr;
+    logic [QOS_W-1:0]         qos;
+    logic [NODE_ID_W-1:0]     return_nid;
+    logic [TXN_ID_W-1:0]      return_txn_id;
+    tag_op_e                  tag_op;
+    logic                     reissue;        // second attempt of a failed write
   } slot_info_t;
 
   function automatic expect_t expect_of(input req_opcode_e opcode, input logic dwt,

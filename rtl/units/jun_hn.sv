@@ -435,6 +435,10 @@ module jun_hn
   logic sn_done_data_notice;
   logic sn_done_persist_notice;
   logic sn_done_data_fault;
+  logic sn_done_put_back;
+  logic sn_put_back_valid;
+  logic [DBUF_LINE_W-1:0] sn_put_back_owner;
+  logic [LINE_ADDR_W-1:0] sn_put_back_line;
   // verilator lint_on UNUSEDSIGNAL
   logic sn_event_dbid_notice;
   logic sn_event_data_notice;
@@ -1098,6 +1102,11 @@ module jun_hn
       .done_data_notice      (sn_done_data_notice),
       .done_persist_notice   (sn_done_persist_notice),
       .done_data_fault       (sn_done_data_fault),
+      .done_put_back         (sn_done_put_back),
+      .put_back_valid        (sn_put_back_valid),
+      .put_back_owner        (sn_put_back_owner),
+      .put_back_line         (sn_put_back_line),
+      .put_back_done         (1'b0),
       .wait_start            (sn_wait_start),
       .wait_stop             (sn_wait_stop),
       .wait_abort            (sn_wait_abort),

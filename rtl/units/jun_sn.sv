@@ -91,6 +91,14 @@ module jun_sn
     output logic                        done_data_notice,
     output logic                        done_persist_notice,
     output logic                        done_data_fault,
+    output logic                        done_put_back,        // the line went to the SLC poisoned
+
+    // Put-back of a line whose write of Home's data failed twice, into the SLC as poisoned. The
+    // owner number is also the buffer line that holds the data.
+    output logic                   put_back_valid,
+    output logic [DBUF_LINE_W-1:0] put_back_owner,
+    output logic [LINE_ADDR_W-1:0] put_back_line,
+    input  logic                   put_back_done,  // line placed in the SLC, or dropped
 
     // Watchdog, one wait per slot
     output logic [Slots-1:0] wait_start,
@@ -107,11 +115,13 @@ module jun_sn
   localparam logic [NODE_ID_W-1:0] HomeId = NODE_ID_W'(CFG.hn_node_id);
   localparam logic [NODE_ID_W-1:0] SnId = NODE_ID_W'(CFG.sn_node_id);
 
-  typedef enum logic [1:0] {
-    SLOT_FREE = 2'd0,
-    SLOT_BUSY = 2'd1,  // request sent, messages outstanding
-    SLOT_DONE = 2'd2,  // complete or aborted, completion not yet reported
-    SLOT_HOLD = 2'd3   // direct read reported, owner not yet released
+  typedef enum logic [2:0] {
+    SLOT_FREE   = 3'd0,
+    SLOT_BUSY   = 3'd1,  // request sent, messages outstanding
+    SLOT_DONE   = 3'd2,  // complete or aborted, completion not yet reported
+    SLOT_HOLD   = 3'd3,  // direct read reported, owner not yet released
+    SLOT_RESEND = 3'd4,  // failed write of Home's data, to be sent again
+    SLOT_PARK   = 3'd5   // second failure, line waits for its put-back
   } slot_state_e;
 
   typedef struct packed {
@@ -170,6 +180,9 @@ module jun_sn
   logic        [SlotSpace-1:0]               released_q;   // owner entry released
   logic        [SlotSpace-1:0]               comp_owed_q;  // Comp taken, its event not yet sent
   resp_err_e   [SlotSpace-1:0]               comp_err_q;
+  got_t        [SlotSpace-1:0]               told_q;       // events already sent for the request
+  logic        [SlotSpace-1:0]               resent_q;     // second attempt, sent from this slot
+  logic        [SlotSpace-1:0]               parked_q;     // put-back done, completion owed
   logic        [SlotSpace-1:0]               free_slot;
   logic        [SlotSpace-1:0]               busy_slot;
 
@@ -182,9 +195,25 @@ module jun_sn
 
   // REQUEST ISSUE
   logic                       open_valid;
+  logic                       open_resend;
   logic       [SN_SLOT_W-1:0] alloc_slot;
   expect_t                    open_expect;
   slot_info_t                 open_info;
+  logic       [SlotSpace-1:0] resend_slots;
+  logic                       resend_valid;
+  logic       [SN_SLOT_W-1:0] resend_slot;
+
+  always_comb begin
+    resend_slot = '0;
+    for (int slot = SlotSpace - 1; slot >= 0; slot--) begin
+      resend_slots[slot] = (state_q[slot] == SLOT_RESEND);
+      if (resend_slots[slot]) begin
+        resend_slot = SN_SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign resend_valid = (resend_slots != '0);
 
   jun_sn_issue #(
       .CFG       (CFG),
@@ -203,9 +232,13 @@ module jun_sn
       .evict_write_index  (evict_write_index),
       .evict_write_line   (evict_write_line),
       .evict_write_reissue(evict_write_reissue),
+      .resend_valid       (resend_valid),
+      .resend_slot        (resend_slot),
+      .resend_info        (info_q[resend_slot]),
       .free_slot          (free_slot),
       .generation         (generation_q),
       .open_valid         (open_valid),
+      .open_resend        (open_resend),
       .open_slot          (alloc_slot),
       .open_expect        (open_expect),
       .open_info          (open_info),
@@ -533,7 +566,8 @@ module jun_sn
   // LATE COMP EVENTS
   // A Comp that reaches a write before its data has left, CompDBIDResp in particular, counts only
   // once both beats are on SN TXDAT. Its event then goes out in a cycle the SN RXRSP path leaves
-  // free, and SN RXRSP is held while one waits, so it waits at most one cycle.
+  // free, and SN RXRSP is held while one waits, so it waits at most one cycle. A write sent again
+  // reports only the kinds of event that its first attempt did not.
   logic [SlotSpace-1:0] late_ready;
   logic                 late_any;
   logic [SN_SLOT_W-1:0] late_slot;
@@ -541,6 +575,13 @@ module jun_sn
   logic                 late_emit;
   logic                 rsp_for_flow;
   logic                 rsp_comp_now;
+  logic                 rsp_resent;
+  // Only the kinds a write sent again can receive are read.
+  // verilator lint_off UNUSEDSIGNAL
+  got_t                 rsp_told;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                 rsp_news;
+  got_t                 rsp_tell;
 
   always_comb begin
     late_slot = '0;
@@ -555,12 +596,56 @@ module jun_sn
   assign late_any     = (late_ready != '0);
   assign rsp_for_flow = info_q[rsp_txn.slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE);
   assign rsp_comp_now = rsp_comp && (!rsp_expect.dbid || rsp_got.data_sent);
-  assign rsp_event    = rsp_take && rsp_for_flow;
+  assign rsp_resent   = resent_q[rsp_txn.slot];
+  assign rsp_told     = told_q[rsp_txn.slot];
+  assign rsp_news     = (rsp_comp_now && !rsp_told.comp) || (rsp_cmo && !rsp_told.comp_cmo) ||
+      (rsp_set.persist_notice && !rsp_told.persist_notice);
+  assign rsp_event    = rsp_take && rsp_for_flow && (!rsp_resent || rsp_news);
   assign late_emit    = late_any && !rsp_event;
   assign rsp_in_ready = cancel_room && !late_any;
 
+  always_comb begin
+    rsp_tell      = rsp_set;
+    rsp_tell.comp = rsp_comp_now;
+    rsp_tell.dbid = 1'b0;
+  end
+
+  // PUT-BACK REQUEST
+  // The request shown is held until the SLC side reports it done.
+  logic [SlotSpace-1:0] park_slots;
+  logic [SN_SLOT_W-1:0] park_pick;
+  logic                 put_back_slot_valid_q;
+  logic [SN_SLOT_W-1:0] put_back_slot_q;
+
+  always_comb begin
+    park_pick = '0;
+    for (int slot = SlotSpace - 1; slot >= 0; slot--) begin
+      park_slots[slot] = (state_q[slot] == SLOT_PARK);
+      if (park_slots[slot]) begin
+        park_pick = SN_SLOT_W'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      put_back_slot_valid_q <= 1'b0;
+      put_back_slot_q       <= '0;
+    end else if (put_back_slot_valid_q) begin
+      put_back_slot_valid_q <= !put_back_done;
+    end else if (park_slots != '0) begin
+      put_back_slot_valid_q <= 1'b1;
+      put_back_slot_q       <= park_pick;
+    end
+  end
+
+  assign put_back_valid = put_back_slot_valid_q;
+  assign put_back_owner = info_q[put_back_slot_q].owner;
+  assign put_back_line  = info_q[put_back_slot_q].line;
+
   // SLOT UPDATE
   logic [SlotSpace-1:0] sent_hits;
+  logic [SlotSpace-1:0] retry_slots;
 
   for (genvar slot = 0; slot < SlotSpace; slot++) begin : gen_slot
     if (slot < Slots) begin : gen_held
@@ -572,6 +657,8 @@ module jun_sn
       logic report_hit;
       logic release_hit;
       logic released;
+      logic retry;
+      logic put_back_hit;
       got_t got_next;
 
       assign open_hit = open_valid && (alloc_slot == SN_SLOT_W'(slot));
@@ -585,6 +672,14 @@ module jun_sn
       assign release_hit = owner_release_valid && expect_q[slot].data_notice &&
           (info_q[slot].owner == DBUF_LINE_W'(owner_release_entry));
       assign released = released_q[slot] || release_hit;
+      assign put_back_hit = put_back_done && put_back_slot_valid_q &&
+          (put_back_slot_q == SN_SLOT_W'(slot));
+
+      // A failed write of Home's own data goes again from its slot, and a second failure parks
+      // the line in the SLC. The eviction queue sends its own writes again, so they are left out.
+      assign retry = (aborted_q[slot] || resp_err_q[slot][1]) && expect_q[slot].dbid &&
+          (info_q[slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE)) && !parked_q[slot];
+      assign retry_slots[slot] = retry;
 
       always_comb begin
         got_next = got_q[slot];
@@ -620,6 +715,9 @@ module jun_sn
           released_q[slot]   <= 1'b0;
           comp_owed_q[slot]  <= 1'b0;
           comp_err_q[slot]   <= RESP_ERR_OK;
+          told_q[slot]       <= '0;
+          resent_q[slot]     <= 1'b0;
+          parked_q[slot]     <= 1'b0;
         end else if (open_hit) begin
           state_q[slot]      <= SLOT_BUSY;
           expect_q[slot]     <= open_expect;
@@ -631,12 +729,21 @@ module jun_sn
           released_q[slot]   <= 1'b0;
           comp_owed_q[slot]  <= 1'b0;
           comp_err_q[slot]   <= RESP_ERR_OK;
+          parked_q[slot]     <= 1'b0;
+          if (!open_resend) begin
+            told_q[slot]   <= '0;
+            resent_q[slot] <= 1'b0;
+          end
         end else begin
           if (state_q[slot] != SLOT_FREE && release_hit) begin
             released_q[slot] <= 1'b1;
           end
           if (late_emit && (late_slot == SN_SLOT_W'(slot))) begin
-            comp_owed_q[slot] <= 1'b0;
+            comp_owed_q[slot]  <= 1'b0;
+            told_q[slot].comp <= 1'b1;
+          end
+          if (rsp_event && rsp_hit) begin
+            told_q[slot] <= told_q[slot] | rsp_tell;
           end
           if (busy_slot[slot]) begin
             got_q[slot] <= got_next;
@@ -648,7 +755,7 @@ module jun_sn
               end
               if (rsp_comp) begin
                 comp_err_q[slot]  <= rsp_q.resp_err;
-                comp_owed_q[slot] <= rsp_for_flow && !rsp_comp_now;
+                comp_owed_q[slot] <= rsp_for_flow && !rsp_comp_now && !told_q[slot].comp;
               end
             end
             if (dat_hit) begin
@@ -662,12 +769,22 @@ module jun_sn
               comp_owed_q[slot] <= 1'b0;  // the data never left, so the Comp never counts
             end
           end else if (report_hit) begin
-            if (expect_q[slot].data_notice && !released) begin
+            if (retry && !info_q[slot].reissue) begin
+              state_q[slot]         <= SLOT_RESEND;
+              generation_q[slot]    <= next_generation(generation_q[slot]);
+              info_q[slot].reissue <= 1'b1;
+              resent_q[slot]        <= 1'b1;
+            end else if (retry) begin
+              state_q[slot] <= SLOT_PARK;
+            end else if (expect_q[slot].data_notice && !released) begin
               state_q[slot] <= SLOT_HOLD;
             end else begin
               state_q[slot]      <= SLOT_FREE;
               generation_q[slot] <= next_generation(generation_q[slot]);
             end
+          end else if (state_q[slot] == SLOT_PARK && put_back_hit) begin
+            state_q[slot]  <= SLOT_DONE;
+            parked_q[slot] <= 1'b1;
           end else if (state_q[slot] == SLOT_HOLD && released) begin
             state_q[slot]      <= SLOT_FREE;
             generation_q[slot] <= next_generation(generation_q[slot]);
@@ -687,6 +804,10 @@ module jun_sn
       assign released_q[slot]   = 1'b0;
       assign comp_owed_q[slot]  = 1'b0;
       assign comp_err_q[slot]   = RESP_ERR_OK;
+      assign told_q[slot]       = '0;
+      assign resent_q[slot]     = 1'b0;
+      assign parked_q[slot]     = 1'b0;
+      assign retry_slots[slot]  = 1'b0;
       assign complete_now[slot] = 1'b0;
       assign sent_hits[slot]    = 1'b0;
     end
@@ -750,6 +871,8 @@ module jun_sn
   // verilator lint_on UNUSEDSIGNAL
   resp_err_e   report_resp_err;
   logic        report_failed;
+  logic        report_retry;
+  logic        report_parked;
   logic        report_home_data;
   sn_txn_id_t  report_txn;
   err_report_t failure_report;
@@ -757,13 +880,18 @@ module jun_sn
   assign report_info     = info_q[report_slot];
   assign report_got      = got_q[report_slot];
   assign report_resp_err = resp_err_q[report_slot];
-  // The owner kind comes from a one-hot select, because the arbiter and this test share a cycle.
+  // The owner kind and the retry come from one-hot selects, because the arbiter and these tests
+  // share a cycle.
   always_comb begin
     report_evict = 1'b0;
+    report_retry = 1'b0;
     for (int slot = 0; slot < Slots; slot++) begin
       report_evict |= report_grant[slot] && (info_q[slot].owner >= DBUF_LINE_W'(DBUF_EVICT_BASE));
+      report_retry |= report_grant[slot] && retry_slots[slot];
     end
   end
+
+  assign report_parked = parked_q[report_slot];
 
   assign report_failed    = aborted_q[report_slot] || report_resp_err[1];
   assign report_home_data = expect_q[report_slot].dbid;
@@ -788,7 +916,7 @@ module jun_sn
       done_valid       <= 1'b0;
       evict_done_valid <= 1'b0;
     end else begin
-      done_valid       <= report_valid && !report_evict;
+      done_valid       <= report_valid && !report_evict && !report_retry;
       evict_done_valid <= report_valid && report_evict;
     end
   end
@@ -805,6 +933,7 @@ module jun_sn
       done_data_notice    <= report_got.data_notice;
       done_persist_notice <= report_got.persist_notice;
       done_data_fault     <= data_fault_q[report_slot];
+      done_put_back       <= report_parked;
       evict_done_index    <= EvictIndexWidth'(report_info.owner - DBUF_LINE_W'(DBUF_EVICT_BASE));
       evict_done_error    <= report_failed;
     end
@@ -853,7 +982,10 @@ module jun_sn
       error_valid <= '0;
     end else begin
       error_valid <= {
-        report_valid && report_failed, poison_error, dat_error, rsp_error || rsp_fault
+        report_valid && report_failed && !report_parked,
+        poison_error,
+        dat_error,
+        rsp_error || rsp_fault
       };
     end
   end

@@ -25,10 +25,16 @@ module jun_sn_issue
     input  logic [    LINE_ADDR_W-1:0] evict_write_line,
     input  logic                       evict_write_reissue,
 
+    // Failed writes sent again from their own slot
+    input  logic                   resend_valid,
+    input  logic       [SN_SLOT_W-1:0] resend_slot,
+    input  slot_info_t             resend_info,
+
     // Slot table
     input  logic       [SlotSpace-1:0]               free_slot,
     input  logic       [SlotSpace-1:0][SN_GEN_W-1:0] generation,
     output logic                                     open_valid,
+    output logic                                     open_resend,
     output logic       [SN_SLOT_W-1:0]               open_slot,
     output expect_t                                  open_expect,
     output slot_info_t                               open_info,
@@ -44,26 +50,30 @@ module jun_sn_issue
   localparam logic [SIZE_W-1:0] LineSize = SIZE_W'(LINE_OFFSET_W);
 
   // SLOT CHOICE
-  logic       any_free;
-  logic       link_ready;
-  sn_txn_id_t open_txn;
+  logic                 any_free;
+  logic                 link_ready;
+  logic [SN_SLOT_W-1:0] free_pick;
+  sn_txn_id_t           open_txn;
 
   always_comb begin
-    open_slot = '0;
+    free_pick = '0;
     for (int slot = SlotSpace - 1; slot >= 0; slot--) begin
       if (free_slot[slot]) begin
-        open_slot = SN_SLOT_W'(slot);
+        free_pick = SN_SLOT_W'(slot);
       end
     end
   end
 
-  assign any_free = (free_slot != '0);
-  assign open_txn = '{generation: generation[open_slot], slot: open_slot};
+  assign any_free  = (free_slot != '0);
+  assign open_slot = open_resend ? resend_slot : free_pick;
+  assign open_txn  = '{generation: generation[open_slot], slot: open_slot};
 
   // SOURCE CHOICE
+  // A write sent again goes first, since it holds its slot already and is rare.
   // verilator lint_off UNUSEDSIGNAL
-  logic [1:0] open_grant;  // the index is used instead
+  logic [1:0] new_grant;  // the index is used instead
   // verilator lint_on UNUSEDSIGNAL
+  logic       new_valid;
   logic       open_evict;
 
   jun_rr_arb #(
@@ -71,64 +81,75 @@ module jun_sn_issue
   ) u_source_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    ({evict_write_valid, req_valid} & {2{any_free && link_ready}}),
-      .advance    (open_valid),
-      .grant      (open_grant),
+      .request    ({evict_write_valid, req_valid} & {2{any_free && link_ready && !resend_valid}}),
+      .advance    (new_valid),
+      .grant      (new_grant),
       .grant_index(open_evict),
-      .grant_valid(open_valid)
+      .grant_valid(new_valid)
   );
 
-  assign req_ready         = open_valid && !open_evict;
-  assign evict_write_ready = open_valid && open_evict;
+  assign open_resend       = resend_valid && link_ready;
+  assign open_valid        = open_resend || new_valid;
+  assign req_ready         = new_valid && !open_evict;
+  assign evict_write_ready = new_valid && open_evict;
   assign req_txn_id        = open_txn;
 
+  // REQUEST FIELDS
+  // A victim write-back is a cacheable full line with QoS zero, and every other request carries
+  // the flow sequencer's fields. A write sent again repeats what its slot kept.
+  slot_info_t new_info;
+
+  always_comb begin
+    new_info = '0;
+    if (open_evict) begin
+      new_info.owner              = DBUF_LINE_W'(DBUF_EVICT_BASE) + DBUF_LINE_W'(evict_write_index);
+      new_info.line               = evict_write_line;
+      new_info.opcode             = WRITE_NO_SNP_FULL;
+      new_info.size               = LineSize;
+      new_info.mem_attr.cacheable = 1'b1;
+      new_info.tag_op             = TAG_OP_INVALID;
+      new_info.reissue            = evict_write_reissue;
+    end else begin
+      new_info.owner         = req.owner;
+      new_info.line          = req.addr[ADDR_W-1:LINE_OFFSET_W];
+      new_info.offset        = req.addr[LINE_OFFSET_W-1:0];
+      new_info.opcode        = req.opcode;
+      new_info.do_dwt        = req.do_dwt;
+      new_info.direct        = req.direct;
+      new_info.size          = req.size;
+      new_info.ns            = req.ns;
+      new_info.mem_attr      = req.mem_attr;
+      new_info.qos           = req.qos;
+      new_info.return_nid    = req.return_nid;
+      new_info.return_txn_id = req.return_txn_id;
+      new_info.tag_op        = req.tag_op;
+      new_info.reissue       = req_reissue;
+    end
+  end
+
+  assign open_info   = open_resend ? resend_info : new_info;
+  assign open_expect = expect_of(open_info.opcode, open_info.do_dwt, open_info.direct);
+
   // FLIT BUILD
-  // A victim write-back is a cacheable full line with QoS zero. Direct requests carry the
-  // requester's return IDs, and every other request names Home and its own TxnID.
+  // Direct requests carry the requester's return IDs, and every other request names Home and its
+  // own TxnID.
   req_flit_t open_flit;
 
   always_comb begin
-    open_flit        = '0;
-    open_flit.tgt_id = SnId;
-    open_flit.src_id = HomeId;
-    open_flit.txn_id = open_txn;
-
-    if (open_evict) begin
-      open_info = '{
-          owner: DBUF_LINE_W'(DBUF_EVICT_BASE) + DBUF_LINE_W'(evict_write_index),
-          line: evict_write_line,
-          qos: '0,
-          tag_op: TAG_OP_INVALID,
-          reissue: evict_write_reissue
-      };
-      open_expect = expect_of(WRITE_NO_SNP_FULL, 1'b0, 1'b0);
-      open_flit.return_nid = HomeId;
-      open_flit.return_txn_id = open_txn;
-      open_flit.opcode = WRITE_NO_SNP_FULL;
-      open_flit.size = LineSize;
-      open_flit.addr = {evict_write_line, LINE_OFFSET_W'(0)};
-      open_flit.mem_attr.cacheable = 1'b1;
-      open_flit.tag_op = TAG_OP_INVALID;
-    end else begin
-      open_info = '{
-          owner: req.owner,
-          line: req.addr[ADDR_W-1:LINE_OFFSET_W],
-          qos: req.qos,
-          tag_op: req.tag_op,
-          reissue: req_reissue
-      };
-      open_expect = expect_of(req.opcode, req.do_dwt, req.direct);
-      open_flit.qos = req.qos;
-      open_flit.return_nid = req.direct ? req.return_nid : HomeId;
-      open_flit.return_txn_id = req.direct ? req.return_txn_id : open_txn;
-      open_flit.opcode = req.opcode;
-      open_flit.size = req.size;
-      open_flit.addr = req.addr;
-      open_flit.ns = req.ns;
-      open_flit.mem_attr = req.mem_attr;
-      open_flit.do_dwt = req.do_dwt;
-      open_flit.tag_op = req.tag_op;
-    end
+    open_flit               = '0;
+    open_flit.qos           = open_info.qos;
+    open_flit.tgt_id        = SnId;
+    open_flit.src_id        = HomeId;
+    open_flit.txn_id        = open_txn;
+    open_flit.return_nid    = open_info.direct ? open_info.return_nid : HomeId;
+    open_flit.return_txn_id = open_info.direct ? open_info.return_txn_id : open_txn;
+    open_flit.opcode        = open_info.opcode;
+    open_flit.size          = open_info.size;
+    open_flit.addr          = {open_info.line, open_info.offset};
+    open_flit.ns            = open_info.ns;
+    open_flit.mem_attr      = open_info.mem_attr;
+    open_flit.do_dwt        = open_info.do_dwt;
+    open_flit.tag_op        = open_info.tag_op;
   end
 
   // LINK
@@ -192,8 +213,14 @@ module jun_sn_issue
   else $error("jun_sn_issue: eviction entry %0d outside this build", evict_write_index);
 
   open_slot_free :
-  assert property (open_valid |-> free_slot[open_slot])
+  assert property (open_valid && !open_resend |-> free_slot[open_slot])
   else $error("jun_sn_issue: slot %0d opened while in use", open_slot);
+
+  resend_is_write :
+  assert property (resend_valid |-> expect_of(
+      resend_info.opcode, resend_info.do_dwt, resend_info.direct
+  ).dbid)
+  else $error("jun_sn_issue: slot %0d sends again a request that carries no data", resend_slot);
 
   generation_in_range :
   assert property (open_valid |-> open_txn.generation >= SN_GEN_W'(SN_GEN_FIRST))
