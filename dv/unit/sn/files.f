@@ -1,0 +1,2 @@
+-f rtl/sn.f
+dv/unit/sn/tb_sn.sv
