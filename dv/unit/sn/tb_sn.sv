@@ -418,7 +418,7 @@ module tb_sn;
     start = cycle;
     while (dones.size() == 0 && cycle < start + Wait) @(posedge clk);
     check(dones.size() > 0, $sformatf("%s: no completion", what));
-    record = '{default: 0};
+    record = '{resp_err: RESP_ERR_OK, default: '0};
     if (dones.size() > 0) record = dones.pop_front();
     check(record.owner == DBUF_LINE_W'(owner), $sformatf(
           "%s: completion of owner %0d, expected %0d", what, record.owner, owner));
