@@ -436,6 +436,10 @@ module jun_hn
   logic sn_done_persist_notice;
   logic sn_done_data_fault;
   logic sn_done_put_back;
+  logic sn_retry_valid;
+  logic [DBUF_LINE_W-1:0] sn_retry_owner;
+  resp_err_e sn_retry_resp_err;
+  logic sn_retry_aborted;
   logic sn_put_back_valid;
   logic [DBUF_LINE_W-1:0] sn_put_back_owner;
   logic [LINE_ADDR_W-1:0] sn_put_back_line;
@@ -1103,6 +1107,10 @@ module jun_hn
       .done_persist_notice   (sn_done_persist_notice),
       .done_data_fault       (sn_done_data_fault),
       .done_put_back         (sn_done_put_back),
+      .retry_valid           (sn_retry_valid),
+      .retry_owner           (sn_retry_owner),
+      .retry_resp_err        (sn_retry_resp_err),
+      .retry_aborted         (sn_retry_aborted),
       .put_back_valid        (sn_put_back_valid),
       .put_back_owner        (sn_put_back_owner),
       .put_back_line         (sn_put_back_line),

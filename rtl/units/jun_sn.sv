@@ -93,6 +93,12 @@ module jun_sn
     output logic                        done_data_fault,
     output logic                        done_put_back,        // the line went to the SLC poisoned
 
+    // First failure of a write of Home's data, which goes again before its completion
+    output logic                        retry_valid,
+    output logic      [DBUF_LINE_W-1:0] retry_owner,
+    output resp_err_e                   retry_resp_err,
+    output logic                        retry_aborted,
+
     // Put-back of a line whose write of Home's data failed twice, into the SLC as poisoned. The
     // owner number is also the buffer line that holds the data.
     output logic                   put_back_valid,
@@ -153,6 +159,27 @@ module jun_sn
 
   function automatic logic [SN_GEN_W-1:0] next_generation(input logic [SN_GEN_W-1:0] generation);
     return (generation == '1) ? SN_GEN_W'(SN_GEN_FIRST) : generation + 1'b1;
+  endfunction
+
+  // A failed write goes again as the plain write, which sends nothing more to the requester. The
+  // CMO it carried is not repeated, since its responses went with the first failure.
+  function automatic slot_info_t second_attempt(input slot_info_t info);
+    slot_info_t again;
+    again = info;
+    if (info.opcode inside {WRITE_NO_SNP_PTL_CLEAN_INV, WRITE_NO_SNP_PTL_CLEAN_SH,
+                            WRITE_NO_SNP_PTL_CLEAN_INV_POPA, WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP}) begin
+      again.opcode = WRITE_NO_SNP_PTL;
+    end else if (info.opcode inside {WRITE_NO_SNP_FULL_CLEAN_INV, WRITE_NO_SNP_FULL_CLEAN_SH,
+                                     WRITE_NO_SNP_FULL_CLEAN_INV_POPA,
+                                     WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP}) begin
+      again.opcode = WRITE_NO_SNP_FULL;
+    end
+    again.direct = 1'b0;
+    if (info.tag_op == TAG_OP_MATCH) begin
+      again.tag_op = TAG_OP_INVALID;
+    end
+    again.reissue = 1'b1;
+    return again;
   endfunction
 
   function automatic err_report_t protocol_report(
@@ -770,10 +797,10 @@ module jun_sn
             end
           end else if (report_hit) begin
             if (retry && !info_q[slot].reissue) begin
-              state_q[slot]         <= SLOT_RESEND;
-              generation_q[slot]    <= next_generation(generation_q[slot]);
-              info_q[slot].reissue <= 1'b1;
-              resent_q[slot]        <= 1'b1;
+              state_q[slot]      <= SLOT_RESEND;
+              generation_q[slot] <= next_generation(generation_q[slot]);
+              info_q[slot]       <= second_attempt(info_q[slot]);
+              resent_q[slot]     <= 1'b1;
             end else if (retry) begin
               state_q[slot] <= SLOT_PARK;
             end else if (expect_q[slot].data_notice && !released) begin
@@ -915,9 +942,19 @@ module jun_sn
     if (!rst_n) begin
       done_valid       <= 1'b0;
       evict_done_valid <= 1'b0;
+      retry_valid      <= 1'b0;
     end else begin
       done_valid       <= report_valid && !report_evict && !report_retry;
       evict_done_valid <= report_valid && report_evict;
+      retry_valid      <= report_valid && report_retry && !report_info.reissue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_valid) begin
+      retry_owner    <= report_info.owner;
+      retry_resp_err <= report_resp_err;
+      retry_aborted  <= aborted_q[report_slot];
     end
   end
 

@@ -93,6 +93,10 @@ module tb_sn;
   logic                                done_persist_notice;
   logic                                done_data_fault;
   logic                                done_put_back;
+  logic                                retry_valid;
+  logic        [      DBUF_LINE_W-1:0] retry_owner;
+  resp_err_e                           retry_resp_err;
+  logic                                retry_aborted;
   logic                                put_back_valid;
   logic        [      DBUF_LINE_W-1:0] put_back_owner;
   logic        [      LINE_ADDR_W-1:0] put_back_line;
@@ -168,6 +172,10 @@ module tb_sn;
       .done_persist_notice   (done_persist_notice),
       .done_data_fault       (done_data_fault),
       .done_put_back         (done_put_back),
+      .retry_valid           (retry_valid),
+      .retry_owner           (retry_owner),
+      .retry_resp_err        (retry_resp_err),
+      .retry_aborted         (retry_aborted),
       .put_back_valid        (put_back_valid),
       .put_back_owner        (put_back_owner),
       .put_back_line         (put_back_line),
@@ -285,6 +293,7 @@ module tb_sn;
   err_report_t failures[$];
   err_report_t protocol_errors[$];
   int evict_errors[$];
+  int retries[$];  // owner, RespErr and aborted, packed
 
   always @(posedge clk) begin
     if (rst_n && event_valid && (event_comp || event_comp_cmo || event_dbid_notice ||
@@ -299,6 +308,7 @@ module tb_sn;
     if (rst_n && error_valid[3]) failures.push_back(error_report[3]);
     if (rst_n && error_valid[0]) protocol_errors.push_back(error_report[0]);
     if (rst_n && evict_done_valid) evict_errors.push_back(int'(evict_done_error));
+    if (rst_n && retry_valid) retries.push_back({retry_aborted, retry_resp_err, retry_owner});
   end
 
   // HELPERS
@@ -437,6 +447,7 @@ module tb_sn;
     check(dones.size() == 0, $sformatf("%s: %0d completions left over", what, dones.size()));
     check(txreq_seen.size() == 0, $sformatf("%s: %0d extra requests", what, txreq_seen.size()));
     check(txdat_seen.size() == 0, $sformatf("%s: %0d extra data beats", what, txdat_seen.size()));
+    check(retries.size() == 0, $sformatf("%s: %0d unexpected retries", what, retries.size()));
     check(free_slots == (SN_SLOT_W + 1)'(Slots), $sformatf(
           "%s: %0d slots free at rest", what, free_slots));
   endtask
@@ -599,8 +610,9 @@ module tb_sn;
     expect_quiet(what);
   endtask
 
-  // Plain write of Home's data, failing on the first attempt and, if twice, on the second
-  task automatic write_fails(input int failures_wanted);
+  // Write of Home's data, failing on the first attempt and, if twice, on the second. The second
+  // attempt is the plain write, with Home's return IDs.
+  task automatic write_fails(input req_opcode_e opcode, input int failures_wanted);
     logic [TXN_ID_W-1:0] txn_id;
     req_flit_t flit;
     req_flit_t again;
@@ -608,17 +620,36 @@ module tb_sn;
     int unsigned last_beat;
     int unsigned at;
     string what;
-    what = $sformatf("WriteNoSnpFull failing %0d times", failures_wanted);
-    issue(make_req(WRITE_NO_SNP_FULL, 30, LINE_ADDR_W'(400), 1'b0, 1'b0), txn_id);
+    bit persist;
+    bit combined;
+    req_opcode_e plain;
+    persist = opcode inside {WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP, WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP};
+    combined = !(opcode inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL});
+    plain = (opcode inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP,
+                            WRITE_NO_SNP_PTL_CLEAN_INV}) ? WRITE_NO_SNP_PTL : WRITE_NO_SNP_FULL;
+    what = $sformatf("%s failing %0d times", opcode.name(), failures_wanted);
+    issue(make_req(opcode, 30, LINE_ADDR_W'(400), 1'b0, persist), txn_id);
     take_txreq(flit, what);
+    check_request(flit, opcode, LINE_ADDR_W'(400), 1'b0, persist, 30, what);
     send_rsp(DBID_RESP, flit.txn_id, RESP_ERR_OK, DBID_W'(7), '0);
     take_write_data(DBID_W'(7), 30, what, last_beat);
     send_rsp(COMP, flit.txn_id, RESP_ERR_NDERR, '0, '0);
     expect_event(30, "comp", RESP_ERR_NDERR, what, at);
+    if (combined) begin
+      send_rsp(COMP_CMO, flit.txn_id, RESP_ERR_OK, '0, '0);
+      expect_event(30, "cmo", RESP_ERR_OK, what, at);
+    end
+    if (persist) begin
+      send_rsp(SN_NOTICE, flit.txn_id, RESP_ERR_OK, '0, 3'(NOTICE_PERSIST));
+      expect_event(30, "persist", RESP_ERR_OK, what, at);
+    end
 
-    // The same request again, with a new TxnID
+    // The plain write again, with a new TxnID
     take_txreq(again, what);
-    check_request(again, WRITE_NO_SNP_FULL, LINE_ADDR_W'(400), 1'b0, 1'b0, 30, what);
+    check_request(again, plain, LINE_ADDR_W'(400), 1'b0, 1'b0, 30, what);
+    check(retries.size() == 1 && retries[0] == {1'b0, RESP_ERR_NDERR, DBUF_LINE_W'(30)},
+          $sformatf("%s: first failure not reported", what));
+    retries.delete();
     check(again.txn_id != flit.txn_id && again.txn_id[SN_SLOT_W-1:0] == flit.txn_id[SN_SLOT_W-1:0],
           $sformatf("%s: second TxnID %0d after %0d", what, again.txn_id, flit.txn_id));
     check(again.size == flit.size && again.mem_attr == flit.mem_attr && again.qos == flit.qos,
@@ -837,8 +868,10 @@ module tb_sn;
       combined_dwt(combined_opcodes[index], index[0] ? RESP_ERR_DERR : RESP_ERR_NDERR);
     end
 
-    write_fails(1);
-    write_fails(2);
+    write_fails(WRITE_NO_SNP_FULL, 1);
+    write_fails(WRITE_NO_SNP_PTL, 2);
+    write_fails(WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP, 1);
+    write_fails(WRITE_NO_SNP_FULL_CLEAN_INV, 2);
     eviction_fails();
     direct_read(1);
     direct_read(0);
