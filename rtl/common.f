@@ -6,5 +6,6 @@ rtl/common/jun_secded_dec.sv
 rtl/common/jun_ram_sp.sv
 rtl/common/jun_ram_1r1w.sv
 rtl/common/jun_link_rx.sv
+rtl/common/jun_link_rx_stage.sv
 rtl/common/jun_link_tx.sv
 rtl/common/jun_reset_sync.sv

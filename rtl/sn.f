@@ -2,6 +2,7 @@ rtl/jun_pkg.sv
 rtl/common/jun_fifo.sv
 rtl/common/jun_rr_arb.sv
 rtl/common/jun_link_rx.sv
+rtl/common/jun_link_rx_stage.sv
 rtl/common/jun_link_tx.sv
 rtl/units/jun_sn_issue.sv
 rtl/units/jun_sn_txdat.sv

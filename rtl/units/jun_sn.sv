@@ -279,22 +279,23 @@ module jun_sn
   // holds back its credits for a cycle or two. SN RXDAT is popped only while the data buffer is
   // ready, which holds back its credits instead of losing a beat there. A popped beat reaches the
   // data buffer two cycles later.
-  logic      rsp_in_valid;
   logic      rsp_in_ready;
-  logic      rsp_in_pop;
-  rsp_flit_t rsp_in;
-  logic      dat_in_valid;
-  logic      dat_in_pop;
-  dat_flit_t dat_in;
   logic      rsp_valid_q;
   logic      dat_valid_q;
-  // QoS, target and the fields the SN never fills in these messages are not read.
+  // QoS, target and the fields the SN never fills in these messages are not read, nor are the
+  // buffer heads.
   // verilator lint_off UNUSEDSIGNAL
+  logic      rsp_head_valid;
+  rsp_flit_t rsp_head;
+  logic      rsp_pop;
+  logic      dat_head_valid;
+  dat_flit_t dat_head;
+  logic      dat_pop;
   rsp_flit_t rsp_q;
   dat_flit_t dat_q;
   // verilator lint_on UNUSEDSIGNAL
 
-  jun_link_rx #(
+  jun_link_rx_stage #(
       .FLIT_T(rsp_flit_t),
       .DEPTH (CFG.link_depth)
   ) u_rxrsp (
@@ -304,12 +305,15 @@ module jun_sn
       .flit_valid   (sn_rxrsp_flit_valid),
       .flit         (sn_rxrsp_flit),
       .credit_return(sn_rxrsp_credit_return),
-      .out_valid    (rsp_in_valid),
-      .out_ready    (rsp_in_ready),
-      .out_flit     (rsp_in)
+      .ready        (rsp_in_ready),
+      .head_valid   (rsp_head_valid),
+      .head_flit    (rsp_head),
+      .pop          (rsp_pop),
+      .taken_valid  (rsp_valid_q),
+      .taken_flit   (rsp_q)
   );
 
-  jun_link_rx #(
+  jun_link_rx_stage #(
       .FLIT_T(dat_flit_t),
       .DEPTH (CFG.link_depth)
   ) u_rxdat (
@@ -319,32 +323,13 @@ module jun_sn
       .flit_valid   (sn_rxdat_flit_valid),
       .flit         (sn_rxdat_flit),
       .credit_return(sn_rxdat_credit_return),
-      .out_valid    (dat_in_valid),
-      .out_ready    (dbuf_write_ready),
-      .out_flit     (dat_in)
+      .ready        (dbuf_write_ready),
+      .head_valid   (dat_head_valid),
+      .head_flit    (dat_head),
+      .pop          (dat_pop),
+      .taken_valid  (dat_valid_q),
+      .taken_flit   (dat_q)
   );
-
-  assign rsp_in_pop = rsp_in_valid && rsp_in_ready;
-  assign dat_in_pop = dat_in_valid && dbuf_write_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_valid_q <= 1'b0;
-      dat_valid_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= rsp_in_pop;
-      dat_valid_q <= dat_in_pop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rsp_in_pop) begin
-      rsp_q <= rsp_in;
-    end
-    if (dat_in_pop) begin
-      dat_q <= dat_in;
-    end
-  end
 
   // RESPONSE MATCH
   sn_txn_id_t rsp_txn;
