@@ -27,6 +27,8 @@ rtl/units/jun_dbuf.sv
 rtl/units/jun_snp.sv
 rtl/units/jun_sn_issue.sv
 rtl/units/jun_sn_txdat.sv
+rtl/units/jun_sn_report.sv
+rtl/units/jun_sn_errors.sv
 rtl/units/jun_sn.sv
 rtl/units/jun_tx_arb.sv
 rtl/units/jun_tx.sv

@@ -898,6 +898,19 @@ package jun_pkg;
     logic persist_notice;
   } expect_t;
 
+  // Messages a request has received, and its write data progress
+  typedef struct packed {
+    logic [BEATS_PER_LINE-1:0] beats;
+    logic                      data_notice;
+    logic                      dbid;
+    logic                      dbid_notice;
+    logic                      comp;
+    logic                      comp_cmo;
+    logic                      persist_notice;
+    logic                      data_started;  // steers the write data sequencer only
+    logic                      data_sent;
+  } slot_got_t;
+
   // What a slot keeps of its request, enough to send it again
   typedef struct packed {
     logic [DBUF_LINE_W-1:0]   owner;

@@ -6,4 +6,6 @@ rtl/common/jun_link_rx_stage.sv
 rtl/common/jun_link_tx.sv
 rtl/units/jun_sn_issue.sv
 rtl/units/jun_sn_txdat.sv
+rtl/units/jun_sn_report.sv
+rtl/units/jun_sn_errors.sv
 rtl/units/jun_sn.sv

@@ -118,8 +118,6 @@ module jun_sn
 );
 
   localparam int unsigned SlotSpace = 2 ** SN_SLOT_W;  // slot arrays cover every slot a TxnID names
-  localparam logic [NODE_ID_W-1:0] HomeId = NODE_ID_W'(CFG.hn_node_id);
-  localparam logic [NODE_ID_W-1:0] SnId = NODE_ID_W'(CFG.sn_node_id);
 
   typedef enum logic [2:0] {
     SLOT_FREE   = 3'd0,
@@ -130,21 +128,9 @@ module jun_sn
     SLOT_PARK   = 3'd5   // second failure, line waits for its put-back
   } slot_state_e;
 
-  typedef struct packed {
-    logic [BEATS_PER_LINE-1:0] beats;
-    logic                      data_notice;
-    logic                      dbid;
-    logic                      dbid_notice;
-    logic                      comp;
-    logic                      comp_cmo;
-    logic                      persist_notice;
-    logic                      data_started;
-    logic                      data_sent;
-  } got_t;
-
   // data_started only steers the write data sequencer.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic complete_of(input expect_t expected, input got_t got);
+  function automatic logic complete_of(input expect_t expected, input slot_got_t got);
     return (!expected.read_data || (&got.beats)) && (!expected.data_notice || got.data_notice) &&
         (!expected.dbid || (got.dbid && got.data_sent)) &&
         (!expected.dbid_notice || got.dbid_notice) && (!expected.comp || got.comp) &&
@@ -182,23 +168,11 @@ module jun_sn
     return again;
   endfunction
 
-  function automatic err_report_t protocol_report(
-      input logic [LINE_ADDR_W-1:0] line, input logic [NODE_ID_W-1:0] source,
-      input logic [TXN_ID_W-1:0] txn_id, input proto_reason_e reason, input rx_channel_e channel);
-    err_report_t report;
-    report.err_type = ERR_PROTOCOL;
-    report.severity = SEV_INFO;
-    report.addr     = {line, LINE_OFFSET_W'(0)};
-    report.source   = source;
-    report.syndrome = {channel, reason, txn_id};
-    return report;
-  endfunction
-
   // SLOT STATE
   slot_state_e [SlotSpace-1:0]               state_q;
   logic        [SlotSpace-1:0][SN_GEN_W-1:0] generation_q;
   expect_t     [SlotSpace-1:0]               expect_q;
-  got_t        [SlotSpace-1:0]               got_q;
+  slot_got_t        [SlotSpace-1:0]               got_q;
   slot_info_t  [SlotSpace-1:0]               info_q;
   logic        [SlotSpace-1:0][  DBID_W-1:0] dbid_q;
   resp_err_e   [SlotSpace-1:0]               resp_err_q;
@@ -207,11 +181,13 @@ module jun_sn
   logic        [SlotSpace-1:0]               released_q;   // owner entry released
   logic        [SlotSpace-1:0]               comp_owed_q;  // Comp taken, its event not yet sent
   resp_err_e   [SlotSpace-1:0]               comp_err_q;
-  got_t        [SlotSpace-1:0]               told_q;       // events already sent for the request
+  slot_got_t        [SlotSpace-1:0]               told_q;       // events already sent for the request
   logic        [SlotSpace-1:0]               resent_q;     // second attempt, sent from this slot
   logic        [SlotSpace-1:0]               parked_q;     // put-back done, completion owed
   logic        [SlotSpace-1:0]               free_slot;
   logic        [SlotSpace-1:0]               busy_slot;
+  logic                                      report_valid;  // completion of report_slot taken
+  logic        [SN_SLOT_W-1:0]               report_slot;
 
   always_comb begin
     for (int slot = 0; slot < SlotSpace; slot++) begin
@@ -338,7 +314,7 @@ module jun_sn
   // Read data and data progress are not touched by SN RXRSP.
   // verilator lint_off UNUSEDSIGNAL
   expect_t    rsp_expect;
-  got_t       rsp_got;
+  slot_got_t       rsp_got;
   // verilator lint_on UNUSEDSIGNAL
   logic       rsp_comp;
   logic       rsp_dbid;
@@ -349,7 +325,7 @@ module jun_sn
   logic       rsp_take;
   logic       rsp_keep_dbid;
   logic       rsp_cancel;
-  got_t       rsp_set;
+  slot_got_t       rsp_set;
 
   assign rsp_txn = sn_txn_id_t'(rsp_q.txn_id);
   assign rsp_named  = (rsp_txn.generation >= SN_GEN_W'(SN_GEN_FIRST)) &&
@@ -550,31 +526,6 @@ module jun_sn
     end
   end
 
-  // COMPLETION REPORT
-  logic [    Slots-1:0] report_grant;
-  logic [SN_SLOT_W-1:0] report_slot;
-  logic                 report_valid;
-  logic [    Slots-1:0] done_slots;
-
-  // A slot reports only after its Comp event, so the flow sequencer sees the event first.
-  always_comb begin
-    for (int slot = 0; slot < Slots; slot++) begin
-      done_slots[slot] = (state_q[slot] == SLOT_DONE) && !comp_owed_q[slot];
-    end
-  end
-
-  jun_rr_arb #(
-      .N(Slots)
-  ) u_report_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (done_slots),
-      .advance    (report_valid),
-      .grant      (report_grant),
-      .grant_index(report_slot),
-      .grant_valid(report_valid)
-  );
-
   // LATE COMP EVENTS
   // A Comp that reaches a write before its data has left, CompDBIDResp in particular, counts only
   // once both beats are on SN TXDAT. Its event then goes out in a cycle the SN RXRSP path leaves
@@ -590,10 +541,10 @@ module jun_sn
   logic                 rsp_resent;
   // Only the kinds a write sent again can receive are read.
   // verilator lint_off UNUSEDSIGNAL
-  got_t                 rsp_told;
+  slot_got_t                 rsp_told;
   // verilator lint_on UNUSEDSIGNAL
   logic                 rsp_news;
-  got_t                 rsp_tell;
+  slot_got_t                 rsp_tell;
 
   always_comb begin
     late_slot = '0;
@@ -671,7 +622,7 @@ module jun_sn
       logic released;
       logic retry;
       logic put_back_hit;
-      got_t got_next;
+      slot_got_t got_next;
 
       assign open_hit = open_valid && (alloc_slot == SN_SLOT_W'(slot));
       assign rsp_hit = rsp_take && (rsp_txn.slot == SN_SLOT_W'(slot));
@@ -874,178 +825,84 @@ module jun_sn
     end
   end
 
-  // COMPLETION EVENT
-  logic        report_evict;
-  // A finished request needs neither its write data fields nor its progress bits.
-  // verilator lint_off UNUSEDSIGNAL
-  slot_info_t  report_info;
-  got_t        report_got;
-  // verilator lint_on UNUSEDSIGNAL
-  resp_err_e   report_resp_err;
-  logic        report_failed;
-  logic        report_retry;
-  logic        report_parked;
-  logic        report_home_data;
-  sn_txn_id_t  report_txn;
-  err_report_t failure_report;
+  // COMPLETION REPORT
+  // A slot reports only after its Comp event, so the flow sequencer sees the event first.
+  logic [    Slots-1:0] done_slots;
+  logic                 failure_valid;
+  err_report_t          failure_report;
 
-  assign report_info     = info_q[report_slot];
-  assign report_got      = got_q[report_slot];
-  assign report_resp_err = resp_err_q[report_slot];
-  // The owner kind and the retry come from one-hot selects, because the arbiter and these tests
-  // share a cycle.
   always_comb begin
-    report_evict = 1'b0;
-    report_retry = 1'b0;
     for (int slot = 0; slot < Slots; slot++) begin
-      report_evict |= report_grant[slot] && (info_q[slot].owner >= DBUF_LINE_W'(DBUF_EVICT_BASE));
-      report_retry |= report_grant[slot] && retry_slots[slot];
+      done_slots[slot] = (state_q[slot] == SLOT_DONE) && !comp_owed_q[slot];
     end
   end
 
-  assign report_parked = parked_q[report_slot];
-
-  assign report_failed    = aborted_q[report_slot] || report_resp_err[1];
-  assign report_home_data = expect_q[report_slot].dbid;
-  assign report_txn       = '{generation: generation_q[report_slot], slot: report_slot};
-
-  always_comb begin
-    failure_report.err_type = aborted_q[report_slot] ? ERR_SN_TIMEOUT :
-        ((report_resp_err == RESP_ERR_NDERR) ? ERR_SN_NDERR : ERR_SN_DERR);
-    failure_report.severity = SEV_DEFERRED;
-    failure_report.addr = {report_info.line, LINE_OFFSET_W'(0)};
-    failure_report.source = aborted_q[report_slot] ? HomeId : SnId;
-    failure_report.syndrome = {
-      6'd0,
-      report_home_data && report_info.reissue,
-      report_home_data && !report_info.reissue,
-      report_txn
-    };
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_valid       <= 1'b0;
-      evict_done_valid <= 1'b0;
-      retry_valid      <= 1'b0;
-    end else begin
-      done_valid       <= report_valid && !report_evict && !report_retry;
-      evict_done_valid <= report_valid && report_evict;
-      retry_valid      <= report_valid && report_retry && !report_info.reissue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (report_valid) begin
-      retry_owner    <= report_info.owner;
-      retry_resp_err <= report_resp_err;
-      retry_aborted  <= aborted_q[report_slot];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (report_valid) begin
-      done_owner          <= report_info.owner;
-      done_resp_err       <= report_resp_err;
-      done_aborted        <= aborted_q[report_slot];
-      done_read_data      <= expect_q[report_slot].read_data && (&report_got.beats);
-      done_comp           <= report_got.comp && (!expect_q[report_slot].dbid || report_got.data_sent);
-      done_comp_cmo       <= report_got.comp_cmo;
-      done_dbid_notice    <= report_got.dbid_notice;
-      done_data_notice    <= report_got.data_notice;
-      done_persist_notice <= report_got.persist_notice;
-      done_data_fault     <= data_fault_q[report_slot];
-      done_put_back       <= report_parked;
-      evict_done_index    <= EvictIndexWidth'(report_info.owner - DBUF_LINE_W'(DBUF_EVICT_BASE));
-      evict_done_error    <= report_failed;
-    end
-  end
+  jun_sn_report #(
+      .CFG(CFG)
+  ) u_report (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .done_slots         (done_slots),
+      .generation         (generation_q),
+      .expected           (expect_q),
+      .got                (got_q),
+      .info               (info_q),
+      .resp_err           (resp_err_q),
+      .data_fault         (data_fault_q),
+      .aborted            (aborted_q),
+      .parked             (parked_q),
+      .retry_slots        (retry_slots),
+      .report_valid       (report_valid),
+      .report_slot        (report_slot),
+      .done_valid         (done_valid),
+      .done_owner         (done_owner),
+      .done_resp_err      (done_resp_err),
+      .done_aborted       (done_aborted),
+      .done_read_data     (done_read_data),
+      .done_comp          (done_comp),
+      .done_comp_cmo      (done_comp_cmo),
+      .done_dbid_notice   (done_dbid_notice),
+      .done_data_notice   (done_data_notice),
+      .done_persist_notice(done_persist_notice),
+      .done_data_fault    (done_data_fault),
+      .done_put_back      (done_put_back),
+      .retry_valid        (retry_valid),
+      .retry_owner        (retry_owner),
+      .retry_resp_err     (retry_resp_err),
+      .retry_aborted      (retry_aborted),
+      .evict_done_valid   (evict_done_valid),
+      .evict_done_index   (evict_done_index),
+      .evict_done_error   (evict_done_error),
+      .failure_valid      (failure_valid),
+      .failure_report     (failure_report)
+  );
 
   // ERROR REPORTS
-  // 0: SN RXRSP protocol errors and direct data faults, 1: SN RXDAT protocol errors,
-  // 2: poisoned read data, 3: failed requests.
-  logic          rsp_error;
-  proto_reason_e rsp_reason;
-  logic          rsp_fault;
-  logic          dat_error;
-  proto_reason_e dat_reason;
-  logic          poison_error;
-
-  always_comb begin
-    rsp_error = rsp_valid_q && !rsp_take;
-    if (rsp_q.opcode == RSP_LCRD_RETURN) begin
-      rsp_reason = PROTO_OPCODE_ZERO;
-    end else if (!rsp_named) begin
-      rsp_reason = PROTO_UNKNOWN_ID;
-    end else if (!rsp_live) begin
-      rsp_reason = PROTO_DEAD_SLOT;
-    end else if (rsp_notice && !rsp_kind_ok) begin
-      rsp_reason = PROTO_BAD_FIELD;
-    end else begin
-      rsp_reason = PROTO_UNEXPECTED;
-    end
-    rsp_fault = rsp_take && rsp_comp && rsp_q.data_fault;
-
-    dat_error = dat_valid_q && !dat_take;
-    if (dat_q.opcode == DAT_LCRD_RETURN) begin
-      dat_reason = PROTO_OPCODE_ZERO;
-    end else if (!dat_named) begin
-      dat_reason = PROTO_UNKNOWN_ID;
-    end else if (!dat_live) begin
-      dat_reason = PROTO_DEAD_SLOT;
-    end else begin
-      dat_reason = PROTO_UNEXPECTED;
-    end
-    poison_error = dat_take && (dat_q.poison != '0);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      error_valid <= '0;
-    end else begin
-      error_valid <= {
-        report_valid && report_failed && !report_parked,
-        poison_error,
-        dat_error,
-        rsp_error || rsp_fault
-      };
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rsp_fault) begin
-      error_report[0] <= '{
-          err_type: ERR_DIRECT_DATA,
-          severity: SEV_DEFERRED,
-          addr: {info_q[rsp_txn.slot].line, LINE_OFFSET_W'(0)},
-          source: rsp_q.src_id,
-          syndrome: {8'd0, rsp_q.txn_id}
-      };
-    end else begin
-      error_report[0] <= protocol_report(
-          rsp_live ? info_q[rsp_txn.slot].line : '0,
-          rsp_q.src_id,
-          rsp_q.txn_id,
-          rsp_reason,
-          CHAN_SN_RXRSP
-      );
-    end
-    error_report[1] <= protocol_report(
-        dat_live ? info_q[dat_txn.slot].line : '0,
-        dat_q.src_id,
-        dat_q.txn_id,
-        dat_reason,
-        CHAN_SN_RXDAT
-    );
-    error_report[2] <= '{
-        err_type: ERR_POISON,
-        severity: SEV_DEFERRED,
-        addr: {info_q[dat_txn.slot].line, LINE_OFFSET_W'(0)},
-        source: dat_q.src_id,
-        syndrome: {10'd0, 1'b1, dat_q.beat, dat_q.poison}
-    };
-    error_report[3] <= failure_report;
-  end
+  jun_sn_errors #(
+      .rsp_flit_t(rsp_flit_t),
+      .dat_flit_t(dat_flit_t)
+  ) u_errors (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rsp_valid     (rsp_valid_q),
+      .rsp           (rsp_q),
+      .rsp_take      (rsp_take),
+      .rsp_named     (rsp_named),
+      .rsp_live      (rsp_live),
+      .rsp_bad_kind  (rsp_notice && !rsp_kind_ok),
+      .rsp_comp      (rsp_comp),
+      .rsp_line      (info_q[rsp_txn.slot].line),
+      .dat_valid     (dat_valid_q),
+      .dat           (dat_q),
+      .dat_take      (dat_take),
+      .dat_named     (dat_named),
+      .dat_live      (dat_live),
+      .dat_line      (info_q[dat_txn.slot].line),
+      .failure_valid (failure_valid),
+      .failure_report(failure_report),
+      .error_valid   (error_valid),
+      .error_report  (error_report)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -1066,10 +923,6 @@ module jun_sn
   abort_cancel_taken :
   assert property (abort_cancel |-> abort_taken[abort_pick])
   else $error("jun_sn: cancel for slot %0d whose abort was not taken", abort_pick);
-
-  one_completion :
-  assert property (!(done_valid && evict_done_valid))
-  else $error("jun_sn: completion reported to two owners");
 
   write_after_ready :
   assert property (dbuf_write_valid |-> $past(dbuf_write_ready, 2))
