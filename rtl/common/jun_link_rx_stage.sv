@@ -62,9 +62,7 @@ module jun_link_rx_stage #(
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  taken_follows_pop :
+  default disable iff (!rst_n); taken_follows_pop :
   assert property (taken_valid == $past(pop))
   else $error("jun_link_rx_stage: taken flit without a pop");
 

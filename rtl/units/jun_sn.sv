@@ -104,7 +104,7 @@ module jun_sn
     output logic                   put_back_valid,
     output logic [DBUF_LINE_W-1:0] put_back_owner,
     output logic [LINE_ADDR_W-1:0] put_back_line,
-    input  logic                   put_back_done,  // line placed in the SLC, or dropped
+    input  logic                   put_back_done,   // line placed in the SLC, or dropped
 
     // Watchdog, one wait per slot
     output logic [Slots-1:0] wait_start,
@@ -172,18 +172,18 @@ module jun_sn
   slot_state_e [SlotSpace-1:0]               state_q;
   logic        [SlotSpace-1:0][SN_GEN_W-1:0] generation_q;
   expect_t     [SlotSpace-1:0]               expect_q;
-  slot_got_t        [SlotSpace-1:0]               got_q;
+  slot_got_t   [SlotSpace-1:0]               got_q;
   slot_info_t  [SlotSpace-1:0]               info_q;
   logic        [SlotSpace-1:0][  DBID_W-1:0] dbid_q;
   resp_err_e   [SlotSpace-1:0]               resp_err_q;
   logic        [SlotSpace-1:0]               data_fault_q;
   logic        [SlotSpace-1:0]               aborted_q;
-  logic        [SlotSpace-1:0]               released_q;   // owner entry released
+  logic        [SlotSpace-1:0]               released_q;  // owner entry released
   logic        [SlotSpace-1:0]               comp_owed_q;  // Comp taken, its event not yet sent
   resp_err_e   [SlotSpace-1:0]               comp_err_q;
-  slot_got_t        [SlotSpace-1:0]               told_q;       // events already sent for the request
-  logic        [SlotSpace-1:0]               resent_q;     // second attempt, sent from this slot
-  logic        [SlotSpace-1:0]               parked_q;     // put-back done, completion owed
+  slot_got_t   [SlotSpace-1:0]               told_q;  // events already sent for the request
+  logic        [SlotSpace-1:0]               resent_q;  // second attempt, sent from this slot
+  logic        [SlotSpace-1:0]               parked_q;  // put-back done, completion owed
   logic        [SlotSpace-1:0]               free_slot;
   logic        [SlotSpace-1:0]               busy_slot;
   logic                                      report_valid;  // completion of report_slot taken
@@ -314,7 +314,7 @@ module jun_sn
   // Read data and data progress are not touched by SN RXRSP.
   // verilator lint_off UNUSEDSIGNAL
   expect_t    rsp_expect;
-  slot_got_t       rsp_got;
+  slot_got_t  rsp_got;
   // verilator lint_on UNUSEDSIGNAL
   logic       rsp_comp;
   logic       rsp_dbid;
@@ -325,7 +325,7 @@ module jun_sn
   logic       rsp_take;
   logic       rsp_keep_dbid;
   logic       rsp_cancel;
-  slot_got_t       rsp_set;
+  slot_got_t  rsp_set;
 
   assign rsp_txn = sn_txn_id_t'(rsp_q.txn_id);
   assign rsp_named  = (rsp_txn.generation >= SN_GEN_W'(SN_GEN_FIRST)) &&
@@ -531,19 +531,19 @@ module jun_sn
   // once both beats are on SN TXDAT. Its event then goes out in a cycle the SN RXRSP path leaves
   // free, and SN RXRSP is held while one waits, so it waits at most one cycle. A write sent again
   // reports only the kinds of event that its first attempt did not.
-  logic [SlotSpace-1:0] late_ready;
-  logic                 late_any;
-  logic [SN_SLOT_W-1:0] late_slot;
-  logic                 rsp_event;
-  logic                 late_emit;
-  logic                 rsp_for_flow;
-  logic                 rsp_comp_now;
-  logic                 rsp_resent;
+  logic      [SlotSpace-1:0] late_ready;
+  logic                      late_any;
+  logic      [SN_SLOT_W-1:0] late_slot;
+  logic                      rsp_event;
+  logic                      late_emit;
+  logic                      rsp_for_flow;
+  logic                      rsp_comp_now;
+  logic                      rsp_resent;
   // Only the kinds a write sent again can receive are read.
   // verilator lint_off UNUSEDSIGNAL
   slot_got_t                 rsp_told;
   // verilator lint_on UNUSEDSIGNAL
-  logic                 rsp_news;
+  logic                      rsp_news;
   slot_got_t                 rsp_tell;
 
   always_comb begin
@@ -556,15 +556,15 @@ module jun_sn
     end
   end
 
-  assign late_any     = (late_ready != '0);
+  assign late_any = (late_ready != '0);
   assign rsp_for_flow = info_q[rsp_txn.slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE);
   assign rsp_comp_now = rsp_comp && (!rsp_expect.dbid || rsp_got.data_sent);
-  assign rsp_resent   = resent_q[rsp_txn.slot];
-  assign rsp_told     = told_q[rsp_txn.slot];
+  assign rsp_resent = resent_q[rsp_txn.slot];
+  assign rsp_told = told_q[rsp_txn.slot];
   assign rsp_news     = (rsp_comp_now && !rsp_told.comp) || (rsp_cmo && !rsp_told.comp_cmo) ||
       (rsp_set.persist_notice && !rsp_told.persist_notice);
-  assign rsp_event    = rsp_take && rsp_for_flow && (!rsp_resent || rsp_news);
-  assign late_emit    = late_any && !rsp_event;
+  assign rsp_event = rsp_take && rsp_for_flow && (!rsp_resent || rsp_news);
+  assign late_emit = late_any && !rsp_event;
   assign rsp_in_ready = cancel_room && !late_any;
 
   always_comb begin
@@ -702,7 +702,7 @@ module jun_sn
             released_q[slot] <= 1'b1;
           end
           if (late_emit && (late_slot == SN_SLOT_W'(slot))) begin
-            comp_owed_q[slot]  <= 1'b0;
+            comp_owed_q[slot] <= 1'b0;
             told_q[slot].comp <= 1'b1;
           end
           if (rsp_event && rsp_hit) begin
@@ -827,9 +827,9 @@ module jun_sn
 
   // COMPLETION REPORT
   // A slot reports only after its Comp event, so the flow sequencer sees the event first.
-  logic [    Slots-1:0] done_slots;
-  logic                 failure_valid;
-  err_report_t          failure_report;
+  logic        [Slots-1:0] done_slots;
+  logic                    failure_valid;
+  err_report_t             failure_report;
 
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin

@@ -11,27 +11,27 @@ module jun_sn_errors
     input logic rst_n,
 
     // SN RXRSP message and its match
-    input logic                   rsp_valid,
+    input logic                        rsp_valid,
     // Only the fields that a report names are read.
     // verilator lint_off UNUSEDSIGNAL
-    input rsp_flit_t              rsp,
+    input rsp_flit_t                   rsp,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                   rsp_take,
-    input logic                   rsp_named,      // TxnID names a slot of this build
-    input logic                   rsp_live,       // and that slot waits on this generation
-    input logic                   rsp_bad_kind,   // SnNotice of no known kind
-    input logic                   rsp_comp,
-    input logic [LINE_ADDR_W-1:0] rsp_line,
+    input logic                        rsp_take,
+    input logic                        rsp_named,     // TxnID names a slot of this build
+    input logic                        rsp_live,      // and that slot waits on this generation
+    input logic                        rsp_bad_kind,  // SnNotice of no known kind
+    input logic                        rsp_comp,
+    input logic      [LINE_ADDR_W-1:0] rsp_line,
 
     // SN RXDAT beat and its match
-    input logic                   dat_valid,
+    input logic                        dat_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input dat_flit_t              dat,
+    input dat_flit_t                   dat,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                   dat_take,
-    input logic                   dat_named,
-    input logic                   dat_live,
-    input logic [LINE_ADDR_W-1:0] dat_line,
+    input logic                        dat_take,
+    input logic                        dat_named,
+    input logic                        dat_live,
+    input logic      [LINE_ADDR_W-1:0] dat_line,
 
     // Failed request, from the completion report
     input logic        failure_valid,
@@ -110,9 +110,8 @@ module jun_sn_errors
           syndrome: {8'd0, rsp.txn_id}
       };
     end else begin
-      error_report[0] <= protocol_report(
-          rsp_live ? rsp_line : '0, rsp.src_id, rsp.txn_id, rsp_reason, CHAN_SN_RXRSP
-      );
+      error_report[0] <= protocol_report(rsp_live ? rsp_line : '0, rsp.src_id, rsp.txn_id,
+                                         rsp_reason, CHAN_SN_RXRSP);
     end
     error_report[1] <= protocol_report(
         dat_live ? dat_line : '0, dat.src_id, dat.txn_id, dat_reason, CHAN_SN_RXDAT
@@ -133,9 +132,7 @@ module jun_sn_errors
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  take_is_live :
+  default disable iff (!rst_n); take_is_live :
   assert property (rsp_take |-> rsp_valid && rsp_live)
   else $error("jun_sn_errors: SN response taken by no live slot");
 

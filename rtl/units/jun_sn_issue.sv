@@ -26,9 +26,9 @@ module jun_sn_issue
     input  logic                       evict_write_reissue,
 
     // Failed writes sent again from their own slot
-    input  logic                   resend_valid,
-    input  logic       [SN_SLOT_W-1:0] resend_slot,
-    input  slot_info_t             resend_info,
+    input logic                       resend_valid,
+    input logic       [SN_SLOT_W-1:0] resend_slot,
+    input slot_info_t                 resend_info,
 
     // Slot table
     input  logic       [SlotSpace-1:0]               free_slot,
@@ -50,10 +50,10 @@ module jun_sn_issue
   localparam logic [SIZE_W-1:0] LineSize = SIZE_W'(LINE_OFFSET_W);
 
   // SLOT CHOICE
-  logic                 any_free;
-  logic                 link_ready;
-  logic [SN_SLOT_W-1:0] free_pick;
-  sn_txn_id_t           open_txn;
+  logic                       any_free;
+  logic                       link_ready;
+  logic       [SN_SLOT_W-1:0] free_pick;
+  sn_txn_id_t                 open_txn;
 
   always_comb begin
     free_pick = '0;

@@ -20,7 +20,7 @@ module jun_sn_report
     input logic       [SlotSpace-1:0]               data_fault,
     input logic       [SlotSpace-1:0]               aborted,
     input logic       [SlotSpace-1:0]               parked,
-    input logic       [SlotSpace-1:0]               retry_slots,  // failed write to send again
+    input logic       [SlotSpace-1:0]               retry_slots, // failed write to send again
 
     output logic                 report_valid,
     output logic [SN_SLOT_W-1:0] report_slot,
@@ -140,22 +140,22 @@ module jun_sn_report
 
   always_ff @(posedge clk) begin
     if (report_valid) begin
-      done_owner          <= report_info.owner;
-      done_resp_err       <= report_resp_err;
-      done_aborted        <= aborted[report_slot];
-      done_read_data      <= expected[report_slot].read_data && (&report_got.beats);
-      done_comp           <= report_got.comp && (!expected[report_slot].dbid || report_got.data_sent);
-      done_comp_cmo       <= report_got.comp_cmo;
-      done_dbid_notice    <= report_got.dbid_notice;
-      done_data_notice    <= report_got.data_notice;
+      done_owner <= report_info.owner;
+      done_resp_err <= report_resp_err;
+      done_aborted <= aborted[report_slot];
+      done_read_data <= expected[report_slot].read_data && (&report_got.beats);
+      done_comp <= report_got.comp && (!expected[report_slot].dbid || report_got.data_sent);
+      done_comp_cmo <= report_got.comp_cmo;
+      done_dbid_notice <= report_got.dbid_notice;
+      done_data_notice <= report_got.data_notice;
       done_persist_notice <= report_got.persist_notice;
-      done_data_fault     <= data_fault[report_slot];
-      done_put_back       <= report_parked;
-      retry_owner         <= report_info.owner;
-      retry_resp_err      <= report_resp_err;
-      retry_aborted       <= aborted[report_slot];
-      evict_done_index    <= EvictIndexWidth'(report_info.owner - DBUF_LINE_W'(DBUF_EVICT_BASE));
-      evict_done_error    <= report_failed;
+      done_data_fault <= data_fault[report_slot];
+      done_put_back <= report_parked;
+      retry_owner <= report_info.owner;
+      retry_resp_err <= report_resp_err;
+      retry_aborted <= aborted[report_slot];
+      evict_done_index <= EvictIndexWidth'(report_info.owner - DBUF_LINE_W'(DBUF_EVICT_BASE));
+      evict_done_error <= report_failed;
     end
   end
 
@@ -165,9 +165,7 @@ module jun_sn_report
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  report_of_done :
+  default disable iff (!rst_n); report_of_done :
   assert property (report_valid |-> done_slots[report_slot])
   else $error("jun_sn_report: slot %0d reported while not finished", report_slot);
 

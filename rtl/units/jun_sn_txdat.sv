@@ -25,7 +25,7 @@ module jun_sn_txdat
     input  logic              cancel_valid,
     input  logic [DBID_W-1:0] cancel_dbid,
     output logic              cancel_ready,
-    output logic              cancel_room,  // two places free
+    output logic              cancel_room,   // two places free
 
     // Last beat of a write handed to the link
     output logic       sent_valid,

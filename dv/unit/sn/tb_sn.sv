@@ -39,73 +39,73 @@ module tb_sn;
   endfunction
 
   // DUT PORTS
-  logic                                sn_txreq_flit_valid;
-  req_flit_t                           sn_txreq_flit;
-  logic                                sn_txreq_credit_return;
-  logic                                sn_txdat_flit_valid;
-  dat_flit_t                           sn_txdat_flit;
-  logic                                sn_txdat_credit_return;
-  logic                                sn_rxrsp_flit_valid;
-  rsp_flit_t                           sn_rxrsp_flit;
-  logic                                sn_rxrsp_credit_return;
-  logic                                sn_rxdat_flit_valid;
-  dat_flit_t                           sn_rxdat_flit;
-  logic                                sn_rxdat_credit_return;
-  logic                                req_valid;
-  logic                                req_ready;
-  sn_req_t                             req;
-  logic        [         TXN_ID_W-1:0] req_txn_id;
-  logic                                owner_release_valid;
-  logic        [          ENTRY_W-1:0] owner_release_entry;
-  logic                                evict_write_valid;
-  logic                                evict_write_ready;
-  logic        [  EvictIndexWidth-1:0] evict_write_index;
-  logic        [      LINE_ADDR_W-1:0] evict_write_line;
-  logic                                evict_done_valid;
-  logic        [  EvictIndexWidth-1:0] evict_done_index;
-  logic                                evict_done_error;
-  logic                                dbuf_read_valid;
-  logic        [      DBUF_LINE_W-1:0] dbuf_read_line;
-  logic                                dbuf_read_beat;
-  logic                                dbuf_read_rsp_valid;
-  dbuf_beat_t                          dbuf_read_data;
-  logic                                dbuf_write_valid;
-  dbuf_write_t                         dbuf_write;
-  logic                                event_valid;
-  logic        [      DBUF_LINE_W-1:0] event_owner;
-  logic                                event_comp;
-  logic                                event_dbid;
-  logic                                event_comp_cmo;
-  logic                                event_dbid_notice;
-  logic                                event_data_notice;
-  logic                                event_persist_notice;
-  resp_err_e                           event_resp_err;
-  logic                                event_data_fault;
-  logic                                done_valid;
-  logic        [      DBUF_LINE_W-1:0] done_owner;
-  resp_err_e                           done_resp_err;
-  logic                                done_aborted;
-  logic                                done_read_data;
-  logic                                done_comp;
-  logic                                done_comp_cmo;
-  logic                                done_dbid_notice;
-  logic                                done_data_notice;
-  logic                                done_persist_notice;
-  logic                                done_data_fault;
-  logic                                done_put_back;
-  logic                                retry_valid;
-  logic        [      DBUF_LINE_W-1:0] retry_owner;
-  resp_err_e                           retry_resp_err;
-  logic                                retry_aborted;
-  logic                                put_back_valid;
-  logic        [      DBUF_LINE_W-1:0] put_back_owner;
-  logic        [      LINE_ADDR_W-1:0] put_back_line;
-  logic                                put_back_done;
-  logic        [            Slots-1:0] wait_start;
-  logic        [            Slots-1:0] wait_stop;
-  logic        [        SN_SLOT_W:0]   free_slots;
-  logic        [                  3:0] error_valid;
-  err_report_t [                  3:0] error_report;
+  logic                              sn_txreq_flit_valid;
+  req_flit_t                         sn_txreq_flit;
+  logic                              sn_txreq_credit_return;
+  logic                              sn_txdat_flit_valid;
+  dat_flit_t                         sn_txdat_flit;
+  logic                              sn_txdat_credit_return;
+  logic                              sn_rxrsp_flit_valid;
+  rsp_flit_t                         sn_rxrsp_flit;
+  logic                              sn_rxrsp_credit_return;
+  logic                              sn_rxdat_flit_valid;
+  dat_flit_t                         sn_rxdat_flit;
+  logic                              sn_rxdat_credit_return;
+  logic                              req_valid;
+  logic                              req_ready;
+  sn_req_t                           req;
+  logic        [       TXN_ID_W-1:0] req_txn_id;
+  logic                              owner_release_valid;
+  logic        [        ENTRY_W-1:0] owner_release_entry;
+  logic                              evict_write_valid;
+  logic                              evict_write_ready;
+  logic        [EvictIndexWidth-1:0] evict_write_index;
+  logic        [    LINE_ADDR_W-1:0] evict_write_line;
+  logic                              evict_done_valid;
+  logic        [EvictIndexWidth-1:0] evict_done_index;
+  logic                              evict_done_error;
+  logic                              dbuf_read_valid;
+  logic        [    DBUF_LINE_W-1:0] dbuf_read_line;
+  logic                              dbuf_read_beat;
+  logic                              dbuf_read_rsp_valid;
+  dbuf_beat_t                        dbuf_read_data;
+  logic                              dbuf_write_valid;
+  dbuf_write_t                       dbuf_write;
+  logic                              event_valid;
+  logic        [    DBUF_LINE_W-1:0] event_owner;
+  logic                              event_comp;
+  logic                              event_dbid;
+  logic                              event_comp_cmo;
+  logic                              event_dbid_notice;
+  logic                              event_data_notice;
+  logic                              event_persist_notice;
+  resp_err_e                         event_resp_err;
+  logic                              event_data_fault;
+  logic                              done_valid;
+  logic        [    DBUF_LINE_W-1:0] done_owner;
+  resp_err_e                         done_resp_err;
+  logic                              done_aborted;
+  logic                              done_read_data;
+  logic                              done_comp;
+  logic                              done_comp_cmo;
+  logic                              done_dbid_notice;
+  logic                              done_data_notice;
+  logic                              done_persist_notice;
+  logic                              done_data_fault;
+  logic                              done_put_back;
+  logic                              retry_valid;
+  logic        [    DBUF_LINE_W-1:0] retry_owner;
+  resp_err_e                         retry_resp_err;
+  logic                              retry_aborted;
+  logic                              put_back_valid;
+  logic        [    DBUF_LINE_W-1:0] put_back_owner;
+  logic        [    LINE_ADDR_W-1:0] put_back_line;
+  logic                              put_back_done;
+  logic        [          Slots-1:0] wait_start;
+  logic        [          Slots-1:0] wait_stop;
+  logic        [        SN_SLOT_W:0] free_slots;
+  logic        [                3:0] error_valid;
+  err_report_t [                3:0] error_report;
 
   jun_sn #(
       .CFG(Cfg)
@@ -299,11 +299,11 @@ module tb_sn;
     if (rst_n && event_valid && (event_comp || event_comp_cmo || event_dbid_notice ||
                                  event_data_notice || event_persist_notice)) begin
       events.push_back('{cycle, event_owner, event_comp, event_comp_cmo, event_dbid_notice,
-                         event_data_notice, event_persist_notice, event_resp_err});
+                       event_data_notice, event_persist_notice, event_resp_err});
     end
     if (rst_n && done_valid) begin
       dones.push_back('{cycle, done_owner, done_resp_err, done_comp, done_comp_cmo,
-                        done_dbid_notice, done_data_notice, done_persist_notice, done_put_back});
+                      done_dbid_notice, done_data_notice, done_persist_notice, done_put_back});
     end
     if (rst_n && error_valid[3]) failures.push_back(error_report[3]);
     if (rst_n && error_valid[0]) protocol_errors.push_back(error_report[0]);
@@ -313,7 +313,7 @@ module tb_sn;
 
   // HELPERS
   task automatic issue(input sn_req_t request, output logic [TXN_ID_W-1:0] txn_id);
-    req   <= request;
+    req <= request;
     req_valid <= 1'b1;
     do @(posedge clk); while (!req_ready);
     txn_id = req_txn_id;
@@ -367,8 +367,8 @@ module tb_sn;
   endtask
 
   // The two beats of one write, in order, with the buffered data of the owner
-  task automatic take_write_data(input logic [DBID_W-1:0] dbid, input int owner,
-                                 input string what, output int unsigned last_cycle);
+  task automatic take_write_data(input logic [DBID_W-1:0] dbid, input int owner, input string what,
+                                 output int unsigned last_cycle);
     int unsigned start;
     start = cycle;
     while (txdat_seen.size() < 2 && cycle < start + Wait) @(posedge clk);
@@ -378,12 +378,13 @@ module tb_sn;
       dat_flit_t flit;
       flit = txdat_seen.pop_front();
       last_cycle = txdat_cycle.pop_front();
-      check(flit.opcode == NON_COPY_BACK_WR_DATA && flit.txn_id == TXN_ID_W'(dbid) &&
+      check(
+          flit.opcode == NON_COPY_BACK_WR_DATA && flit.txn_id == TXN_ID_W'(dbid) &&
                 flit.beat == beat[0] && flit.tgt_id == SnId && flit.src_id == HomeId,
-            $sformatf("%s: beat %0d opcode %s TxnID %0d", what, beat, flit.opcode.name(),
-                      flit.txn_id));
-      check(flit.data == pattern(DBUF_LINE_W'(owner), beat[0]).data,
-            $sformatf("%s: beat %0d data is not the owner's buffer line", what, beat));
+          $sformatf("%s: beat %0d opcode %s TxnID %0d", what, beat, flit.opcode.name(), flit.txn_id
+          ));
+      check(flit.data == pattern(DBUF_LINE_W'(owner), beat[0]).data, $sformatf(
+            "%s: beat %0d data is not the owner's buffer line", what, beat));
     end
   endtask
 
@@ -413,8 +414,12 @@ module tb_sn;
         found = 1;
         at = record.cycle;
         check(record.resp_err == resp_err, $sformatf(
-              "%s: %s event RespErr %s, expected %s", what, kind, record.resp_err.name(),
-              resp_err.name()));
+              "%s: %s event RespErr %s, expected %s",
+              what,
+              kind,
+              record.resp_err.name(),
+              resp_err.name()
+              ));
       end else begin
         @(posedge clk);
       end
@@ -454,19 +459,18 @@ module tb_sn;
 
   function automatic void check_request(input req_flit_t flit, input req_opcode_e opcode,
                                         input logic [LINE_ADDR_W-1:0] line, input logic dwt,
-                                        input logic direct, input int owner,
-                                        input string what);
-    check(flit.opcode == opcode, $sformatf("%s: opcode %s, expected %s", what, flit.opcode.name(),
-                                           opcode.name()));
+                                        input logic direct, input int owner, input string what);
+    check(flit.opcode == opcode, $sformatf(
+          "%s: opcode %s, expected %s", what, flit.opcode.name(), opcode.name()));
     check(flit.addr == {line, LINE_OFFSET_W'(0)} && flit.tgt_id == SnId && flit.src_id == HomeId,
           $sformatf("%s: address or node IDs", what));
     check(flit.do_dwt == dwt, $sformatf("%s: DoDWT %0d", what, flit.do_dwt));
     if (direct) begin
-      check(flit.return_nid == Requester && flit.return_txn_id == TXN_ID_W'(owner + 1),
-            $sformatf("%s: return IDs are not the requester's", what));
+      check(flit.return_nid == Requester && flit.return_txn_id == TXN_ID_W'(owner + 1), $sformatf(
+            "%s: return IDs are not the requester's", what));
     end else begin
-      check(flit.return_nid == HomeId && flit.return_txn_id == flit.txn_id,
-            $sformatf("%s: return IDs are not Home's", what));
+      check(flit.return_nid == HomeId && flit.return_txn_id == flit.txn_id, $sformatf(
+            "%s: return IDs are not Home's", what));
     end
     check(flit.txn_id >= TXN_ID_W'(64), $sformatf("%s: TxnID %0d below 64", what, flit.txn_id));
   endfunction
@@ -489,19 +493,20 @@ module tb_sn;
     send_rsp(COMP, flit.txn_id, resp_err, '0, '0);
     expect_event(owner, "comp", resp_err, what, at);
     expect_done(owner, resp_err, what, record);
-    check(record.comp && !record.comp_cmo && !record.persist_notice,
-          $sformatf("%s: completion flags", what));
+    check(record.comp && !record.comp_cmo && !record.persist_notice, $sformatf(
+          "%s: completion flags", what));
     if (resp_err != RESP_ERR_OK) begin
       settle(2);
       check(failures.size() == 1, $sformatf("%s: %0d failure records", what, failures.size()));
       if (failures.size() > 0) begin
         err_report_t report;
         report = failures.pop_front();
-        check(report.err_type == ((resp_err == RESP_ERR_NDERR) ? ERR_SN_NDERR : ERR_SN_DERR) &&
+        check(
+            report.err_type == ((resp_err == RESP_ERR_NDERR) ? ERR_SN_NDERR : ERR_SN_DERR) &&
                   report.addr == {LINE_ADDR_W'(owner * 3 + 100), LINE_OFFSET_W'(0)} &&
                   report.source == SnId && report.syndrome[9:8] == 2'b00 &&
                   report.syndrome[7:0] == flit.txn_id,
-              $sformatf("%s: failure record", what));
+            $sformatf("%s: failure record", what));
       end
     end
     expect_quiet(what);
@@ -557,15 +562,15 @@ module tb_sn;
     if (!comp_dbid) send_rsp(COMP, flit.txn_id, resp_err, '0, '0);
     expect_event(12, "comp", resp_err, what, comp_at);
     // CompDBIDResp counts as the write's Comp only once both beats have left.
-    check(comp_at > last_beat, $sformatf("%s: Comp event at %0d, last beat at %0d", what, comp_at,
-                                         last_beat));
+    check(comp_at > last_beat, $sformatf(
+          "%s: Comp event at %0d, last beat at %0d", what, comp_at, last_beat));
     expect_no_done(20, what);
     send_rsp(COMP_CMO, flit.txn_id, RESP_ERR_OK, '0, '0);
     expect_event(12, "cmo", RESP_ERR_OK, what, at);
     if (persist) expect_event(12, "persist", RESP_ERR_OK, what, at);
     expect_done(12, resp_err, what, record);
-    check(record.comp && record.comp_cmo && record.persist_notice == persist,
-          $sformatf("%s: completion flags", what));
+    check(record.comp && record.comp_cmo && record.persist_notice == persist, $sformatf(
+          "%s: completion flags", what));
     expect_quiet(what);
   endtask
 
@@ -603,8 +608,8 @@ module tb_sn;
     settle(2);
     check(txdat_seen.size() == 0, $sformatf("%s: Home sent data for a DWT write", what));
     if (resp_err != RESP_ERR_OK) begin
-      check(failures.size() == 1 && failures[0].syndrome[9:8] == 2'b00,
-            $sformatf("%s: one failure record without reissue bits", what));
+      check(failures.size() == 1 && failures[0].syndrome[9:8] == 2'b00, $sformatf(
+            "%s: one failure record without reissue bits", what));
       void'(failures.pop_front());
     end
     expect_quiet(what);
@@ -647,16 +652,17 @@ module tb_sn;
     // The plain write again, with a new TxnID
     take_txreq(again, what);
     check_request(again, plain, LINE_ADDR_W'(400), 1'b0, 1'b0, 30, what);
-    check(retries.size() == 1 && retries[0] == {1'b0, RESP_ERR_NDERR, DBUF_LINE_W'(30)},
-          $sformatf("%s: first failure not reported", what));
+    check(retries.size() == 1 && retries[0] == {1'b0, RESP_ERR_NDERR, DBUF_LINE_W'(30)}, $sformatf(
+          "%s: first failure not reported", what));
     retries.delete();
     check(again.txn_id != flit.txn_id && again.txn_id[SN_SLOT_W-1:0] == flit.txn_id[SN_SLOT_W-1:0],
           $sformatf("%s: second TxnID %0d after %0d", what, again.txn_id, flit.txn_id));
     check(again.size == flit.size && again.mem_attr == flit.mem_attr && again.qos == flit.qos,
           $sformatf("%s: second request differs", what));
-    check(failures.size() == 1 && failures[0].err_type == ERR_SN_NDERR &&
+    check(
+        failures.size() == 1 && failures[0].err_type == ERR_SN_NDERR &&
               failures[0].syndrome[9:8] == 2'b01 && failures[0].syndrome[7:0] == flit.txn_id,
-          $sformatf("%s: record of the first failure", what));
+        $sformatf("%s: record of the first failure", what));
     void'(failures.pop_front());
     check(dones.size() == 0, $sformatf("%s: completion before the second attempt", what));
 
@@ -666,34 +672,37 @@ module tb_sn;
       int unsigned start;
       start = cycle;
       while (txdat_seen.size() < 2 && cycle < start + Wait) @(posedge clk);
-      check(txdat_seen.size() == 2, $sformatf("%s: %0d WriteDataCancel beats for the old TxnID",
-                                              what, txdat_seen.size()));
+      check(txdat_seen.size() == 2, $sformatf(
+            "%s: %0d WriteDataCancel beats for the old TxnID", what, txdat_seen.size()));
       for (int beat = 0; beat < 2 && txdat_seen.size() > 0; beat++) begin
         dat_flit_t cancel;
         cancel = txdat_seen.pop_front();
         void'(txdat_cycle.pop_front());
-        check(cancel.opcode == WRITE_DATA_CANCEL && cancel.txn_id == TXN_ID_W'(99) &&
+        check(
+            cancel.opcode == WRITE_DATA_CANCEL && cancel.txn_id == TXN_ID_W'(99) &&
                   cancel.beat == beat[0] && cancel.byte_enable == '0,
-              $sformatf("%s: WriteDataCancel beat %0d", what, beat));
+            $sformatf("%s: WriteDataCancel beat %0d", what, beat));
       end
       settle(3);
       check(protocol_errors.size() == 1, $sformatf("%s: late DBIDResp not logged", what));
       protocol_errors.delete();
     end
 
-    send_rsp(COMP_DBID_RESP, again.txn_id,
-             (failures_wanted > 1) ? RESP_ERR_DERR : RESP_ERR_OK, DBID_W'(8), '0);
+    send_rsp(COMP_DBID_RESP, again.txn_id, (failures_wanted > 1) ? RESP_ERR_DERR : RESP_ERR_OK,
+             DBID_W'(8), '0);
     take_write_data(DBID_W'(8), 30, what, last_beat);
     settle(20);
     check(events.size() == 0, $sformatf("%s: second Comp reported again", what));
     if (failures_wanted > 1) begin
-      check(failures.size() == 1 && failures[0].err_type == ERR_SN_DERR &&
+      check(
+          failures.size() == 1 && failures[0].err_type == ERR_SN_DERR &&
                 failures[0].syndrome[9:8] == 2'b10 && failures[0].syndrome[7:0] == again.txn_id,
-            $sformatf("%s: record of the second failure", what));
+          $sformatf("%s: record of the second failure", what));
       void'(failures.pop_front());
-      check(put_back_valid && put_back_owner == DBUF_LINE_W'(30) &&
+      check(
+          put_back_valid && put_back_owner == DBUF_LINE_W'(30) &&
                 put_back_line == LINE_ADDR_W'(400),
-            $sformatf("%s: put-back request", what));
+          $sformatf("%s: put-back request", what));
       expect_no_done(50, what);
       check(put_back_valid, $sformatf("%s: put-back request dropped", what));
       @(posedge clk);
@@ -714,7 +723,7 @@ module tb_sn;
 
   // A failed eviction goes back to the eviction queue, which sends it again itself.
   task automatic eviction_fails();
-    req_flit_t flit;
+    req_flit_t   flit;
     int unsigned last_beat;
     evict_write_index <= EvictIndexWidth'(2);
     evict_write_line  <= LINE_ADDR_W'(500);
@@ -769,8 +778,8 @@ module tb_sn;
       for (int round = 0; round < 3 * Slots; round++) begin
         issue(make_req(CLEAN_SHARED, 41, LINE_ADDR_W'(601), 1'b0, 1'b0), other_id);
         take_txreq(other, what);
-        check(other.txn_id[SN_SLOT_W-1:0] != flit.txn_id[SN_SLOT_W-1:0],
-              $sformatf("%s: slot of the held read reused", what));
+        check(other.txn_id[SN_SLOT_W-1:0] != flit.txn_id[SN_SLOT_W-1:0], $sformatf(
+              "%s: slot of the held read reused", what));
         send_rsp(COMP, other.txn_id, RESP_ERR_OK, '0, '0);
         expect_event(41, "comp", RESP_ERR_OK, what, at);
         expect_done(41, RESP_ERR_OK, what, record);
@@ -810,10 +819,16 @@ module tb_sn;
         dat_flit_t flit;
         flit = txdat_seen.pop_front();
         void'(txdat_cycle.pop_front());
-        check(flit.opcode == WRITE_DATA_CANCEL && flit.txn_id == TXN_ID_W'(taken / 2 + 10) &&
+        check(
+            flit.opcode == WRITE_DATA_CANCEL && flit.txn_id == TXN_ID_W'(taken / 2 + 10) &&
                   flit.beat == taken[0],
-              $sformatf("cancel flood: flit %0d is %s beat %0d for %0d", taken, flit.opcode.name(),
-                        flit.beat, flit.txn_id));
+            $sformatf(
+            "cancel flood: flit %0d is %s beat %0d for %0d",
+            taken,
+            flit.opcode.name(),
+            flit.beat,
+            flit.txn_id
+            ));
         taken++;
       end
     end
