@@ -931,6 +931,43 @@ module jun_sn
   free_count_bounded :
   assert property (free_slots <= FreeWidth'(Slots))
   else $error("jun_sn: %0d free slots", free_slots);
+
+  cancel_never_lost :
+  assert property (cancel_valid |-> cancel_ready)
+  else $error("jun_sn: WriteDataCancel for DBID %0d offered to a full queue", cancel_dbid);
+
+  late_event_waits_one :
+  assert property (late_any && !late_emit |=> late_emit)
+  else $error("jun_sn: late Comp event of slot %0d held back twice", late_slot);
+
+  put_back_held :
+  assert property (put_back_valid && !put_back_done |=> put_back_valid && $stable(
+      {put_back_owner, put_back_line}
+  ))
+  else $error("jun_sn: put-back request of owner %0d dropped or changed", $past(put_back_owner));
+
+  put_back_answered :
+  assert property (put_back_done |-> put_back_valid)
+  else $error("jun_sn: put-back done with no request");
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : gen_slot_checks
+    hold_is_direct_read :
+    assert property (state_q[slot] == SLOT_HOLD |-> expect_q[slot].data_notice)
+    else $error("jun_sn: slot %0d held for a request that is no direct read", slot);
+
+    second_attempt_is_home_write :
+    assert property (state_q[slot] inside {SLOT_RESEND, SLOT_PARK} |-> expect_q[slot].dbid &&
+                     info_q[slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE))
+    else $error("jun_sn: slot %0d sends again a request that carries no data of Home", slot);
+
+    generation_held :
+    assert property (!(state_q[slot] inside {SLOT_FREE, SLOT_RESEND}) && $past(
+        state_q[slot]
+    ) != SLOT_FREE |-> $stable(
+        generation_q[slot]
+    ))
+    else $error("jun_sn: generation of slot %0d moved while the slot is in use", slot);
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 
