@@ -7,6 +7,7 @@ rtl/common/jun_secded_dec.sv
 rtl/common/jun_ram_sp.sv
 rtl/common/jun_ram_1r1w.sv
 rtl/common/jun_link_rx.sv
+rtl/common/jun_link_rx_stage.sv
 rtl/common/jun_link_tx.sv
 rtl/common/jun_reset_sync.sv
 rtl/units/jun_rxreq.sv
@@ -26,6 +27,8 @@ rtl/units/jun_dbuf.sv
 rtl/units/jun_snp.sv
 rtl/units/jun_sn_issue.sv
 rtl/units/jun_sn_txdat.sv
+rtl/units/jun_sn_report.sv
+rtl/units/jun_sn_errors.sv
 rtl/units/jun_sn.sv
 rtl/units/jun_tx_arb.sv
 rtl/units/jun_tx.sv

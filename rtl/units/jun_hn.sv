@@ -435,6 +435,14 @@ module jun_hn
   logic sn_done_data_notice;
   logic sn_done_persist_notice;
   logic sn_done_data_fault;
+  logic sn_done_put_back;
+  logic sn_retry_valid;
+  logic [DBUF_LINE_W-1:0] sn_retry_owner;
+  resp_err_e sn_retry_resp_err;
+  logic sn_retry_aborted;
+  logic sn_put_back_valid;
+  logic [DBUF_LINE_W-1:0] sn_put_back_owner;
+  logic [LINE_ADDR_W-1:0] sn_put_back_line;
   // verilator lint_on UNUSEDSIGNAL
   logic sn_event_dbid_notice;
   logic sn_event_data_notice;
@@ -1058,6 +1066,8 @@ module jun_hn
       .req                   (sn_req),
       .req_reissue           (1'b0),
       .req_txn_id            (sn_req_txn_id),
+      .owner_release_valid   (release_valid),
+      .owner_release_entry   (release_entry),
       .evict_write_valid     (evict_write_valid),
       .evict_write_ready     (evict_write_ready),
       .evict_write_index     (evict_write_index),
@@ -1096,6 +1106,15 @@ module jun_hn
       .done_data_notice      (sn_done_data_notice),
       .done_persist_notice   (sn_done_persist_notice),
       .done_data_fault       (sn_done_data_fault),
+      .done_put_back         (sn_done_put_back),
+      .retry_valid           (sn_retry_valid),
+      .retry_owner           (sn_retry_owner),
+      .retry_resp_err        (sn_retry_resp_err),
+      .retry_aborted         (sn_retry_aborted),
+      .put_back_valid        (sn_put_back_valid),
+      .put_back_owner        (sn_put_back_owner),
+      .put_back_line         (sn_put_back_line),
+      .put_back_done         (1'b0),
       .wait_start            (sn_wait_start),
       .wait_stop             (sn_wait_stop),
       .wait_abort            (sn_wait_abort),

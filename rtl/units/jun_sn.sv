@@ -42,6 +42,10 @@ module jun_sn
     input  logic    req_reissue,  // second attempt of a failed write
     output logic    [TXN_ID_W-1:0] req_txn_id,  // SN TxnID of the request taken with req_ready
 
+    // Tracker entry releases, which free the slots of direct reads
+    input logic               owner_release_valid,
+    input logic [ENTRY_W-1:0] owner_release_entry,
+
     // Eviction queue write-backs
     input  logic                       evict_write_valid,
     output logic                       evict_write_ready,
@@ -66,7 +70,7 @@ module jun_sn
     // Response events
     output logic event_valid,
     output logic [DBUF_LINE_W-1:0] event_owner,
-    output logic event_comp,  // Comp or CompDBIDResp
+    output logic event_comp,  // Comp, counted once the write data has left
     output logic event_dbid,  // DBID response to Home, data follows
     output logic event_comp_cmo,
     output logic event_dbid_notice,  // requester got the SN's DBIDResp
@@ -87,6 +91,20 @@ module jun_sn
     output logic                        done_data_notice,
     output logic                        done_persist_notice,
     output logic                        done_data_fault,
+    output logic                        done_put_back,        // the line went to the SLC poisoned
+
+    // First failure of a write of Home's data, which goes again before its completion
+    output logic                        retry_valid,
+    output logic      [DBUF_LINE_W-1:0] retry_owner,
+    output resp_err_e                   retry_resp_err,
+    output logic                        retry_aborted,
+
+    // Put-back of a line whose write of Home's data failed twice, into the SLC as poisoned. The
+    // owner number is also the buffer line that holds the data.
+    output logic                   put_back_valid,
+    output logic [DBUF_LINE_W-1:0] put_back_owner,
+    output logic [LINE_ADDR_W-1:0] put_back_line,
+    input  logic                   put_back_done,   // line placed in the SLC, or dropped
 
     // Watchdog, one wait per slot
     output logic [Slots-1:0] wait_start,
@@ -100,30 +118,19 @@ module jun_sn
 );
 
   localparam int unsigned SlotSpace = 2 ** SN_SLOT_W;  // slot arrays cover every slot a TxnID names
-  localparam logic [NODE_ID_W-1:0] HomeId = NODE_ID_W'(CFG.hn_node_id);
-  localparam logic [NODE_ID_W-1:0] SnId = NODE_ID_W'(CFG.sn_node_id);
 
-  typedef enum logic [1:0] {
-    SLOT_FREE = 2'd0,
-    SLOT_BUSY = 2'd1,  // request sent, messages outstanding
-    SLOT_DONE = 2'd2   // complete or aborted, completion not yet reported
+  typedef enum logic [2:0] {
+    SLOT_FREE   = 3'd0,
+    SLOT_BUSY   = 3'd1,  // request sent, messages outstanding
+    SLOT_DONE   = 3'd2,  // complete or aborted, completion not yet reported
+    SLOT_HOLD   = 3'd3,  // direct read reported, owner not yet released
+    SLOT_RESEND = 3'd4,  // failed write of Home's data, to be sent again
+    SLOT_PARK   = 3'd5   // second failure, line waits for its put-back
   } slot_state_e;
-
-  typedef struct packed {
-    logic [BEATS_PER_LINE-1:0] beats;
-    logic                      data_notice;
-    logic                      dbid;
-    logic                      dbid_notice;
-    logic                      comp;
-    logic                      comp_cmo;
-    logic                      persist_notice;
-    logic                      data_started;
-    logic                      data_sent;
-  } got_t;
 
   // data_started only steers the write data sequencer.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic complete_of(input expect_t expected, input got_t got);
+  function automatic logic complete_of(input expect_t expected, input slot_got_t got);
     return (!expected.read_data || (&got.beats)) && (!expected.data_notice || got.data_notice) &&
         (!expected.dbid || (got.dbid && got.data_sent)) &&
         (!expected.dbid_notice || got.dbid_notice) && (!expected.comp || got.comp) &&
@@ -140,30 +147,47 @@ module jun_sn
     return (generation == '1) ? SN_GEN_W'(SN_GEN_FIRST) : generation + 1'b1;
   endfunction
 
-  function automatic err_report_t protocol_report(
-      input logic [LINE_ADDR_W-1:0] line, input logic [NODE_ID_W-1:0] source,
-      input logic [TXN_ID_W-1:0] txn_id, input proto_reason_e reason, input rx_channel_e channel);
-    err_report_t report;
-    report.err_type = ERR_PROTOCOL;
-    report.severity = SEV_INFO;
-    report.addr     = {line, LINE_OFFSET_W'(0)};
-    report.source   = source;
-    report.syndrome = {channel, reason, txn_id};
-    return report;
+  // A failed write goes again as the plain write, which sends nothing more to the requester. The
+  // CMO it carried is not repeated, since its responses went with the first failure.
+  function automatic slot_info_t second_attempt(input slot_info_t info);
+    slot_info_t again;
+    again = info;
+    if (info.opcode inside {WRITE_NO_SNP_PTL_CLEAN_INV, WRITE_NO_SNP_PTL_CLEAN_SH,
+                            WRITE_NO_SNP_PTL_CLEAN_INV_POPA, WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP}) begin
+      again.opcode = WRITE_NO_SNP_PTL;
+    end else if (info.opcode inside {WRITE_NO_SNP_FULL_CLEAN_INV, WRITE_NO_SNP_FULL_CLEAN_SH,
+                                     WRITE_NO_SNP_FULL_CLEAN_INV_POPA,
+                                     WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP}) begin
+      again.opcode = WRITE_NO_SNP_FULL;
+    end
+    again.direct = 1'b0;
+    if (info.tag_op == TAG_OP_MATCH) begin
+      again.tag_op = TAG_OP_INVALID;
+    end
+    again.reissue = 1'b1;
+    return again;
   endfunction
 
   // SLOT STATE
   slot_state_e [SlotSpace-1:0]               state_q;
   logic        [SlotSpace-1:0][SN_GEN_W-1:0] generation_q;
   expect_t     [SlotSpace-1:0]               expect_q;
-  got_t        [SlotSpace-1:0]               got_q;
+  slot_got_t   [SlotSpace-1:0]               got_q;
   slot_info_t  [SlotSpace-1:0]               info_q;
   logic        [SlotSpace-1:0][  DBID_W-1:0] dbid_q;
   resp_err_e   [SlotSpace-1:0]               resp_err_q;
   logic        [SlotSpace-1:0]               data_fault_q;
   logic        [SlotSpace-1:0]               aborted_q;
+  logic        [SlotSpace-1:0]               released_q;  // owner entry released
+  logic        [SlotSpace-1:0]               comp_owed_q;  // Comp taken, its event not yet sent
+  resp_err_e   [SlotSpace-1:0]               comp_err_q;
+  slot_got_t   [SlotSpace-1:0]               told_q;  // events already sent for the request
+  logic        [SlotSpace-1:0]               resent_q;  // second attempt, sent from this slot
+  logic        [SlotSpace-1:0]               parked_q;  // put-back done, completion owed
   logic        [SlotSpace-1:0]               free_slot;
   logic        [SlotSpace-1:0]               busy_slot;
+  logic                                      report_valid;  // completion of report_slot taken
+  logic        [SN_SLOT_W-1:0]               report_slot;
 
   always_comb begin
     for (int slot = 0; slot < SlotSpace; slot++) begin
@@ -174,9 +198,25 @@ module jun_sn
 
   // REQUEST ISSUE
   logic                       open_valid;
+  logic                       open_resend;
   logic       [SN_SLOT_W-1:0] alloc_slot;
   expect_t                    open_expect;
   slot_info_t                 open_info;
+  logic       [SlotSpace-1:0] resend_slots;
+  logic                       resend_valid;
+  logic       [SN_SLOT_W-1:0] resend_slot;
+
+  always_comb begin
+    resend_slot = '0;
+    for (int slot = SlotSpace - 1; slot >= 0; slot--) begin
+      resend_slots[slot] = (state_q[slot] == SLOT_RESEND);
+      if (resend_slots[slot]) begin
+        resend_slot = SN_SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign resend_valid = (resend_slots != '0);
 
   jun_sn_issue #(
       .CFG       (CFG),
@@ -195,9 +235,13 @@ module jun_sn
       .evict_write_index  (evict_write_index),
       .evict_write_line   (evict_write_line),
       .evict_write_reissue(evict_write_reissue),
+      .resend_valid       (resend_valid),
+      .resend_slot        (resend_slot),
+      .resend_info        (info_q[resend_slot]),
       .free_slot          (free_slot),
       .generation         (generation_q),
       .open_valid         (open_valid),
+      .open_resend        (open_resend),
       .open_slot          (alloc_slot),
       .open_expect        (open_expect),
       .open_info          (open_info),
@@ -207,23 +251,27 @@ module jun_sn
   );
 
   // LINK RECEIVERS
-  // SN RXRSP is popped every cycle, because every SN message is sunk. SN RXDAT is popped only
-  // while the data buffer is ready, which holds back its credits instead of losing a beat there.
-  // A popped beat reaches the data buffer two cycles later.
-  logic      rsp_in_valid;
-  rsp_flit_t rsp_in;
-  logic      dat_in_valid;
-  logic      dat_in_pop;
-  dat_flit_t dat_in;
+  // SN RXRSP is popped unless a late Comp event or a full cancel queue needs the cycle, which
+  // holds back its credits for a cycle or two. SN RXDAT is popped only while the data buffer is
+  // ready, which holds back its credits instead of losing a beat there. A popped beat reaches the
+  // data buffer two cycles later.
+  logic      rsp_in_ready;
   logic      rsp_valid_q;
   logic      dat_valid_q;
-  // QoS, target and the fields the SN never fills in these messages are not read.
+  // QoS, target and the fields the SN never fills in these messages are not read, nor are the
+  // buffer heads.
   // verilator lint_off UNUSEDSIGNAL
+  logic      rsp_head_valid;
+  rsp_flit_t rsp_head;
+  logic      rsp_pop;
+  logic      dat_head_valid;
+  dat_flit_t dat_head;
+  logic      dat_pop;
   rsp_flit_t rsp_q;
   dat_flit_t dat_q;
   // verilator lint_on UNUSEDSIGNAL
 
-  jun_link_rx #(
+  jun_link_rx_stage #(
       .FLIT_T(rsp_flit_t),
       .DEPTH (CFG.link_depth)
   ) u_rxrsp (
@@ -233,12 +281,15 @@ module jun_sn
       .flit_valid   (sn_rxrsp_flit_valid),
       .flit         (sn_rxrsp_flit),
       .credit_return(sn_rxrsp_credit_return),
-      .out_valid    (rsp_in_valid),
-      .out_ready    (1'b1),
-      .out_flit     (rsp_in)
+      .ready        (rsp_in_ready),
+      .head_valid   (rsp_head_valid),
+      .head_flit    (rsp_head),
+      .pop          (rsp_pop),
+      .taken_valid  (rsp_valid_q),
+      .taken_flit   (rsp_q)
   );
 
-  jun_link_rx #(
+  jun_link_rx_stage #(
       .FLIT_T(dat_flit_t),
       .DEPTH (CFG.link_depth)
   ) u_rxdat (
@@ -248,31 +299,13 @@ module jun_sn
       .flit_valid   (sn_rxdat_flit_valid),
       .flit         (sn_rxdat_flit),
       .credit_return(sn_rxdat_credit_return),
-      .out_valid    (dat_in_valid),
-      .out_ready    (dbuf_write_ready),
-      .out_flit     (dat_in)
+      .ready        (dbuf_write_ready),
+      .head_valid   (dat_head_valid),
+      .head_flit    (dat_head),
+      .pop          (dat_pop),
+      .taken_valid  (dat_valid_q),
+      .taken_flit   (dat_q)
   );
-
-  assign dat_in_pop = dat_in_valid && dbuf_write_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_valid_q <= 1'b0;
-      dat_valid_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= rsp_in_valid;
-      dat_valid_q <= dat_in_pop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rsp_in_valid) begin
-      rsp_q <= rsp_in;
-    end
-    if (dat_in_pop) begin
-      dat_q <= dat_in;
-    end
-  end
 
   // RESPONSE MATCH
   sn_txn_id_t rsp_txn;
@@ -281,7 +314,7 @@ module jun_sn
   // Read data and data progress are not touched by SN RXRSP.
   // verilator lint_off UNUSEDSIGNAL
   expect_t    rsp_expect;
-  got_t       rsp_got;
+  slot_got_t  rsp_got;
   // verilator lint_on UNUSEDSIGNAL
   logic       rsp_comp;
   logic       rsp_dbid;
@@ -292,7 +325,7 @@ module jun_sn
   logic       rsp_take;
   logic       rsp_keep_dbid;
   logic       rsp_cancel;
-  got_t       rsp_set;
+  slot_got_t  rsp_set;
 
   assign rsp_txn = sn_txn_id_t'(rsp_q.txn_id);
   assign rsp_named  = (rsp_txn.generation >= SN_GEN_W'(SN_GEN_FIRST)) &&
@@ -393,6 +426,8 @@ module jun_sn
   sn_txn_id_t                                  sent_txn;
   logic                                        cancel_valid;
   logic       [   DBID_W-1:0]                  cancel_dbid;
+  logic                                        cancel_ready;
+  logic                                        cancel_room;
   logic       [SlotSpace-1:0]                  abort_pending_q;
 
   always_comb begin
@@ -425,6 +460,8 @@ module jun_sn
       .send_take_slot     (send_take_slot),
       .cancel_valid       (cancel_valid),
       .cancel_dbid        (cancel_dbid),
+      .cancel_ready       (cancel_ready),
+      .cancel_room        (cancel_room),
       .sent_valid         (sent_valid),
       .sent_txn           (sent_txn),
       .dbuf_read_valid    (dbuf_read_valid),
@@ -440,8 +477,9 @@ module jun_sn
 
   // ABORTS
   // Aborts are taken one a cycle, and not in a cycle where a late DBID response already uses the
-  // cancel queue. A slot that completes in the cycle its abort is taken counts as complete. A slot
-  // with an abort pending starts no write data, so the cancel decision below needs no bypass.
+  // cancel queue or the queue is full. A slot that completes in the cycle its abort is taken counts
+  // as complete. A slot with an abort pending starts no write data, so the cancel decision below
+  // needs no bypass.
   logic [SlotSpace-1:0] abort_request;
   logic [SlotSpace-1:0] abort_onehot;
   logic [SlotSpace-1:0] abort_candidates;
@@ -452,7 +490,7 @@ module jun_sn
   logic                 abort_cancel;
 
   assign abort_candidates = abort_pending_q & busy_slot;
-  assign abort_pick_valid = (abort_candidates != '0) && !rsp_cancel;
+  assign abort_pick_valid = (abort_candidates != '0) && !rsp_cancel && cancel_ready;
 
   always_comb begin
     abort_pick = '0;
@@ -488,32 +526,89 @@ module jun_sn
     end
   end
 
-  // COMPLETION REPORT
-  logic [    Slots-1:0] report_grant;
-  logic [SN_SLOT_W-1:0] report_slot;
-  logic                 report_valid;
-  logic [    Slots-1:0] done_slots;
+  // LATE COMP EVENTS
+  // A Comp that reaches a write before its data has left, CompDBIDResp in particular, counts only
+  // once both beats are on SN TXDAT. Its event then goes out in a cycle the SN RXRSP path leaves
+  // free, and SN RXRSP is held while one waits, so it waits at most one cycle. A write sent again
+  // reports only the kinds of event that its first attempt did not.
+  logic      [SlotSpace-1:0] late_ready;
+  logic                      late_any;
+  logic      [SN_SLOT_W-1:0] late_slot;
+  logic                      rsp_event;
+  logic                      late_emit;
+  logic                      rsp_for_flow;
+  logic                      rsp_comp_now;
+  logic                      rsp_resent;
+  // Only the kinds a write sent again can receive are read.
+  // verilator lint_off UNUSEDSIGNAL
+  slot_got_t                 rsp_told;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                      rsp_news;
+  slot_got_t                 rsp_tell;
 
   always_comb begin
-    for (int slot = 0; slot < Slots; slot++) begin
-      done_slots[slot] = (state_q[slot] == SLOT_DONE);
+    late_slot = '0;
+    for (int slot = SlotSpace - 1; slot >= 0; slot--) begin
+      late_ready[slot] = comp_owed_q[slot] && got_q[slot].data_sent;
+      if (late_ready[slot]) begin
+        late_slot = SN_SLOT_W'(slot);
+      end
     end
   end
 
-  jun_rr_arb #(
-      .N(Slots)
-  ) u_report_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (done_slots),
-      .advance    (report_valid),
-      .grant      (report_grant),
-      .grant_index(report_slot),
-      .grant_valid(report_valid)
-  );
+  assign late_any = (late_ready != '0);
+  assign rsp_for_flow = info_q[rsp_txn.slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE);
+  assign rsp_comp_now = rsp_comp && (!rsp_expect.dbid || rsp_got.data_sent);
+  assign rsp_resent = resent_q[rsp_txn.slot];
+  assign rsp_told = told_q[rsp_txn.slot];
+  assign rsp_news     = (rsp_comp_now && !rsp_told.comp) || (rsp_cmo && !rsp_told.comp_cmo) ||
+      (rsp_set.persist_notice && !rsp_told.persist_notice);
+  assign rsp_event = rsp_take && rsp_for_flow && (!rsp_resent || rsp_news);
+  assign late_emit = late_any && !rsp_event;
+  assign rsp_in_ready = cancel_room && !late_any;
+
+  always_comb begin
+    rsp_tell      = rsp_set;
+    rsp_tell.comp = rsp_comp_now;
+    rsp_tell.dbid = 1'b0;
+  end
+
+  // PUT-BACK REQUEST
+  // The request shown is held until the SLC side reports it done.
+  logic [SlotSpace-1:0] park_slots;
+  logic [SN_SLOT_W-1:0] park_pick;
+  logic                 put_back_slot_valid_q;
+  logic [SN_SLOT_W-1:0] put_back_slot_q;
+
+  always_comb begin
+    park_pick = '0;
+    for (int slot = SlotSpace - 1; slot >= 0; slot--) begin
+      park_slots[slot] = (state_q[slot] == SLOT_PARK);
+      if (park_slots[slot]) begin
+        park_pick = SN_SLOT_W'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      put_back_slot_valid_q <= 1'b0;
+      put_back_slot_q       <= '0;
+    end else if (put_back_slot_valid_q) begin
+      put_back_slot_valid_q <= !put_back_done;
+    end else if (park_slots != '0) begin
+      put_back_slot_valid_q <= 1'b1;
+      put_back_slot_q       <= park_pick;
+    end
+  end
+
+  assign put_back_valid = put_back_slot_valid_q;
+  assign put_back_owner = info_q[put_back_slot_q].owner;
+  assign put_back_line  = info_q[put_back_slot_q].line;
 
   // SLOT UPDATE
   logic [SlotSpace-1:0] sent_hits;
+  logic [SlotSpace-1:0] retry_slots;
 
   for (genvar slot = 0; slot < SlotSpace; slot++) begin : gen_slot
     if (slot < Slots) begin : gen_held
@@ -523,7 +618,11 @@ module jun_sn
       logic take_hit;
       logic sent_hit;
       logic report_hit;
-      got_t got_next;
+      logic release_hit;
+      logic released;
+      logic retry;
+      logic put_back_hit;
+      slot_got_t got_next;
 
       assign open_hit = open_valid && (alloc_slot == SN_SLOT_W'(slot));
       assign rsp_hit = rsp_take && (rsp_txn.slot == SN_SLOT_W'(slot));
@@ -533,6 +632,17 @@ module jun_sn
           (sent_txn.generation == generation_q[slot]);
       assign sent_hits[slot] = sent_hit;
       assign report_hit = report_valid && (report_slot == SN_SLOT_W'(slot));
+      assign release_hit = owner_release_valid && expect_q[slot].data_notice &&
+          (info_q[slot].owner == DBUF_LINE_W'(owner_release_entry));
+      assign released = released_q[slot] || release_hit;
+      assign put_back_hit = put_back_done && put_back_slot_valid_q &&
+          (put_back_slot_q == SN_SLOT_W'(slot));
+
+      // A failed write of Home's own data goes again from its slot, and a second failure parks
+      // the line in the SLC. The eviction queue sends its own writes again, so they are left out.
+      assign retry = (aborted_q[slot] || resp_err_q[slot][1]) && expect_q[slot].dbid &&
+          (info_q[slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE)) && !parked_q[slot];
+      assign retry_slots[slot] = retry;
 
       always_comb begin
         got_next = got_q[slot];
@@ -552,6 +662,8 @@ module jun_sn
 
       assign complete_now[slot] = busy_slot[slot] && complete_of(expect_q[slot], got_next);
 
+      // A direct read keeps its slot, and so its TxnID, until the owner entry is released, which
+      // is after the requester's CompAck. A late CompAck can then never name a reused slot.
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           state_q[slot]      <= SLOT_FREE;
@@ -563,6 +675,12 @@ module jun_sn
           resp_err_q[slot]   <= RESP_ERR_OK;
           data_fault_q[slot] <= 1'b0;
           aborted_q[slot]    <= 1'b0;
+          released_q[slot]   <= 1'b0;
+          comp_owed_q[slot]  <= 1'b0;
+          comp_err_q[slot]   <= RESP_ERR_OK;
+          told_q[slot]       <= '0;
+          resent_q[slot]     <= 1'b0;
+          parked_q[slot]     <= 1'b0;
         end else if (open_hit) begin
           state_q[slot]      <= SLOT_BUSY;
           expect_q[slot]     <= open_expect;
@@ -571,27 +689,69 @@ module jun_sn
           resp_err_q[slot]   <= RESP_ERR_OK;
           data_fault_q[slot] <= 1'b0;
           aborted_q[slot]    <= 1'b0;
-        end else if (busy_slot[slot]) begin
-          got_q[slot] <= got_next;
-          if (rsp_hit) begin
-            resp_err_q[slot]   <= worse(resp_err_q[slot], rsp_q.resp_err);
-            data_fault_q[slot] <= data_fault_q[slot] || (rsp_comp && rsp_q.data_fault);
-            if (rsp_keep_dbid) begin
-              dbid_q[slot] <= rsp_q.dbid;
+          released_q[slot]   <= 1'b0;
+          comp_owed_q[slot]  <= 1'b0;
+          comp_err_q[slot]   <= RESP_ERR_OK;
+          parked_q[slot]     <= 1'b0;
+          if (!open_resend) begin
+            told_q[slot]   <= '0;
+            resent_q[slot] <= 1'b0;
+          end
+        end else begin
+          if (state_q[slot] != SLOT_FREE && release_hit) begin
+            released_q[slot] <= 1'b1;
+          end
+          if (late_emit && (late_slot == SN_SLOT_W'(slot))) begin
+            comp_owed_q[slot] <= 1'b0;
+            told_q[slot].comp <= 1'b1;
+          end
+          if (rsp_event && rsp_hit) begin
+            told_q[slot] <= told_q[slot] | rsp_tell;
+          end
+          if (busy_slot[slot]) begin
+            got_q[slot] <= got_next;
+            if (rsp_hit) begin
+              resp_err_q[slot]   <= worse(resp_err_q[slot], rsp_q.resp_err);
+              data_fault_q[slot] <= data_fault_q[slot] || (rsp_comp && rsp_q.data_fault);
+              if (rsp_keep_dbid) begin
+                dbid_q[slot] <= rsp_q.dbid;
+              end
+              if (rsp_comp) begin
+                comp_err_q[slot]  <= rsp_q.resp_err;
+                comp_owed_q[slot] <= rsp_for_flow && !rsp_comp_now && !told_q[slot].comp;
+              end
             end
+            if (dat_hit) begin
+              resp_err_q[slot] <= worse(resp_err_q[slot], dat_q.resp_err);
+            end
+            if (complete_now[slot]) begin
+              state_q[slot] <= SLOT_DONE;
+            end else if (abort_taken[slot]) begin
+              state_q[slot]     <= SLOT_DONE;
+              aborted_q[slot]   <= 1'b1;
+              comp_owed_q[slot] <= 1'b0;  // the data never left, so the Comp never counts
+            end
+          end else if (report_hit) begin
+            if (retry && !info_q[slot].reissue) begin
+              state_q[slot]      <= SLOT_RESEND;
+              generation_q[slot] <= next_generation(generation_q[slot]);
+              info_q[slot]       <= second_attempt(info_q[slot]);
+              resent_q[slot]     <= 1'b1;
+            end else if (retry) begin
+              state_q[slot] <= SLOT_PARK;
+            end else if (expect_q[slot].data_notice && !released) begin
+              state_q[slot] <= SLOT_HOLD;
+            end else begin
+              state_q[slot]      <= SLOT_FREE;
+              generation_q[slot] <= next_generation(generation_q[slot]);
+            end
+          end else if (state_q[slot] == SLOT_PARK && put_back_hit) begin
+            state_q[slot]  <= SLOT_DONE;
+            parked_q[slot] <= 1'b1;
+          end else if (state_q[slot] == SLOT_HOLD && released) begin
+            state_q[slot]      <= SLOT_FREE;
+            generation_q[slot] <= next_generation(generation_q[slot]);
           end
-          if (dat_hit) begin
-            resp_err_q[slot] <= worse(resp_err_q[slot], dat_q.resp_err);
-          end
-          if (complete_now[slot]) begin
-            state_q[slot] <= SLOT_DONE;
-          end else if (abort_taken[slot]) begin
-            state_q[slot]   <= SLOT_DONE;
-            aborted_q[slot] <= 1'b1;
-          end
-        end else if (report_hit) begin
-          state_q[slot]      <= SLOT_FREE;
-          generation_q[slot] <= next_generation(generation_q[slot]);
         end
       end
     end else begin : gen_absent
@@ -604,6 +764,13 @@ module jun_sn
       assign resp_err_q[slot]   = RESP_ERR_OK;
       assign data_fault_q[slot] = 1'b0;
       assign aborted_q[slot]    = 1'b0;
+      assign released_q[slot]   = 1'b0;
+      assign comp_owed_q[slot]  = 1'b0;
+      assign comp_err_q[slot]   = RESP_ERR_OK;
+      assign told_q[slot]       = '0;
+      assign resent_q[slot]     = 1'b0;
+      assign parked_q[slot]     = 1'b0;
+      assign retry_slots[slot]  = 1'b0;
       assign complete_now[slot] = 1'b0;
       assign sent_hits[slot]    = 1'b0;
     end
@@ -626,183 +793,116 @@ module jun_sn
   end
 
   // RESPONSE EVENT
-  logic rsp_for_flow;
-
-  assign rsp_for_flow = info_q[rsp_txn.slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_valid <= 1'b0;
     end else begin
-      event_valid <= rsp_take && rsp_for_flow;
+      event_valid <= rsp_event || late_emit;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rsp_take) begin
+    if (rsp_event) begin
       event_owner          <= info_q[rsp_txn.slot].owner;
-      event_comp           <= rsp_comp;
+      event_comp           <= rsp_comp_now;
       event_dbid           <= rsp_set.dbid;
       event_comp_cmo       <= rsp_cmo;
       event_dbid_notice    <= rsp_set.dbid_notice;
       event_data_notice    <= rsp_set.data_notice;
       event_persist_notice <= rsp_set.persist_notice;
       event_resp_err       <= rsp_q.resp_err;
-      event_data_fault     <= rsp_comp && rsp_q.data_fault;
+      event_data_fault     <= rsp_comp_now && rsp_q.data_fault;
+    end else if (late_emit) begin
+      event_owner          <= info_q[late_slot].owner;
+      event_comp           <= 1'b1;
+      event_dbid           <= 1'b0;
+      event_comp_cmo       <= 1'b0;
+      event_dbid_notice    <= 1'b0;
+      event_data_notice    <= 1'b0;
+      event_persist_notice <= 1'b0;
+      event_resp_err       <= comp_err_q[late_slot];
+      event_data_fault     <= data_fault_q[late_slot];
     end
   end
 
-  // COMPLETION EVENT
-  logic        report_evict;
-  // A finished request needs neither its write data fields nor its progress bits.
-  // verilator lint_off UNUSEDSIGNAL
-  slot_info_t  report_info;
-  got_t        report_got;
-  // verilator lint_on UNUSEDSIGNAL
-  resp_err_e   report_resp_err;
-  logic        report_failed;
-  logic        report_home_data;
-  sn_txn_id_t  report_txn;
-  err_report_t failure_report;
+  // COMPLETION REPORT
+  // A slot reports only after its Comp event, so the flow sequencer sees the event first.
+  logic        [Slots-1:0] done_slots;
+  logic                    failure_valid;
+  err_report_t             failure_report;
 
-  assign report_info     = info_q[report_slot];
-  assign report_got      = got_q[report_slot];
-  assign report_resp_err = resp_err_q[report_slot];
-  // The owner kind comes from a one-hot select, because the arbiter and this test share a cycle.
   always_comb begin
-    report_evict = 1'b0;
     for (int slot = 0; slot < Slots; slot++) begin
-      report_evict |= report_grant[slot] && (info_q[slot].owner >= DBUF_LINE_W'(DBUF_EVICT_BASE));
+      done_slots[slot] = (state_q[slot] == SLOT_DONE) && !comp_owed_q[slot];
     end
   end
 
-  assign report_failed    = aborted_q[report_slot] || report_resp_err[1];
-  assign report_home_data = expect_q[report_slot].dbid;
-  assign report_txn       = '{generation: generation_q[report_slot], slot: report_slot};
-
-  always_comb begin
-    failure_report.err_type = aborted_q[report_slot] ? ERR_SN_TIMEOUT :
-        ((report_resp_err == RESP_ERR_NDERR) ? ERR_SN_NDERR : ERR_SN_DERR);
-    failure_report.severity = SEV_DEFERRED;
-    failure_report.addr = {report_info.line, LINE_OFFSET_W'(0)};
-    failure_report.source = aborted_q[report_slot] ? HomeId : SnId;
-    failure_report.syndrome = {
-      6'd0,
-      report_home_data && report_info.reissue,
-      report_home_data && !report_info.reissue,
-      report_txn
-    };
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_valid       <= 1'b0;
-      evict_done_valid <= 1'b0;
-    end else begin
-      done_valid       <= report_valid && !report_evict;
-      evict_done_valid <= report_valid && report_evict;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (report_valid) begin
-      done_owner          <= report_info.owner;
-      done_resp_err       <= report_resp_err;
-      done_aborted        <= aborted_q[report_slot];
-      done_read_data      <= expect_q[report_slot].read_data && (&report_got.beats);
-      done_comp           <= report_got.comp;
-      done_comp_cmo       <= report_got.comp_cmo;
-      done_dbid_notice    <= report_got.dbid_notice;
-      done_data_notice    <= report_got.data_notice;
-      done_persist_notice <= report_got.persist_notice;
-      done_data_fault     <= data_fault_q[report_slot];
-      evict_done_index    <= EvictIndexWidth'(report_info.owner - DBUF_LINE_W'(DBUF_EVICT_BASE));
-      evict_done_error    <= report_failed;
-    end
-  end
+  jun_sn_report #(
+      .CFG(CFG)
+  ) u_report (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .done_slots         (done_slots),
+      .generation         (generation_q),
+      .expected           (expect_q),
+      .got                (got_q),
+      .info               (info_q),
+      .resp_err           (resp_err_q),
+      .data_fault         (data_fault_q),
+      .aborted            (aborted_q),
+      .parked             (parked_q),
+      .retry_slots        (retry_slots),
+      .report_valid       (report_valid),
+      .report_slot        (report_slot),
+      .done_valid         (done_valid),
+      .done_owner         (done_owner),
+      .done_resp_err      (done_resp_err),
+      .done_aborted       (done_aborted),
+      .done_read_data     (done_read_data),
+      .done_comp          (done_comp),
+      .done_comp_cmo      (done_comp_cmo),
+      .done_dbid_notice   (done_dbid_notice),
+      .done_data_notice   (done_data_notice),
+      .done_persist_notice(done_persist_notice),
+      .done_data_fault    (done_data_fault),
+      .done_put_back      (done_put_back),
+      .retry_valid        (retry_valid),
+      .retry_owner        (retry_owner),
+      .retry_resp_err     (retry_resp_err),
+      .retry_aborted      (retry_aborted),
+      .evict_done_valid   (evict_done_valid),
+      .evict_done_index   (evict_done_index),
+      .evict_done_error   (evict_done_error),
+      .failure_valid      (failure_valid),
+      .failure_report     (failure_report)
+  );
 
   // ERROR REPORTS
-  // 0: SN RXRSP protocol errors and direct data faults, 1: SN RXDAT protocol errors,
-  // 2: poisoned read data, 3: failed requests.
-  logic          rsp_error;
-  proto_reason_e rsp_reason;
-  logic          rsp_fault;
-  logic          dat_error;
-  proto_reason_e dat_reason;
-  logic          poison_error;
-
-  always_comb begin
-    rsp_error = rsp_valid_q && !rsp_take;
-    if (rsp_q.opcode == RSP_LCRD_RETURN) begin
-      rsp_reason = PROTO_OPCODE_ZERO;
-    end else if (!rsp_named) begin
-      rsp_reason = PROTO_UNKNOWN_ID;
-    end else if (!rsp_live) begin
-      rsp_reason = PROTO_DEAD_SLOT;
-    end else if (rsp_notice && !rsp_kind_ok) begin
-      rsp_reason = PROTO_BAD_FIELD;
-    end else begin
-      rsp_reason = PROTO_UNEXPECTED;
-    end
-    rsp_fault = rsp_take && rsp_comp && rsp_q.data_fault;
-
-    dat_error = dat_valid_q && !dat_take;
-    if (dat_q.opcode == DAT_LCRD_RETURN) begin
-      dat_reason = PROTO_OPCODE_ZERO;
-    end else if (!dat_named) begin
-      dat_reason = PROTO_UNKNOWN_ID;
-    end else if (!dat_live) begin
-      dat_reason = PROTO_DEAD_SLOT;
-    end else begin
-      dat_reason = PROTO_UNEXPECTED;
-    end
-    poison_error = dat_take && (dat_q.poison != '0);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      error_valid <= '0;
-    end else begin
-      error_valid <= {
-        report_valid && report_failed, poison_error, dat_error, rsp_error || rsp_fault
-      };
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rsp_fault) begin
-      error_report[0] <= '{
-          err_type: ERR_DIRECT_DATA,
-          severity: SEV_DEFERRED,
-          addr: {info_q[rsp_txn.slot].line, LINE_OFFSET_W'(0)},
-          source: rsp_q.src_id,
-          syndrome: {8'd0, rsp_q.txn_id}
-      };
-    end else begin
-      error_report[0] <= protocol_report(
-          rsp_live ? info_q[rsp_txn.slot].line : '0,
-          rsp_q.src_id,
-          rsp_q.txn_id,
-          rsp_reason,
-          CHAN_SN_RXRSP
-      );
-    end
-    error_report[1] <= protocol_report(
-        dat_live ? info_q[dat_txn.slot].line : '0,
-        dat_q.src_id,
-        dat_q.txn_id,
-        dat_reason,
-        CHAN_SN_RXDAT
-    );
-    error_report[2] <= '{
-        err_type: ERR_POISON,
-        severity: SEV_DEFERRED,
-        addr: {info_q[dat_txn.slot].line, LINE_OFFSET_W'(0)},
-        source: dat_q.src_id,
-        syndrome: {10'd0, 1'b1, dat_q.beat, dat_q.poison}
-    };
-    error_report[3] <= failure_report;
-  end
+  jun_sn_errors #(
+      .rsp_flit_t(rsp_flit_t),
+      .dat_flit_t(dat_flit_t)
+  ) u_errors (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rsp_valid     (rsp_valid_q),
+      .rsp           (rsp_q),
+      .rsp_take      (rsp_take),
+      .rsp_named     (rsp_named),
+      .rsp_live      (rsp_live),
+      .rsp_bad_kind  (rsp_notice && !rsp_kind_ok),
+      .rsp_comp      (rsp_comp),
+      .rsp_line      (info_q[rsp_txn.slot].line),
+      .dat_valid     (dat_valid_q),
+      .dat           (dat_q),
+      .dat_take      (dat_take),
+      .dat_named     (dat_named),
+      .dat_live      (dat_live),
+      .dat_line      (info_q[dat_txn.slot].line),
+      .failure_valid (failure_valid),
+      .failure_report(failure_report),
+      .error_valid   (error_valid),
+      .error_report  (error_report)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -824,10 +924,6 @@ module jun_sn
   assert property (abort_cancel |-> abort_taken[abort_pick])
   else $error("jun_sn: cancel for slot %0d whose abort was not taken", abort_pick);
 
-  one_completion :
-  assert property (!(done_valid && evict_done_valid))
-  else $error("jun_sn: completion reported to two owners");
-
   write_after_ready :
   assert property (dbuf_write_valid |-> $past(dbuf_write_ready, 2))
   else $error("jun_sn: data buffer write from a beat popped while the buffer was not ready");
@@ -835,6 +931,43 @@ module jun_sn
   free_count_bounded :
   assert property (free_slots <= FreeWidth'(Slots))
   else $error("jun_sn: %0d free slots", free_slots);
+
+  cancel_never_lost :
+  assert property (cancel_valid |-> cancel_ready)
+  else $error("jun_sn: WriteDataCancel for DBID %0d offered to a full queue", cancel_dbid);
+
+  late_event_waits_one :
+  assert property (late_any && !late_emit |=> late_emit)
+  else $error("jun_sn: late Comp event of slot %0d held back twice", late_slot);
+
+  put_back_held :
+  assert property (put_back_valid && !put_back_done |=> put_back_valid && $stable(
+      {put_back_owner, put_back_line}
+  ))
+  else $error("jun_sn: put-back request of owner %0d dropped or changed", $past(put_back_owner));
+
+  put_back_answered :
+  assert property (put_back_done |-> put_back_valid)
+  else $error("jun_sn: put-back done with no request");
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : gen_slot_checks
+    hold_is_direct_read :
+    assert property (state_q[slot] == SLOT_HOLD |-> expect_q[slot].data_notice)
+    else $error("jun_sn: slot %0d held for a request that is no direct read", slot);
+
+    second_attempt_is_home_write :
+    assert property (state_q[slot] inside {SLOT_RESEND, SLOT_PARK} |-> expect_q[slot].dbid &&
+                     info_q[slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE))
+    else $error("jun_sn: slot %0d sends again a request that carries no data of Home", slot);
+
+    generation_held :
+    assert property (!(state_q[slot] inside {SLOT_FREE, SLOT_RESEND}) && $past(
+        state_q[slot]
+    ) != SLOT_FREE |-> $stable(
+        generation_q[slot]
+    ))
+    else $error("jun_sn: generation of slot %0d moved while the slot is in use", slot);
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 
