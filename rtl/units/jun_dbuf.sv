@@ -28,6 +28,11 @@ module jun_dbuf
     input logic [SF_VICTIM_MAX-1:0] victim_clear,      // one bit a victim buffer line
     input logic [    EVICT_MAX-1:0] evict_clear,       // one bit an eviction queue line
 
+    // Error policy and made-up data
+    input logic                   parity_poison,      // a byte with bad parity poisons its word
+    input logic                   poison_line_valid,  // the line reads as poisoned until cleared
+    input logic [DBUF_LINE_W-1:0] poison_line,
+
     // Readers
     input  logic                    txdat_req_valid,
     output logic                    txdat_req_ready,
@@ -52,6 +57,7 @@ module jun_dbuf
 
     // Status
     output logic [DBUF_LINES_MAX-1:0] full,
+    output logic [DBUF_LINES_MAX-1:0] poisoned,  // a word of the line carries poison
 
     output logic      [ErrorSlots-1:0]                     error_valid,
     output err_type_e [ErrorSlots-1:0]                     error_type,
@@ -192,27 +198,36 @@ module jun_dbuf
   logic       [       Writers-1:0][          BE_W-1:0] parity_bad;
   logic       [       Writers-1:0][WORDS_PER_BEAT-1:0] parity_bad_words;
   logic       [       Writers-1:0][WORDS_PER_BEAT-1:0] poison_in;
+  logic       [       Writers-1:0][WORDS_PER_BEAT-1:0] poison_after;
   rank_e      [       Writers-1:0]                     new_rank;
+  logic       [WORDS_PER_BEAT-1:0]                     word_poison_q    [Lines][BEATS_PER_LINE];
+  logic       [         Lines-1:0]                     poisoned_q;
 
   always_comb begin
     beat_rank_t after_rank[Writers];
+    logic [WORDS_PER_BEAT-1:0] after_poison[Writers];
 
     after_rank = '{default: '0};
+    after_poison = '{default: '0};
     for (int port = 0; port < Writers; port++) begin
       beat_rank_t base_rank;
       logic [DBUF_LINE_W-1:0] line;
       logic beat;
+      logic [WORDS_PER_BEAT-1:0] base_poison;
 
       line = in_write_q[port].line;
       beat = in_write_q[port].beat;
       base_rank = (line < DBUF_LINE_W'(Lines)) ? rank_q[line][beat] : '0;
+      base_poison = (line < DBUF_LINE_W'(Lines)) ? word_poison_q[line][beat] : '0;
       if ((line < DBUF_LINE_W'(Lines)) && clear_q[line]) begin
-        base_rank = '0;
+        base_rank   = '0;
+        base_poison = '0;
       end
       for (int earlier = 0; earlier < port; earlier++) begin
         if (in_valid_q[earlier] && (in_write_q[earlier].line == line) &&
             (in_write_q[earlier].beat == beat)) begin
-          base_rank = after_rank[earlier];
+          base_rank   = after_rank[earlier];
+          base_poison = after_poison[earlier];
         end
       end
 
@@ -230,7 +245,16 @@ module jun_dbuf
       for (int word = 0; word < WORDS_PER_BEAT; word++) begin
         parity_bad_words[port][word] = |parity_bad[port][word*WordBytes+:WordBytes];
       end
-      poison_in[port] = in_write_q[port].poison | parity_bad_words[port];
+      poison_in[port] = in_write_q[port].poison |
+          (parity_poison ? parity_bad_words[port] : '0);
+
+      // A word is poisoned if a byte it keeps or a byte it takes came with poison.
+      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+        after_poison[port][word] =
+            ((|keep[port][word*WordBytes+:WordBytes]) && base_poison[word]) ||
+            ((|take[port][word*WordBytes+:WordBytes]) && poison_in[port][word]);
+      end
+      poison_after[port] = after_poison[port];
     end
   end
 
@@ -261,10 +285,30 @@ module jun_dbuf
       end
 
       assign full[line] = &{present_of(rank_q[line][1]), present_of(rank_q[line][0])};
+
+      // Word poison follows the rank, so the flows see it with the line's data.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          word_poison_q[line] <= '{default: '0};
+        end else begin
+          if (clear_q[line]) word_poison_q[line] <= '{default: '0};
+          for (int port = 0; port < Writers; port++) begin
+            if (in_valid_q[port] && (in_write_q[port].line == DBUF_LINE_W'(line)) &&
+                (take[port] != '0)) begin
+              word_poison_q[line][in_write_q[port].beat] <= poison_after[port];
+            end
+          end
+        end
+      end
+
+      assign poisoned[line] = (word_poison_q[line][0] != '0) || (word_poison_q[line][1] != '0) ||
+          poisoned_q[line];
     end else begin : gen_absent
-      assign rank_next[line] = '0;
-      assign rank_q[line]    = '0;
-      assign full[line]      = 1'b0;
+      assign rank_next[line]     = '0;
+      assign rank_q[line]        = '0;
+      assign full[line]          = 1'b0;
+      assign word_poison_q[line] = '{default: '0};
+      assign poisoned[line]      = 1'b0;
     end
   end
 
@@ -323,6 +367,44 @@ module jun_dbuf
       parity_line_q[port]  <= in_write_q[port].line;
       parity_beat_q[port]  <= in_write_q[port].beat;
       parity_words_q[port] <= parity_bad_words[port];
+    end
+  end
+
+  // POISONED LINES
+  // A line whose SN read was aborted reads as poisoned in every word, whatever beats it holds.
+  // The mark is taken at the read request and applied to the result two cycles later.
+  logic [Readers-1:0] req_poisoned;
+  logic [Readers-1:0] read_poisoned_q;
+  logic [Readers-1:0] result_poisoned_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poisoned_q <= '0;
+    end else begin
+      for (int line = 0; line < Lines; line++) begin
+        if (poison_line_valid && (poison_line == DBUF_LINE_W'(line))) begin
+          poisoned_q[line] <= 1'b1;
+        end else if (clear_q[line]) begin
+          poisoned_q[line] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int reader = 0; reader < Readers; reader++) begin
+      req_poisoned[reader] = (poison_line_valid && (poison_line == req_line[reader])) ||
+          ((req_line[reader] < DBUF_LINE_W'(Lines)) && poisoned_q[req_line[reader]]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_poisoned_q   <= '0;
+      result_poisoned_q <= '0;
+    end else begin
+      read_poisoned_q   <= req_valid & req_ready & req_poisoned;
+      result_poisoned_q <= read_poisoned_q;
     end
   end
 
@@ -519,7 +601,8 @@ module jun_dbuf
         if (result_match[reader][bank]) begin
           rsp_valid[reader]       = 1'b1;
           rsp[reader].byte_enable = result_byte_enable[bank];
-          rsp[reader].poison      = result_poison[bank];
+          rsp[reader].poison      = result_poison[bank] |
+              {WORDS_PER_BEAT{result_poisoned_q[reader]}};
           rsp[reader].parity      = byte_parity(result_data[bank]);
           rsp[reader].data        = result_data[bank];
         end

@@ -40,6 +40,9 @@ module tb_dbuf;
   logic [DBUF_LINE_W-1:0] line_clear_line = '0;
   logic [SF_VICTIM_MAX-1:0] victim_clear = '0;
   logic [EVICT_MAX-1:0] evict_clear = '0;
+  logic parity_poison = 1'b1;
+  logic poison_line_valid = 1'b0;
+  logic [DBUF_LINE_W-1:0] poison_line = '0;
 
   logic [READERS-1:0] req_valid = '0;
   logic [READERS-1:0] req_ready;
@@ -49,6 +52,7 @@ module tb_dbuf;
   dbuf_beat_t rsp[READERS];
 
   logic [LINES-1:0] full;
+  logic [LINES-1:0] poisoned;
   logic [ERROR_SLOTS-1:0] error_valid;
   err_type_e [ERROR_SLOTS-1:0] error_type;
   logic [ERROR_SLOTS-1:0][DBUF_LINE_W-1:0] error_line;
@@ -74,6 +78,9 @@ module tb_dbuf;
       .line_clear_line   (line_clear_line),
       .victim_clear      (victim_clear),
       .evict_clear       (evict_clear),
+      .parity_poison     (parity_poison),
+      .poison_line_valid (poison_line_valid),
+      .poison_line       (poison_line),
       .txdat_req_valid   (req_valid[0]),
       .txdat_req_ready   (req_ready[0]),
       .txdat_req_line    (req_line[0]),
@@ -93,6 +100,7 @@ module tb_dbuf;
       .slc_rsp_valid     (rsp_valid[2]),
       .slc_rsp           (rsp[2]),
       .full              (full),
+      .poisoned          (poisoned),
       .error_valid       (error_valid),
       .error_type        (error_type),
       .error_line        (error_line),
@@ -125,6 +133,8 @@ module tb_dbuf;
   int writer_stalls = 0;
   int sweep_index = 0;
   int sweep_tail = 0;
+  int lines_marked = 0;
+  bit [DBUF_LINE_W-1:0] clear_history[2] = '{default: '1};  // lines cleared at the last two edges
 
   // Link writers pop a beat while the buffer is ready and present it two edges later, as the
   // snoop and SN units do. This is the beat popped at the last edge.
@@ -266,6 +276,9 @@ module tb_dbuf;
     record.clear_line = line_clear_line;
     record.victim_clear = victim_clear;
     record.evict_clear = evict_clear;
+    record.parity_poison = parity_poison;
+    record.poison_valid = poison_line_valid;
+    record.poison_line = poison_line;
     for (int reader = 0; reader < READERS; reader++) begin
       record.read_taken[reader] = req_valid[reader] && req_ready[reader];
       record.read_line[reader] = req_line[reader];
@@ -281,6 +294,7 @@ module tb_dbuf;
       record.error_words[slot] = error_words[slot];
     end
     record.full = full;
+    record.poisoned = poisoned;
     if (slc_fill_valid && !slc_fill_ready && rst_n) fill_stalls++;
     record.flip_count = planted_count;
     for (int index = 0; index < planted_count; index++) record.flips[index] = planted[index];
@@ -351,6 +365,19 @@ module tb_dbuf;
         second_beat[port] = !second_beat[port];
       end
     end
+    // A tracker line is marked poisoned now and then, as for an aborted read. A line with a clear
+    // still in flight is left alone, because the buffer then lets the mark win over the clear.
+    clear_history[1] = clear_history[0];
+    clear_history[0] = line_clear_valid ? line_clear_line : '1;
+    begin
+      automatic int line = $urandom_range(CFG.tracker_depth - 1, 0);
+      automatic bit mark = !quiet && rst_n && mode != MODE_RESET && chance(2) &&
+          clear_history[0] != DBUF_LINE_W'(line) && clear_history[1] != DBUF_LINE_W'(line);
+      poison_line_valid <= mark;
+      poison_line <= DBUF_LINE_W'(line);
+      if (mark) lines_marked++;
+    end
+    if (cycle % PHASE_CYCLES == 1) parity_poison <= chance(70);
     line_clear_valid <= !quiet && chance(profile.clear_percent);
     line_clear_line  <= DBUF_LINE_W'(pick_line());
     victim_clear     <= SF_VICTIM_MAX'(clear_bits(quiet, CFG.sf_victim_depth));
@@ -453,6 +480,7 @@ module tb_dbuf;
                       writer_stalls
                       ));
     end
+    if (lines_marked == 0) scoreboard.fail("no line was marked poisoned");
     if (sweep_index != 2 * LINES) begin
       scoreboard.fail($sformatf("the final sweep read %0d of %0d beats", sweep_index, 2 * LINES));
     end

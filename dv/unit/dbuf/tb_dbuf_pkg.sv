@@ -52,6 +52,9 @@ package tb_dbuf_pkg;
     int                      clear_line;
     bit [SF_VICTIM_MAX-1:0]  victim_clear;
     bit [EVICT_MAX-1:0]      evict_clear;
+    bit                      parity_poison;
+    bit                      poison_valid;
+    int                      poison_line;
     bit [READERS-1:0]        read_taken;
     int                      read_line[READERS];
     bit                      read_beat[READERS];
@@ -63,6 +66,7 @@ package tb_dbuf_pkg;
     bit                      error_beat[ERROR_SLOTS];
     bit [WORDS_PER_BEAT-1:0] error_words[ERROR_SLOTS];
     bit [LINES-1:0]          full;
+    bit [LINES-1:0]          poisoned;
     int                      flip_count;
     flip_t                   flips[4];
   } cycle_record_t;
@@ -154,6 +158,8 @@ package tb_dbuf_pkg;
     byte unsigned data[LINES][BYTES];
     bit unknown[LINES][BYTES];  // uncorrectable bytes carried on as poisoned
     bit poison[LINES][WORDS];
+    bit marked[LINES];  // reads as poisoned in every word until cleared
+    bit flagged[LINES][WORDS];  // poison of the merges alone, which the poisoned status shows
     bit [CODE_BITS-1:0] flips[LINES][WORDS];
 
     function new();
@@ -173,6 +179,8 @@ package tb_dbuf_pkg;
         poison[line][word] = 1'b0;
         flips[line][word]  = '0;
       end
+      foreach (marked[line]) marked[line] = 1'b0;
+      foreach (flagged[line, word]) flagged[line][word] = 1'b0;
     endfunction
 
     function void clear(int line);
@@ -181,7 +189,11 @@ package tb_dbuf_pkg;
         data[line][lane] = 8'h00;
         unknown[line][lane] = 1'b0;
       end
-      for (int word = 0; word < WORDS; word++) poison[line][word] = 1'b0;
+      for (int word = 0; word < WORDS; word++) begin
+        poison[line][word]  = 1'b0;
+        flagged[line][word] = 1'b0;
+      end
+      marked[line] = 1'b0;
     endfunction
 
     static function int rank_of(dbuf_src_e source);
@@ -226,11 +238,11 @@ package tb_dbuf_pkg;
     endfunction
 
     // Apply one writer beat. Returns the report of the read-modify-write, if it reads.
-    function report_t write(dbuf_write_t beat_in);
+    function report_t write(dbuf_write_t beat_in, bit parity_poison);
       int line = beat_in.line;
       int beat = beat_in.beat;
       int new_rank = rank_of(beat_in.source);
-      bit [WORDS_PER_BEAT-1:0] bad_words = parity_words(beat_in);
+      bit [WORDS_PER_BEAT-1:0] bad_words = parity_poison ? parity_words(beat_in) : '0;
       bit [BE_W-1:0] take = '0;
       bit [BE_W-1:0] keep = '0;
       bit [WORDS_PER_BEAT-1:0] taken_words = '0;
@@ -255,6 +267,7 @@ package tb_dbuf_pkg;
         bit kept_poison = kept_words[word] && (poison[line][index] || uncorrectable);
         bit new_poison = taken_words[word] && (beat_in.poison[word] || bad_words[word]);
         poison[line][index] = kept_poison || new_poison;
+        flagged[line][index] = (kept_words[word] && flagged[line][index]) || new_poison;
         for (int lane = word * 8; lane < word * 8 + 8; lane++) begin
           int byte_index = beat * BE_W + lane;
           if (take[lane]) begin
@@ -289,8 +302,8 @@ package tb_dbuf_pkg;
       for (int word = 0; word < WORDS_PER_BEAT; word++) begin
         int index = beat * WORDS_PER_BEAT + word;
         bit uncorrectable = flip_count(line, index) == 2;
-        expected.beat_data.poison[word] = present_words[word] &&
-            (poison[line][index] || uncorrectable);
+        expected.beat_data.poison[word] = marked[line] || (present_words[word] &&
+            (poison[line][index] || uncorrectable));
         for (int lane = word * 8; lane < word * 8 + 8; lane++) begin
           int byte_index = beat * BE_W + lane;
           bit present = rank[line][byte_index] != RANK_EMPTY;
@@ -301,6 +314,14 @@ package tb_dbuf_pkg;
       end
       expected.beat_data.parity = byte_parity(expected.beat_data.data);
       return expected;
+    endfunction
+
+    function bit poisoned(int line);
+      if (marked[line]) return 1'b1;
+      for (int word = 0; word < WORDS; word++) begin
+        if (flagged[line][word]) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function bit full(int line);
@@ -351,7 +372,8 @@ package tb_dbuf_pkg;
       delayed.delete();
     endfunction
 
-    function void apply_writes(cycle_record_t record);
+    // Parity poisons by the policy of the cycle after the write, when the merge takes place.
+    function void apply_writes(cycle_record_t record, bit parity_poison);
       if (record.clear_valid) model.clear(record.clear_line);
       for (int k = 0; k < SF_VICTIM_MAX; k++) begin
         if (record.victim_clear[k]) model.clear(DBUF_SF_VICTIM_BASE + k);
@@ -373,7 +395,7 @@ package tb_dbuf_pkg;
           parity_report.words = model.parity_words(write);
           if (parity_report.valid) expected_reports[port].push_back(parity_report);
 
-          ecc_report = model.write(write);
+          ecc_report = model.write(write, parity_poison);
           if (ecc_report.valid) expected_reports[WRITERS+bank].push_back(ecc_report);
         end
       end
@@ -471,9 +493,9 @@ package tb_dbuf_pkg;
       // Flips planted since the last edge are seen by the reads taken at this one.
       for (int index = 0; index < record.flip_count; index++) model.flip(record.flips[index]);
 
-      // Writes of two edges ago become visible.
+      // Writes of two edges ago become visible. A line marked poisoned reads so at once.
       delayed.push_back(record);
-      if (delayed.size() > 2) apply_writes(delayed.pop_front());
+      if (delayed.size() > 2) apply_writes(delayed.pop_front(), delayed[0].parity_poison);
 
       for (int line = 0; line < LINES; line++) begin
         if (record.full[line] != model.full(line)) begin
@@ -487,8 +509,20 @@ package tb_dbuf_pkg;
                record.full[line]
                ));
         end
+        if (record.poisoned[line] != model.poisoned(line)) begin
+          fail($sformatf(
+               "cycle %0d line %0d: poisoned expected %0b, seen %0b",
+               record.cycle,
+               line,
+               model.poisoned(
+                   line
+               ),
+               record.poisoned[line]
+               ));
+        end
       end
       checks++;
+      if (record.poison_valid) model.marked[record.poison_line] = 1'b1;
 
       for (int reader = 0; reader < READERS; reader++) begin
         if (record.read_taken[reader]) begin
@@ -524,7 +558,7 @@ package tb_dbuf_pkg;
     endfunction
 
     function void final_check();
-      while (delayed.size() != 0) apply_writes(delayed.pop_front());
+      while (delayed.size() != 0) apply_writes(delayed.pop_front(), 1'b1);
       foreach (expected_reports[slot, index]) begin
         fail($sformatf(
              "error slot %0d: expected %s, never seen",
