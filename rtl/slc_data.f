@@ -4,4 +4,5 @@ rtl/common/jun_rr_arb.sv
 rtl/common/jun_secded_enc.sv
 rtl/common/jun_secded_dec.sv
 rtl/common/jun_ram_sp.sv
+rtl/units/jun_slc_scrub.sv
 rtl/units/jun_slc_data.sv

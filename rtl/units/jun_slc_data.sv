@@ -11,6 +11,8 @@ module jun_slc_data
     input logic clk,
     input logic rst_n,
 
+    input logic [23:0] scrub_interval,  // cycles between scrubbed rows, zero is off
+
     // Access requests
     input  logic                   req_valid,
     output logic                   req_ready,
@@ -39,12 +41,14 @@ module jun_slc_data
     output logic [DoneSlots-1:0]                  done_valid,
     output logic [DoneSlots-1:0][DBUF_LINE_W-1:0] done_line,
     output logic [DoneSlots-1:0]                  done_write,
-    output logic [DoneSlots-1:0]                  done_uncorrectable,
+    output logic [DoneSlots-1:0]                  done_uncorrectable,  // line read out poisoned
 
     output logic                           error_valid,
     output err_type_e                      error_type,
     output logic      [     SLC_SET_W-1:0] error_set,
     output logic      [     SLC_WAY_W-1:0] error_way,
+    output logic      [   DBUF_LINE_W-1:0] error_line,   // buffer line of the read
+    output logic                           error_scrub,  // found by the scrubber, no line
     output logic                           error_beat,
     output logic      [WORDS_PER_BEAT-1:0] error_words,
     output logic      [    CheckWidth-1:0] error_syndrome,
@@ -316,6 +320,49 @@ module jun_slc_data
 
   assign fill_valid = send_hold_q || send_grant_valid;
 
+  // SCRUBBER
+  logic                       scrub_lock;
+  logic [      BankWidth-1:0] scrub_bank;
+  logic [RowAddressWidth-1:0] scrub_row;
+  logic                       scrub_read_request;
+  logic                       scrub_write_request;
+  logic [          Banks-1:0] scrub_read_taken;
+  logic [          Banks-1:0] scrub_write_taken;
+  logic [  LineCodeWidth-1:0] scrub_write_code;
+  logic [  LineCodeWidth-1:0] bank_read_data     [Banks];
+  logic                       scrub_report_valid;
+  logic                       scrub_report_ready;
+  err_type_e                  scrub_report_type;
+  logic                       scrub_report_beat;
+  logic [ WORDS_PER_BEAT-1:0] scrub_report_words;
+  logic [     CheckWidth-1:0] scrub_report_syndrome;
+
+  jun_slc_scrub #(
+      .BANKS  (Banks),
+      .ROWS   (Rows),
+      .CHECK_W(CheckWidth)
+  ) u_scrub (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (init_done),
+      .interval       (scrub_interval),
+      .lock_valid     (scrub_lock),
+      .lock_bank      (scrub_bank),
+      .row            (scrub_row),
+      .read_request   (scrub_read_request),
+      .read_taken     (scrub_read_taken != '0),
+      .read_code      (bank_read_data[scrub_bank]),
+      .write_request  (scrub_write_request),
+      .write_taken    (scrub_write_taken != '0),
+      .write_code     (scrub_write_code),
+      .report_valid   (scrub_report_valid),
+      .report_ready   (scrub_report_ready),
+      .report_type    (scrub_report_type),
+      .report_beat    (scrub_report_beat),
+      .report_words   (scrub_report_words),
+      .report_syndrome(scrub_report_syndrome)
+  );
+
   // BANKS
   logic [Banks-1:0]                  write_done_q;
   logic [Banks-1:0][DBUF_LINE_W-1:0] write_done_line_q;
@@ -334,6 +381,9 @@ module jun_slc_data
     logic [  LineCodeWidth-1:0] ram_read_data;
     logic                       store_arrives;
     logic [QueueCountWidth-1:0] queue_count;
+    logic                       scrub_held;
+    logic                       scrub_read;
+    logic                       scrub_write;
 
     jun_fifo #(
         .T    (access_t),
@@ -351,18 +401,29 @@ module jun_slc_data
     );
 
     // Issue
+    // The scrubber holds the bank from its read to its write-back, so that no access to the row
+    // falls between the two.
+    assign scrub_held = scrub_lock && (scrub_bank == BankWidth'(bank));
+    assign scrub_read = scrub_held && scrub_read_request && !busy_q && !init_active_q;
+    assign scrub_write = scrub_held && scrub_write_request && !busy_q;
+    assign scrub_read_taken[bank] = scrub_read;
+    assign scrub_write_taken[bank] = scrub_write;
+    assign bank_read_data[bank] = ram_read_data;
+
     assign issue_read = head_valid[bank] && !head[bank].write && !busy_q && !init_active_q &&
-        !return_reserved_q[bank];
+        !return_reserved_q[bank] && !scrub_held;
     assign issue_write = head_valid[bank] && head[bank].write && !busy_q && !init_active_q &&
-        (beats_in_q == 2'd2);
+        (beats_in_q == 2'd2) && !scrub_held;
     assign head_pop[bank] = issue_read || issue_write;
 
-    assign ram_enable = (init_active_q && init_phase_q) || issue_read || issue_write;
-    assign ram_write_enable = init_active_q || issue_write;
-    assign ram_address = init_active_q ? init_row_q : row_of(
+    assign ram_enable = (init_active_q && init_phase_q) || issue_read || issue_write ||
+        scrub_read || scrub_write;
+    assign ram_write_enable = init_active_q || issue_write || scrub_write;
+    assign ram_address = init_active_q ? init_row_q : (scrub_held ? scrub_row : row_of(
         head[bank].set[BankWidth+:SetBitsInRow], head[bank].way[WayBits-1:0]
-    );
-    assign ram_write_data = init_active_q ? zero_row : store_code_q;
+    ));
+    assign ram_write_data = init_active_q ? zero_row : (scrub_write ? scrub_write_code :
+        store_code_q);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -416,7 +477,7 @@ module jun_slc_data
         end else if (send_take && (send_bank == BankWidth'(bank))) begin
           return_valid_q[bank] <= !send_beat;
           return_beat_q[bank] <= 1'b1;
-          return_uncorrectable_q[bank] <= return_uncorrectable_q[bank] || (send_double != '0);
+          return_uncorrectable_q[bank] <= return_uncorrectable_q[bank] || (fill.poison != '0);
         end
       end
     end
@@ -498,7 +559,7 @@ module jun_slc_data
   always_ff @(posedge clk) begin
     read_done_line_q <= {read_done_line_q[0], fill.line};
     read_done_uncorrectable_q <= {
-      read_done_uncorrectable_q[0], return_uncorrectable_q[send_bank] || (send_double != '0)
+      read_done_uncorrectable_q[0], return_uncorrectable_q[send_bank] || (fill.poison != '0)
     };
   end
 
@@ -534,22 +595,39 @@ module jun_slc_data
     end
   end
 
+  // A scrubber report waits for a cycle without a read report.
+  logic read_report;
+
+  assign read_report        = send_take && (report_words != '0);
+  assign scrub_report_ready = !read_report;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_valid <= 1'b0;
+      error_scrub <= 1'b0;
     end else begin
-      error_valid <= send_take && (report_words != '0);
+      error_valid <= read_report || scrub_report_valid;
+      error_scrub <= !read_report && scrub_report_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (send_take) begin
+    if (read_report) begin
       error_type     <= (uncorrectable_words != '0) ? ERR_SLC_DATA_UE : ERR_SLC_DATA_CE;
       error_set      <= return_access_q[send_bank].set;
       error_way      <= return_access_q[send_bank].way;
+      error_line     <= return_access_q[send_bank].line;
       error_beat     <= send_beat;
       error_words    <= report_words;
       error_syndrome <= report_syndrome;
+    end else if (scrub_report_valid) begin
+      error_type     <= scrub_report_type;
+      error_set      <= '0;
+      error_way      <= '0;
+      error_line     <= '0;
+      error_beat     <= scrub_report_beat;
+      error_words    <= scrub_report_words;
+      error_syndrome <= scrub_report_syndrome;
     end
   end
 
