@@ -718,6 +718,20 @@ package jun_pkg;
     logic [15:0]            syndrome;
   } err_report_t;
 
+  // Waits on RNs that the watchdog times per tracker entry
+  localparam int unsigned RN_WAIT_KINDS = 3;
+  localparam int unsigned RN_WAIT_DATA = 0;
+  localparam int unsigned RN_WAIT_ACK = 1;
+  localparam int unsigned RN_WAIT_SNOOP = 2;
+
+  // RespErr that RESPERR_MAP gives the errors a flow answers for
+  typedef struct packed {
+    resp_err_e poison;
+    resp_err_e sn_nderr;
+    resp_err_e sn_derr;
+    resp_err_e sn_timeout;
+  } resperr_map_t;
+
   // WAY SELECTION AND PSEUDO-LRU
   // Shared by the SF and the SLC tags, whose sets are both 16 ways; each unit checks its
   // configured way count against WAYS at elaboration.

@@ -97,11 +97,8 @@ module jun_hn
   logic [15:0] wdog_tick;
   logic [15:0] wdog_limit;
   logic [31:0] resperr_map;
-  // The data array and the buffer have no inputs for the scrub interval and the parity rule yet.
-  // verilator lint_off UNUSEDSIGNAL
   logic [23:0] scrub_interval;
   logic parity_poison;
-  // verilator lint_on UNUSEDSIGNAL
   logic sn_error_poison;
 
   // TRACKER AND INGRESS
@@ -320,11 +317,13 @@ module jun_hn
 
   logic data_error_valid;
   err_type_e data_error_type;
-  // The data array names its row. See jun_hn_errors.
+  // The record names the line through the buffer line of the read.
   // verilator lint_off UNUSEDSIGNAL
   logic [SLC_SET_W-1:0] data_error_set;
   logic [SLC_WAY_W-1:0] data_error_way;
   // verilator lint_on UNUSEDSIGNAL
+  logic [DBUF_LINE_W-1:0] data_error_line;
+  logic data_error_scrub;
   logic data_error_beat;
   logic [WORDS_PER_BEAT-1:0] data_error_words;
   logic [CheckWidth-1:0] data_error_syndrome;
@@ -428,14 +427,20 @@ module jun_hn
   logic sn_event_comp_cmo;
   logic sn_event_dbid;
   logic sn_event_data_fault;
-  logic sn_done_aborted;
   logic sn_done_comp;
   logic sn_done_comp_cmo;
-  logic sn_done_dbid_notice;
-  logic sn_done_data_notice;
   logic sn_done_persist_notice;
   logic sn_done_data_fault;
   // verilator lint_on UNUSEDSIGNAL
+  logic sn_done_aborted;
+  logic sn_done_dbid_notice;
+  logic sn_done_data_notice;
+  resperr_map_t flow_resperr_map;
+  logic [DBUF_LINES_MAX-1:0] dbuf_poisoned;
+  logic abort_poison_valid;
+  logic [DBUF_LINE_W-1:0] abort_poison_line;
+  logic [TRACKER_MAX-1:0][RN_WAIT_KINDS-1:0] rn_wait_start;
+  logic [TRACKER_MAX-1:0][RN_WAIT_KINDS-1:0] rn_wait_stop;
   logic sn_event_dbid_notice;
   logic sn_event_data_notice;
   logic sn_event_persist_notice;
@@ -675,6 +680,7 @@ module jun_hn
       .entry_info               (entry_info),
       .mode                     (mode),
       .alloc_policy             (alloc_policy),
+      .resperr_map              (flow_resperr_map),
       .dbuf_full                (dbuf_full),
       .snoop_full               (snoop_full),
       .sf_lookup_valid          (sf_lookup_valid),
@@ -752,6 +758,7 @@ module jun_hn
       .dbuf_write_valid       (own_write_valid),
       .dbuf_write             (own_write),
       .dbuf_full              (dbuf_full),
+      .dbuf_poisoned          (dbuf_poisoned),
       .rsp_request            (rsp_request),
       .rsp_opcode             (rsp_opcode),
       .rsp_resp_err           (rsp_resp_err),
@@ -778,6 +785,15 @@ module jun_hn
       .sn_read_done_resp_err  (sn_done_resp_err),
       .sn_write_read_valid    (sn_done_valid && !sn_done_read_data),
       .sn_write_read_owner    (sn_done_owner),
+      .resperr_map            (flow_resperr_map),
+      .sn_abort_valid         (sn_done_valid && sn_done_aborted),
+      .sn_abort_owner         (sn_done_owner),
+      .sn_abort_dbid_notice   (sn_done_dbid_notice),
+      .sn_abort_data_notice   (sn_done_data_notice),
+      .dbuf_poison_valid      (abort_poison_valid),
+      .dbuf_poison_line       (abort_poison_line),
+      .rn_wait_start          (rn_wait_start),
+      .rn_wait_stop           (rn_wait_stop),
       .snoop_req_valid        (snoop_req_valid),
       .snoop_req_ready        (snoop_req_ready),
       .snoop_req_entry        (snoop_req_entry),
@@ -866,6 +882,7 @@ module jun_hn
   ) u_slc_data (
       .clk               (clk),
       .rst_n             (sync_rst_n),
+      .scrub_interval    (scrub_interval),
       .req_valid         (slc_req_valid),
       .req_ready         (slc_req_ready),
       .req_write         (slc_req_write),
@@ -889,6 +906,8 @@ module jun_hn
       .error_type        (data_error_type),
       .error_set         (data_error_set),
       .error_way         (data_error_way),
+      .error_line        (data_error_line),
+      .error_scrub       (data_error_scrub),
       .error_beat        (data_error_beat),
       .error_words       (data_error_words),
       .error_syndrome    (data_error_syndrome),
@@ -941,6 +960,9 @@ module jun_hn
       .line_clear_line   (DBUF_LINE_W'(alloc_entry)),
       .victim_clear      (victim_line_clear),
       .evict_clear       (evict_line_clear),
+      .parity_poison     (parity_poison),
+      .poison_line_valid (abort_poison_valid),
+      .poison_line       (abort_poison_line),
       .txdat_req_valid   (txdat_read_valid),
       .txdat_req_ready   (txdat_read_ready),
       .txdat_req_line    (txdat_read_line),
@@ -960,6 +982,7 @@ module jun_hn
       .slc_rsp_valid     (slc_store_rsp_valid),
       .slc_rsp           (slc_store_rsp),
       .full              (dbuf_full),
+      .poisoned          (dbuf_poisoned),
       .error_valid       (dbuf_error_valid),
       .error_type        (dbuf_error_type),
       .error_line        (dbuf_error_line),
@@ -1150,6 +1173,15 @@ module jun_hn
   );
 
   // ERROR RECORDS
+  // The snoop engine writes an RXDAT beat into the buffer a cycle after the beat, and the buffer
+  // reports its parity two cycles after that, so the sender's NodeID is delayed to match.
+  localparam int unsigned ParitySourceDelay = 3;
+  logic [ParitySourceDelay-1:0][NODE_ID_W-1:0] parity_source_q;
+
+  always_ff @(posedge clk) begin
+    parity_source_q <= {parity_source_q[ParitySourceDelay-2:0], wdata_flit.src_id};
+  end
+
   always_comb begin
     record_valid = {sn_err_valid, snp_err_valid, wflow_err_valid, rxreq_err_valid};
     record_report = '0;
@@ -1188,9 +1220,12 @@ module jun_hn
       .tag_line         (tag_error_line),
       .data_valid       (data_error_valid),
       .data_type        (data_error_type),
+      .data_line        (data_error_line),
+      .data_scrub       (data_error_scrub),
       .data_beat        (data_error_beat),
       .data_words       (data_error_words),
       .data_syndrome    (data_error_syndrome),
+      .dbuf_rxdat_source(parity_source_q[ParitySourceDelay-1]),
       .dbuf_valid       (dbuf_error_valid),
       .dbuf_type        (dbuf_error_type),
       .dbuf_line        (dbuf_error_line),
@@ -1256,10 +1291,17 @@ module jun_hn
   logic        [          IrqBits-1:0]       irq_status_clear;
   logic        [       CeCounters-1:0][15:0] ce_count;
   logic        [                  1:0]       ce_count_clear;
-  // No unit takes its RespErr from the map yet, so the mapped values have no reader.
+  // The flows read the mapped values of the errors they answer for.
   // verilator lint_off UNUSEDSIGNAL
   resp_err_e   [         ErrTypes-1:0]       type_resp_err;
   // verilator lint_on UNUSEDSIGNAL
+
+  assign flow_resperr_map = '{
+      poison: type_resp_err[ERR_POISON],
+      sn_nderr: type_resp_err[ERR_SN_NDERR],
+      sn_derr: type_resp_err[ERR_SN_DERR],
+      sn_timeout: type_resp_err[ERR_SN_TIMEOUT]
+  };
 
   jun_regs #(
       .CFG(CFG)
@@ -1308,8 +1350,7 @@ module jun_hn
   );
 
   // RAS
-  // The flow sequencer and the snoop engine do not report their waits on RNs yet, so no RN
-  // timeout is ever logged.
+  // Back-invalidation snoops of the snoop engine are not timed as waits on RNs.
   jun_ras #(
       .CFG    (CFG),
       .REPORTS(Reports)
@@ -1326,8 +1367,8 @@ module jun_hn
       .sn_wait_start   (sn_wait_start),
       .sn_wait_stop    (sn_wait_stop),
       .sn_wait_abort   (sn_wait_abort),
-      .rn_wait_start   ('0),
-      .rn_wait_stop    ('0),
+      .rn_wait_start   (rn_wait_start),
+      .rn_wait_stop    (rn_wait_stop),
       .entry_info      (entry_info),
       .record_index    (record_index),
       .record_valid    (record_valid_out),
@@ -1372,6 +1413,10 @@ module jun_hn
   one_read_done :
   assert property ($onehot0(slc_done_valid & ~slc_done_write))
   else $error("jun_hn: two SLC reads completed in one cycle");
+
+  parity_source_aligned :
+  assert property (dbuf_error_valid[0] |-> $past(rxdat_write_valid, 2))
+  else $error("jun_hn: RXDAT parity report out of step with the sender's NodeID");
 
   sn_event_has_kind :
   assert property (sn_event_valid |-> sn_event_owner_known || sn_event_comp_cmo || sn_event_dbid)

@@ -41,11 +41,15 @@ module jun_hn_errors
     // SLC data
     input logic                           data_valid,
     input err_type_e                      data_type,
+    input logic      [   DBUF_LINE_W-1:0] data_line,   // buffer line the read went to
+    input logic                           data_scrub,  // row found by the scrubber
     input logic                           data_beat,
     input logic      [WORDS_PER_BEAT-1:0] data_words,
     input logic      [DbufCheckWidth-1:0] data_syndrome,
 
-    // Data buffer: parity per writer port, then SECDED per bank
+    // Data buffer: parity per writer port, then SECDED per bank. The RXDAT port's parity report
+    // comes with the NodeID of the RN that sent the beat, the snooped RN for snoop data.
+    input logic      [     NODE_ID_W-1:0]                     dbuf_rxdat_source,
     input logic      [DbufSlots-1:0]                     dbuf_valid,
     input err_type_e [DbufSlots-1:0]                     dbuf_type,
     input logic      [DbufSlots-1:0][   DBUF_LINE_W-1:0] dbuf_line,
@@ -92,7 +96,6 @@ module jun_hn_errors
       dbuf_source[slot]    = HomeId;
       if (line < DBUF_LINE_W'(TRACKER_MAX)) begin
         dbuf_line_addr[slot] = entry_info[line[ENTRY_W-1:0]].addr[ADDR_W-1:LINE_OFFSET_W];
-        if (slot == 0) dbuf_source[slot] = entry_info[line[ENTRY_W-1:0]].src_id;
       end
       for (int index = 0; index < CFG.sf_victim_depth; index++) begin
         if (line == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + index)) begin
@@ -102,8 +105,30 @@ module jun_hn_errors
       for (int index = 0; index < CFG.evict_depth; index++) begin
         if (line == DBUF_LINE_W'(DBUF_EVICT_BASE + index)) dbuf_line_addr[slot] = evict_line[index];
       end
+      if (slot == 0) dbuf_source[slot] = dbuf_rxdat_source;
       if (slot == 1) dbuf_source[slot] = SnId;
     end
+  end
+
+  // SLC DATA LINE ADDRESS
+  // A read of the data array goes to the buffer line of its tracker entry, back-invalidation
+  // or eviction, which names the line. A scrubbed row names no line.
+  logic [LINE_ADDR_W-1:0] data_line_addr;
+
+  always_comb begin
+    data_line_addr = '0;
+    if (data_line < DBUF_LINE_W'(TRACKER_MAX)) begin
+      data_line_addr = entry_info[data_line[ENTRY_W-1:0]].addr[ADDR_W-1:LINE_OFFSET_W];
+    end
+    for (int index = 0; index < CFG.sf_victim_depth; index++) begin
+      if (data_line == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + index)) begin
+        data_line_addr = sf_victim_line[index];
+      end
+    end
+    for (int index = 0; index < CFG.evict_depth; index++) begin
+      if (data_line == DBUF_LINE_W'(DBUF_EVICT_BASE + index)) data_line_addr = evict_line[index];
+    end
+    if (data_scrub) data_line_addr = '0;
   end
 
   // RECORDS
@@ -131,9 +156,9 @@ module jun_hn_errors
     next_report[TagSlot].source    = HomeId;
     next_report[TagSlot].syndrome  = {tag_syndrome, 3'b0, tag_uncorrectable, tag_way};
 
-    // The data array names its row, not its line, so the record carries no address.
     next_valid[DataSlot]           = data_valid;
     next_report[DataSlot].err_type = data_type;
+    next_report[DataSlot].addr     = line_address(data_line_addr);
     next_report[DataSlot].severity = (data_type == ERR_SLC_DATA_CE) ? SEV_CORRECTED : SEV_DEFERRED;
     next_report[DataSlot].source   = HomeId;
     next_report[DataSlot].syndrome = {data_syndrome, 5'b0, data_beat, first_word(data_words)};

@@ -23,6 +23,10 @@ module jun_pass
     input req_info_t     [TRACKER_MAX-1:0] entry_info,
     input mode_t                           mode,
     input alloc_policy_t                   alloc_policy,
+    // Only the poison mapping is read here.
+    // verilator lint_off UNUSEDSIGNAL
+    input resperr_map_t                    resperr_map,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Data buffer lines whose bytes are all valid, and entries holding full dirty snoop data
     input logic [DBUF_LINES_MAX-1:0] dbuf_full,
@@ -429,7 +433,7 @@ module jun_pass
             flow.read_source  = READ_SLC;
             flow.slc_read_now = !snoop_send;
             flow.slc_poisoned = slc_poisoned;
-            flow.resp_err     = (slc_poisoned && !snoop_send) ? RESP_ERR_DERR : RESP_ERR_OK;
+            flow.resp_err     = (slc_poisoned && !snoop_send) ? resperr_map.poison : RESP_ERR_OK;
           end else if (allocate) begin
             flow.read_source = READ_MEMORY;
             flow.fill        = 1'b1;

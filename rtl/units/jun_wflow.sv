@@ -53,6 +53,10 @@ module jun_wflow
     output logic                             dbuf_write_valid,
     output dbuf_write_t                      dbuf_write,
     input  logic        [DBUF_LINES_MAX-1:0] dbuf_full,
+    // Only the poison of the tracker lines is read here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic        [DBUF_LINES_MAX-1:0] dbuf_poisoned,
+    // verilator lint_on UNUSEDSIGNAL
 
     // TXRSP
     output logic        [TRACKER_MAX-1:0] rsp_request,
@@ -85,6 +89,17 @@ module jun_wflow
     input  resp_err_e                   sn_read_done_resp_err,
     input  logic                        sn_write_read_valid,
     input  logic      [DBUF_LINE_W-1:0] sn_write_read_owner,
+
+    // Error mapping, aborted SN waits and waits on RNs
+    input  resperr_map_t                                   resperr_map,
+    input  logic                                           sn_abort_valid,
+    input  logic         [                DBUF_LINE_W-1:0] sn_abort_owner,
+    input  logic                                           sn_abort_dbid_notice,
+    input  logic                                           sn_abort_data_notice,
+    output logic                                           dbuf_poison_valid,
+    output logic         [                DBUF_LINE_W-1:0] dbuf_poison_line,
+    output logic         [TRACKER_MAX-1:0][RN_WAIT_KINDS-1:0] rn_wait_start,
+    output logic         [TRACKER_MAX-1:0][RN_WAIT_KINDS-1:0] rn_wait_stop,
 
     // Transaction snoops
     output logic                          snoop_req_valid,
@@ -188,6 +203,8 @@ module jun_wflow
   logic [TRACKER_MAX-1:0][TXN_ID_W-1:0] entry_sn_txn_id;
   logic [TRACKER_MAX-1:0]               sn_comp_expected;
   logic [TRACKER_MAX-1:0]               sn_notice_expected;
+  logic [TRACKER_MAX-1:0]               sn_abort_hit;
+  logic [TRACKER_MAX-1:0]               entry_sn_read_wait;
 
   // RXDAT CHECK
   // A write-data beat is taken only from the requester of a live entry that has sent its DBID
@@ -305,6 +322,20 @@ module jun_wflow
           && sn_event_owner == DBUF_LINE_W'(e);
       sn_read_hit[e] = sn_read_done_valid && sn_read_done_owner == DBUF_LINE_W'(e);
       sn_write_read_hit[e] = sn_write_read_valid && sn_write_read_owner == DBUF_LINE_W'(e);
+      sn_abort_hit[e] = sn_abort_valid && sn_abort_owner == DBUF_LINE_W'(e);
+    end
+  end
+
+  // ABORTED READS
+  // The buffer line of a read whose SN wait was aborted reads as poisoned from the next cycle,
+  // before the CompData that Home now owes can be read out of it.
+  always_comb begin
+    dbuf_poison_valid = 1'b0;
+    dbuf_poison_line  = sn_abort_owner;
+    for (int e = 0; e < TRACKER_MAX; e++) begin
+      if (sn_abort_hit[e] && entry_sn_read_wait[e] && !sn_abort_data_notice) begin
+        dbuf_poison_valid = 1'b1;
+      end
     end
   end
 
@@ -521,6 +552,7 @@ module jun_wflow
           .dbid_ord_pending      (dbid_ord_request[e]),
           .stream_pred_observed  (stream_pred_observed[e]),
           .line_full             (dbuf_full[e]),
+          .line_poisoned         (dbuf_poisoned[e]),
           .result_valid          (own_result),
           .result                (result_q),
           .second_replay         (own_replay),
@@ -563,6 +595,13 @@ module jun_wflow
           .sn_read_done          (sn_read_hit[e]),
           .sn_read_resp_err      (sn_read_done_resp_err),
           .sn_write_read         (sn_write_read_hit[e]),
+          .resperr_map           (resperr_map),
+          .sn_abort              (sn_abort_hit[e]),
+          .sn_abort_dbid_notice  (sn_abort_dbid_notice),
+          .sn_abort_data_notice  (sn_abort_data_notice),
+          .sn_read_wait          (entry_sn_read_wait[e]),
+          .rn_wait_start         (rn_wait_start[e]),
+          .rn_wait_stop          (rn_wait_stop[e]),
           .snoop_request         (snoop_wants[e]),
           .snoop_opcode          (entry_snoop_opcode[e]),
           .snoop_targets         (entry_snoop_targets[e]),
@@ -608,6 +647,9 @@ module jun_wflow
       assign entry_sn_direct[e]     = 1'b0;
       assign sn_comp_expected[e]    = 1'b0;
       assign sn_notice_expected[e]  = 1'b0;
+      assign entry_sn_read_wait[e]  = 1'b0;
+      assign rn_wait_start[e]       = '0;
+      assign rn_wait_stop[e]        = '0;
       assign snoop_wants[e]         = 1'b0;
       assign entry_snoop_opcode[e]  = SNP_CLEAN_INVALID;
       assign entry_snoop_targets[e] = '0;
@@ -680,6 +722,9 @@ module jun_wflow
           victim_wait_q[k]    <= 1'b1;
         end
         if (victim_sn_comp[k] || slc_done_hit[TRACKER_MAX+k]) victim_wait_q[k] <= 1'b0;
+        if (sn_abort_valid && sn_abort_owner == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k)) begin
+          victim_wait_q[k] <= 1'b0;
+        end
         if (slc_done_hit[TRACKER_MAX+k] && victim_merge_q[k]) begin
           victim_merge_q[k]   <= 1'b0;
           victim_act_slc_q[k] <= 1'b1;

@@ -12,6 +12,7 @@ module jun_wflow_entry
     input logic  dbid_ord_pending,
     input logic  stream_pred_observed,
     input logic  line_full,
+    input logic  line_poisoned,
 
     // Pass results and second-pass handling
     input  logic         result_valid,
@@ -67,6 +68,17 @@ module jun_wflow_entry
     input  logic                       sn_read_done,
     input  resp_err_e                  sn_read_resp_err,
     input  logic                       sn_write_read,
+
+    // Error mapping and aborted SN waits
+    input  resperr_map_t resperr_map,
+    input  logic         sn_abort,
+    input  logic         sn_abort_dbid_notice,
+    input  logic         sn_abort_data_notice,
+    output logic         sn_read_wait,
+
+    // RN waits: write data, CompAck, snoop responses
+    output logic [RN_WAIT_KINDS-1:0] rn_wait_start,
+    output logic [RN_WAIT_KINDS-1:0] rn_wait_stop,
 
     // Transaction snoop and its completion summary
     output logic                     snoop_request,
@@ -161,6 +173,7 @@ module jun_wflow_entry
     logic                 slc_poisoned;
     logic                 second_placing;
     logic                 place_after_undo;
+    logic                 sn_failed;         // SN error or aborted wait, so nothing is filled
   } state_t;
 
   state_t state_q;
@@ -273,7 +286,7 @@ module jun_wflow_entry
   assign read_ready = state_q.read_source == READ_NONE || state_q.read_in;
   assign dat_request = state_q.active && state_q.owe_data && read_ready;
   assign dat_resp = state_q.data_resp;
-  assign dat_resp_err = home_err;
+  assign dat_resp_err = worst(home_err, line_poisoned ? resperr_map.poison : RESP_ERR_OK);
 
   // REQUESTER MESSAGE CHECKS
   assign data_allowed = state_q.dbid_sent && !data_in
@@ -283,6 +296,43 @@ module jun_wflow_entry
   assign direct_ack_allowed = state_q.active && state_q.expect_ack && !state_q.ack_seen
       && state_q.read_source == READ_DIRECT && state_q.sn_sent;
   assign sn_txn_id = state_q.sn_txn_id;
+
+  // SN ERROR MAPPING
+  function automatic resp_err_e sn_mapped(input resp_err_e resp_err);
+    unique case (resp_err)
+      RESP_ERR_NDERR: return resperr_map.sn_nderr;
+      RESP_ERR_DERR:  return resperr_map.sn_derr;
+      default:        return RESP_ERR_OK;
+    endcase
+  endfunction
+
+  assign sn_read_wait = state_q.wait_sn_read || state_q.wait_direct;
+
+  // RN WAITS
+  // Each wait starts as the message it answers is granted and stops when the answer is in or the
+  // entry is released. A second start restarts the timer, which only reports.
+  logic data_started;
+  logic ack_started;
+  logic [1:0] beats_after;
+
+  assign beats_after = state_q.beat_seen | (beat_valid ? (2'b01 << beat_index) : 2'b00);
+  assign data_started = rsp_grant && !state_q.dbid_sent
+      && offer inside {OFFER_DBID_ORD, OFFER_DBID, OFFER_COMP_DBID}
+      && flow inside {FLOW_IMMEDIATE, FLOW_COPY_BACK};
+  assign ack_started = state_q.expect_ack && !state_q.ack_seen
+      && ((rsp_grant && offer inside {OFFER_COMP, OFFER_COMP_DBID}) || dat_done
+          || (sn_notice_valid && state_q.read_source == READ_DIRECT));
+
+  always_comb begin
+    rn_wait_start = '0;
+    rn_wait_stop  = '0;
+    rn_wait_start[RN_WAIT_DATA]  = data_started;
+    rn_wait_stop[RN_WAIT_DATA]   = release_grant || (beat_valid && beats_after == 2'b11);
+    rn_wait_start[RN_WAIT_ACK]   = ack_started;
+    rn_wait_stop[RN_WAIT_ACK]    = release_grant || ack_valid || (beat_valid && beat_with_ack);
+    rn_wait_start[RN_WAIT_SNOOP] = snoop_accept;
+    rn_wait_stop[RN_WAIT_SNOOP]  = release_grant || snoop_done;
+  end
 
   // ACTION REQUESTS
   logic down_partial;
@@ -373,7 +423,7 @@ module jun_wflow_entry
         endcase
       end
     end else if (fill_now) begin
-      if (state_q.sn_err == RESP_ERR_OK) place_go = PLACE_SLC;
+      if (!state_q.sn_failed) place_go = PLACE_SLC;
       else undo_go = 1'b1;
     end
   end
@@ -466,12 +516,12 @@ module jun_wflow_entry
       state_d.snoop_kept      = snoop_dirty && !state_q.snoop_pass_dirty;
       if (state_q.read_source != READ_NONE) begin
         if (snoop_dirty && state_q.snoop_pass_dirty) state_d.data_resp = RESP_UD_PD;
-        if (snoop_poisoned) state_d.sn_err = worst(state_d.sn_err, RESP_ERR_DERR);
+        if (snoop_poisoned) state_d.sn_err = worst(state_d.sn_err, resperr_map.poison);
         if (snoop_data && !snoop_partial) begin
           state_d.read_in = 1'b1;
         end else if (state_q.read_source == READ_SLC) begin
           state_d.act_slc = 1'b1;
-          if (state_q.slc_poisoned) state_d.sn_err = worst(state_d.sn_err, RESP_ERR_DERR);
+          if (state_q.slc_poisoned) state_d.sn_err = worst(state_d.sn_err, resperr_map.poison);
         end else if (snoop_data || state_q.read_source == READ_MEMORY) begin
           // Partial snoop data is merged over memory data, which then comes through Home.
           state_d.read_source = READ_MEMORY;
@@ -579,15 +629,50 @@ module jun_wflow_entry
     if (sn_comp_valid) begin
       state_d.wait_sn_comp  = 1'b0;
       state_d.comp_after_sn = 1'b0;
-      state_d.sn_err        = worst(state_d.sn_err, sn_resp_err);
+      state_d.sn_err        = worst(state_d.sn_err, sn_mapped(sn_resp_err));
     end
     if (sn_notice_valid) state_d.wait_direct = 1'b0;
     if (sn_read_done) begin
       state_d.wait_sn_read = 1'b0;
       state_d.read_in      = 1'b1;
-      state_d.sn_err       = worst(state_d.sn_err, sn_read_resp_err);
+      state_d.sn_err       = worst(state_d.sn_err, sn_mapped(sn_read_resp_err));
+      state_d.sn_failed    = state_d.sn_failed
+          || sn_read_resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR};
     end
     if (sn_write_read) state_d.wait_sn_data = 1'b0;
+
+    // Aborted SN wait
+    // Home sends what the SN still owed. A direct read gets CompData from Home, whose buffer line
+    // reads as poisoned. A DWT write without a DBIDResp notice gets DBIDResp from Home, and its
+    // data is taken and dropped before Comp.
+    if (sn_abort) begin
+      state_d.sn_failed     = 1'b1;
+      state_d.sn_err        = worst(state_d.sn_err, resperr_map.sn_timeout);
+      state_d.wait_sn_comp  = 1'b0;
+      state_d.wait_sn_data  = 1'b0;
+      state_d.comp_after_sn = 1'b0;
+      if (state_q.wait_sn_read) begin
+        state_d.wait_sn_read = 1'b0;
+        state_d.read_in      = 1'b1;
+        state_d.sn_err       = worst(state_d.sn_err, resperr_map.poison);
+      end
+      if (state_q.wait_direct && !sn_abort_data_notice) begin
+        state_d.sn_err      = worst(state_d.sn_err, resperr_map.poison);
+        state_d.wait_direct = 1'b0;
+        state_d.read_source = READ_MEMORY;
+        state_d.sn_direct   = 1'b0;
+        state_d.read_in     = 1'b1;
+        state_d.owe_data    = 1'b1;
+      end
+      if (state_q.wait_sn_comp && state_q.sn_dwt && !sn_abort_dbid_notice) begin
+        state_d.resp_err      = worst(state_q.resp_err, resperr_map.sn_timeout);
+        state_d.owe_dbid      = 1'b1;
+        state_d.expect_data   = 1'b1;
+        state_d.place         = PLACE_DROP;
+        state_d.comp_after_sn = 1'b1;
+      end
+    end
+    if (state_q.sn_failed && state_q.sn_dwt && data_in) state_d.comp_after_sn = 1'b0;
 
     // SLC data
     if (slc_accept) begin
@@ -598,7 +683,7 @@ module jun_wflow_entry
       state_d.wait_slc = 1'b0;
       if (state_q.read_source == READ_SLC) state_d.read_in = 1'b1;
       if (slc_done_uncorrectable && state_q.read_source == READ_SLC) begin
-        state_d.sn_err = worst(state_d.sn_err, RESP_ERR_DERR);
+        state_d.sn_err = worst(state_d.sn_err, resperr_map.poison);
       end
     end
 
