@@ -204,6 +204,7 @@ module tb_slc_scrub;
   endfunction
 
   report_t seen[$];
+  report_t read_seen[$];
   int read_reports = 0;
 
   always @(posedge clk) begin
@@ -216,7 +217,13 @@ module tb_slc_scrub;
         seen.push_back(report);
         check(error_line == '0, "scrubber report names a buffer line");
       end else begin
+        report_t report;
+        report.err_type = error_type;
+        report.beat = error_beat;
+        report.words = error_words;
+        read_seen.push_back(report);
         read_reports++;
+        check(error_line == DBUF_LINE_W'(5), $sformatf("read report names line %0d", error_line));
       end
     end
   end
@@ -272,17 +279,18 @@ module tb_slc_scrub;
   // Reads of rows without flips run through the walk, to share the banks with the scrubber.
   // Every read must complete with clean zero data.
   bit traffic = 1'b0;
+  bit manual = 1'b0;  // the test drives the request port itself
   int reads_sent = 0;
   int reads_done = 0;
 
   always @(posedge clk) begin
     if (rst_n && done_valid[Banks]) reads_done++;
-    if (rst_n && fill_valid) begin
+    if (rst_n && fill_valid && !manual) begin
       check(fill.poison == '0 && fill.data == '0, $sformatf(
             "read fill poison %b data %h", fill.poison, fill.data));
     end
     if (req_valid && req_ready) reads_sent++;
-    if (!req_valid || req_ready) begin
+    if (!manual && (!req_valid || req_ready)) begin
       automatic logic [SLC_SET_W-1:0] set = SLC_SET_W'($urandom_range(CFG.slc_sets - 1, 0));
       automatic logic [SLC_WAY_W-1:0] way = SLC_WAY_W'($urandom_range(CFG.slc_ways - 1, 0));
       // Planted rows have a row index below 64, so their ways stay out of the traffic.
@@ -325,11 +333,30 @@ module tb_slc_scrub;
     check(reads_sent > 1000 && reads_done == reads_sent, $sformatf(
           "%0d reads sent, %0d done", reads_sent, reads_done));
     check(read_reports == 0, $sformatf("%0d read reports on clean rows", read_reports));
+    read_reports = 0;
 
     // A second walk finds nothing.
     expected.delete();
     repeat (WalkLimit) @(posedge clk);
     compare_reports("second walk");
+
+    // With the scrubber off, a read of a flipped row is corrected and reported with its buffer
+    // line. Row 200 of bank 1 is set 49, way 8.
+    scrub_interval <= '0;
+    manual = 1'b1;
+    planted.delete();
+    plant(1, 200, 8'h20, 8'h00);
+    @(posedge clk);
+    req_set   <= SLC_SET_W'(49);
+    req_way   <= SLC_WAY_W'(8);
+    req_valid <= 1'b1;
+    @(posedge clk);
+    while (!req_ready) @(posedge clk);
+    req_valid <= 1'b0;
+    repeat (40) @(posedge clk);
+    check(read_seen.size() == 1 && read_seen[0].err_type == ERR_SLC_DATA_CE &&
+          read_seen[0].beat == 1'b1 && read_seen[0].words == 4'b0010, $sformatf(
+          "%0d read reports after the flipped read", read_seen.size()));
 
     $display("seed %0d: %0d checks, %0d errors, %0d reads", seed, checks, errors, reads_done);
     if (errors != 0 || checks == 0) $fatal(1, "TEST FAILED");
