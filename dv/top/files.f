@@ -2,5 +2,6 @@
 -f rtl/jun_hn.f
 dv/top/jun_hn_if.sv
 dv/top/jun_tb_pkg.sv
+dv/top/jun_tb_ram_backdoor.sv
 dv/top/jun_hn_checker.sv
 dv/top/tb_jun_hn.sv

@@ -4,6 +4,7 @@ package jun_tb_pkg;
 
   `include "jun_tb_types.svh"
   `include "jun_ref_model.svh"
+  `include "jun_tb_backdoor.svh"
   `include "jun_coverage.svh"
   `include "jun_tb_agents.svh"
   `include "jun_scoreboard.svh"

@@ -137,6 +137,8 @@ module tb_jun_hn;
       .irq_err(irq_err)
   );
 
+  jun_tb_ram_backdoor u_ram_backdoor ();
+
   // TEST
 
   jun_env     env;
@@ -146,6 +148,7 @@ module tb_jun_hn;
 
   initial begin
     int unsigned seed;
+    tb_ram_flipper flipper;
     settings = new();
     if (!$value$plusargs("test=%s", test_name)) test_name = "write_unique_full_miss";
     if ($value$plusargs("seed=%d", seed)) settings.seed = seed;
@@ -153,6 +156,8 @@ module tb_jun_hn;
     settings.rn_count = CFG.rn_count;
     if ($test$plusargs("backpressure")) settings.credit_percent = 30;
     env   = new(bus, CFG, settings);
+    flipper = new(u_ram_backdoor.rows, CFG);
+    env.ram_backdoor = flipper;
     tests = new(env);
     $display("test %s, seed %0d, %0d RNs, tracker %0d, SF sets %0d", test_name, settings.seed,
              CFG.rn_count, CFG.tracker_depth, CFG.sf_sets);
