@@ -789,7 +789,19 @@ class tb_sn_write;
   int              dbid;
   bit              combined;  // CompDBIDResp already carried the completion
   logic      [1:0] resp_err;
+  bit              silent;  // direct DBIDResp sent, nothing more
 endclass
+
+// A fault a test asks the SN for on the next request to one line
+typedef enum int {
+  SN_FAULT_SILENT,
+  SN_FAULT_SILENT_AFTER_DBID,  // DWT write: the direct DBIDResp and its notice, then nothing
+  SN_FAULT_LATE,  // answered after late_cycles, past the watchdog
+  SN_FAULT_HOLD,  // answered after hold_cycles, within the watchdog
+  SN_FAULT_NDERR,
+  SN_FAULT_DERR,
+  SN_FAULT_PARITY  // one bad parity byte on read data to Home
+} tb_sn_fault_e;
 
 class jun_sn_model;
   virtual jun_hn_if vif;
@@ -812,6 +824,9 @@ class jun_sn_model;
   int errors;
   tb_line_t assembly[int];  // Home's write beats by TxnID
   int beats[int];
+  tb_sn_fault_e line_fault[line_addr_t];
+  int late_cycles = 1200;
+  int hold_cycles = 300;
 
   function new(virtual jun_hn_if vif, jun_cfg_t cfg, tb_settings settings, jun_mesh_model mesh);
     this.vif = vif;
@@ -971,6 +986,9 @@ class jun_sn_model;
   task automatic handle_request(req_flit_t request);
     bit silent;
     bit parity_fault;
+    bit late;
+    bit hold;
+    bit silent_after_dbid;
     logic [1:0] resp_err;
     line_addr_t line;
     int start;
@@ -988,8 +1006,32 @@ class jun_sn_model;
         parity_fault = request.opcode == READ_NO_SNP && request.return_nid == cfg.hn_node_id;
       endcase
     end
+    late = 0;
+    hold = 0;
+    silent_after_dbid = 0;
+    if (line_fault.exists(line)) begin
+      case (line_fault[line])
+        SN_FAULT_SILENT: silent = 1;
+        SN_FAULT_SILENT_AFTER_DBID: silent_after_dbid = 1;
+        SN_FAULT_LATE: late = 1;
+        SN_FAULT_HOLD: hold = 1;
+        SN_FAULT_NDERR: resp_err = RESP_ERR_NDERR;
+        SN_FAULT_DERR: resp_err = RESP_ERR_DERR;
+        default:
+        parity_fault = request.opcode == READ_NO_SNP && request.return_nid == cfg.hn_node_id;
+      endcase
+      line_fault.delete(line);
+    end
     delay();
     if (mesh.epoch != start) return;
+    if (hold) repeat (hold_cycles) @(vif.cb);
+    if (late) begin
+      // Home aborts the wait, then the answer reaches a dead slot
+      note_fault(ERR_SN_TIMEOUT, request, 0);
+      if (scoreboard != null) scoreboard.sn_silent(request.txn_id, 0);
+      repeat (late_cycles) @(vif.cb);
+      if (mesh.epoch != start) return;
+    end
     if (silent) begin
       silent_count++;
       note_fault(ERR_SN_TIMEOUT, request, 0);
@@ -1019,7 +1061,7 @@ class jun_sn_model;
         write_memory(line, zero_line());
         rsp_queue.put(with_error(request, COMP, resp_err));
       end
-      default: start_write(request, resp_err);
+      default: start_write(request, resp_err, silent_after_dbid);
     endcase
   endtask
 
@@ -1093,12 +1135,13 @@ class jun_sn_model;
   endtask
 
   // DBID response, then data from Home or the requester
-  task automatic start_write(req_flit_t request, logic [1:0] resp_err);
+  task automatic start_write(req_flit_t request, logic [1:0] resp_err, bit silent = 0);
     tb_sn_write write;
     rsp_flit_t  dbid_flit;
     write = new();
     write.request = request;
     write.resp_err = resp_err;
+    write.silent = silent && request.do_dwt;
     write.dbid = next_dbid;
     next_dbid = (next_dbid + 1) % 256;
     waiting_data[write.dbid] = write;
@@ -1170,6 +1213,12 @@ class jun_sn_model;
       scoreboard.model.observe_direct_write_data(
           write.request.txn_id, message.line,
           message.header.opcode == WRITE_DATA_CANCEL || write.resp_err != RESP_ERR_OK);
+    if (write.silent) begin
+      silent_count++;
+      note_fault(ERR_SN_TIMEOUT, write.request, 0);
+      if (scoreboard != null) scoreboard.sn_silent(write.request.txn_id, 1);
+      return;
+    end
     delay();
     if (mesh.epoch != start) return;
     if (!write.combined) begin
