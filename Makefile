@@ -52,11 +52,12 @@ per_seed = $(foreach test,$(TESTS),$(foreach seed,$(SEEDS),$(1)/$(test)/seed$(se
 # and are reported, but do not decide the target.
 TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless \
   cancel_after_snoop write_back_race cancel_allocating_miss flow_reads flow_writes \
-  copy_back_resp_i_miss ordered_stream_set_fill retry_storm bandwidth
+  copy_back_resp_i_miss ordered_stream_set_fill retry_storm bandwidth sf_double_bit
 TOP_KNOWN_FAIL ?= flow_write_zero flow_copy_back flow_cmo parity_rxdat poison_snoop_data \
   dwt_persist_poison victim_write_fail silent_sn_after_dbid persist_cancel_dirty_owner \
   persist_cancel_dirty_slc mode_sweep random random_small reset_mid_traffic recovery \
-  sf_double_bit dbuf_bit_flip
+  dbuf_bit_flip slc_bit_flip scrub_single_bit scrub_double_bit silent_sn_dwt silent_sn_dmt \
+  late_dbid_dead_slot rn_timeout resperr_map poison_policy
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(firstword $(SEEDS)))
@@ -118,6 +119,16 @@ bandwidth:
 	@rm -f $(BUILD)/top/bandwidth/seed1.result && $(MAKE) $(BUILD)/top/bandwidth/seed1.result || true
 	@grep '^bandwidth:' $(BUILD)/top/bandwidth/seed1.log || { echo "bandwidth: no figure measured"; exit 1; }
 
+# Worst fault-to-completion distance of the recovery run on each seed
+RECOVERY_RESULTS = $(foreach seed,$(SEEDS),$(BUILD)/top/recovery/seed$(seed).result)
+recovery:
+	@rm -f $(RECOVERY_RESULTS) && $(MAKE) -O -j$(JOBS) $(RECOVERY_RESULTS) || true
+	@for seed in $(SEEDS); do \
+	  figure=$$(grep -h '^recovery:' $(BUILD)/top/recovery/seed$$seed.log || echo "recovery: no figure, the run did not finish"); \
+	  echo "seed $$seed $$figure"; \
+	done
+	@for result in $(RECOVERY_RESULTS); do grep -q '^PASS' $$result 2>/dev/null || exit 1; done
+
 test-verilator:
 	$(call run_all,verilator,verilator: ,$(VERILATOR_RESULTS))
 
@@ -149,7 +160,7 @@ check-tools:
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: all lint test known-issues latency bandwidth test-verilator elab model synth mutants check-tools clean FORCE
+.PHONY: all lint test known-issues latency bandwidth recovery test-verilator elab model synth mutants check-tools clean FORCE
 
 # RESULT RULES
 $(BUILD)/lint/%.verilator.result: FORCE

@@ -450,7 +450,7 @@ class jun_tests;
       "silent_sn_after_dbid": silent_sn_after_dbid();
       "victim_write_fail": victim_write_fail();
       "sf_double_bit": sf_double_bit();
-      "dbuf_bit_flip": needs_backdoor("write buffer bit flips");
+      "dbuf_bit_flip": dbuf_bit_flip();
       "persist_cancel_dirty_owner": persist_cancel_dirty_owner();
       "persist_cancel_dirty_slc": persist_cancel_dirty_slc();
       "cancel_allocating_miss": cancel_allocating_miss();
@@ -458,6 +458,15 @@ class jun_tests;
       "parity_rxdat": parity_rxdat();
       "poison_snoop_data": poison_snoop_data();
       "recovery": recovery(2000, 64);
+      "slc_bit_flip": slc_bit_flip();
+      "scrub_single_bit": scrub_single_bit();
+      "scrub_double_bit": scrub_double_bit();
+      "silent_sn_dwt": silent_sn_dwt();
+      "silent_sn_dmt": silent_sn_dmt();
+      "late_dbid_dead_slot": late_dbid_dead_slot();
+      "rn_timeout": rn_timeout();
+      "resperr_map": resperr_map();
+      "poison_policy": poison_policy();
       "random": random_traffic(2000, 64);
       "random_small": random_traffic(2000, 16);
       "reset_mid_traffic": reset_mid_traffic();
@@ -718,27 +727,53 @@ class jun_tests;
     join
   endtask
 
-  task automatic silent_sn_after_dbid();
-    mode_t mode;
-    mode = MODE_RESET;
-    mode.dwt = 1;
-    set_mode(mode);
-    env.apb_write(REG_WDOG_LIMIT, 32'd16);
-    env.settings.sn_silent_percent = 100;
-    write_line(0, WRITE_NO_SNP_FULL, line_address(500));
-    env.settings.sn_silent_percent = 0;
-    env.drain();
-    env.expect_record(ERR_SN_TIMEOUT, line_address(500), 1);
-  endtask
-
-  // A dirty victim fails downstream twice, then a read of it
+  // Dirty victims fail downstream twice and are parked poisoned, so reads get the
+  // POISON RespErr until a full write replaces each line. Every failure is logged,
+  // the first with the reissue bit and the second with the failed-reissue bit.
   task automatic victim_write_fail();
+    int failed_writes;
+    int reissued;
+    int reissue_failed;
+    fork
+      env.poll_records();
+    join_none
     for (int way = 0; way < 16; way++) write_line(0, WRITE_UNIQUE_FULL, same_slc_set(way));
+    env.drain();
+    failed_writes = 0;
+    fork
+      forever begin
+        @(env.vif.mon);
+        if (env.vif.mon.sn_txreq_flit_valid && env.settings.sn_nderr_percent == 100 &&
+            !(env.vif.mon.sn_txreq_flit.opcode inside {READ_NO_SNP}))
+          failed_writes++;
+      end
+    join_none
     env.settings.sn_nderr_percent = 100;
     for (int way = 16; way < 20; way++) write_line(0, WRITE_UNIQUE_FULL, same_slc_set(way));
     env.drain();
     env.settings.sn_nderr_percent = 0;
     for (int way = 0; way < 20; way++) request(1, READ_ONCE, same_slc_set(way));
+    for (int way = 0; way < 20; way++) write_line(2, WRITE_UNIQUE_FULL, same_slc_set(way));
+    for (int way = 0; way < 20; way++) request(3, READ_ONCE, same_slc_set(way));
+    env.drain();
+    env.polling = 0;
+    env.sweep_records();
+    reissued = 0;
+    reissue_failed = 0;
+    foreach (env.records[index])
+    if (env.records[index].err_type == ERR_SN_NDERR) begin
+      if (env.records[index].syndrome[9]) reissue_failed++;
+      else if (env.records[index].syndrome[8]) reissued++;
+    end
+    if (failed_writes == 0) env.error("no downstream write failed");
+    else if (reissued + reissue_failed != failed_writes || reissued != reissue_failed)
+      env.error($sformatf(
+                "%0d failed writes, %0d records marked reissue and %0d marked reissue failed",
+                failed_writes,
+                reissued,
+                reissue_failed
+                ));
+    else env.scoreboard.checks++;
   endtask
 
   // RANDOM
@@ -1067,9 +1102,15 @@ class jun_tests;
     count_records(ERR_PARITY, 2);
   endtask
 
-  // Dirty snoop data with a poisoned word, and with RespErr DERR on one beat
+  // Dirty snoop data with a poisoned word, and with RespErr DERR on one beat. Poisoned
+  // data that an RN sends on, also after Home gave it out poisoned, is logged per beat.
   task automatic poison_snoop_data();
     tb_data_fault_t fault;
+    int poisoned_beats;
+    poisoned_beats = 0;
+    fork
+      count_poisoned_beats(poisoned_beats);
+    join_none
     make_dirty(0, line_address(960));
     fault = no_fault();
     fault.poison[2] = 1'b1;
@@ -1083,7 +1124,8 @@ class jun_tests;
     request(4, READ_UNIQUE, line_address(961));
     request(5, READ_ONCE, line_address(961));
     env.drain();
-    count_records(ERR_POISON, 2);
+    if (poisoned_beats < 2) env.error($sformatf("%0d poisoned beats on RXDAT", poisoned_beats));
+    count_records(ERR_POISON, poisoned_beats);
   endtask
 
   // SF DOUBLE-BIT ERROR
@@ -1099,6 +1141,7 @@ class jun_tests;
       env.error("SF backdoor found no way for the line");
       return;
     end
+    $display("sf_double_bit: %s", ram().last.describe());
     env.model.mark_imprecise(env.model.sf_set_of(line_of(line_address(970))));
     begin
       tb_line_state state;
@@ -1113,21 +1156,22 @@ class jun_tests;
 
   // RECOVERY
 
-  // Random traffic with faults on about 1% of data messages and SN requests. Every
-  // fault must leave its record, and every request it hits must end within 4,096
-  // cycles of the later of its issue and the fault.
+  // Random traffic with faults on about 1% of data messages and SN requests, and SRAM
+  // flips in every array. Every fault must leave its record, and every request it hits
+  // must end within 4,096 cycles of the later of its issue and the fault.
   task automatic recovery(int count, int pool);
     int bound_misses;
+    int worst;
+    tb_fault worst_fault;
     bit used[int];
-    if (env.ram_backdoor == null)
-      env.error("SRAM single and double bit flips need the RAM backdoor of jun_hn, not there yet");
+    if (ram() == null) env.error("SRAM flips need the RAM backdoor");
     env.settings.fault_permille = 10;
     fork
       env.poll_records();
     join_none
     fork
       random_traffic(count, pool);
-      if (env.ram_backdoor != null) flip_slc_words(count / 100);
+      if (ram() != null) ram_fault_thread(count / 100 > 10 ? count / 100 : 10, 0, 1);
     join
     env.settings.fault_permille = 0;
     env.drain();
@@ -1135,6 +1179,8 @@ class jun_tests;
     repeat (200) @(env.vif.cb);
     env.sweep_records();
     bound_misses = 0;
+    worst = 0;
+    worst_fault = null;
     foreach (env.mesh.fault_log.faults[index]) begin
       tb_fault fault;
       fault = env.mesh.fault_log.faults[index];
@@ -1149,6 +1195,10 @@ class jun_tests;
       if (fault.request != null) begin
         int start;
         start = fault.cycle > fault.request.issue_cycle ? fault.cycle : fault.request.issue_cycle;
+        if (fault.request.done && fault.request.done_cycle - start > worst) begin
+          worst = fault.request.done_cycle - start;
+          worst_fault = fault;
+        end
         if (!fault.request.done || fault.request.done_cycle - start > 4096) begin
           bound_misses++;
           env.error($sformatf(
@@ -1166,34 +1216,10 @@ class jun_tests;
                   env.records[index].err_type.name(),
                   env.records[index].syndrome
                   ));
-    $display("recovery: %0d faults injected, %0d records read, %0d over the bound",
-             env.mesh.fault_log.faults.size(), env.records.size(), bound_misses);
+    $display("recovery: worst fault to completion %0d cycles%s, %0d faults, %0d records, %0d over the bound",
+             worst, worst_fault == null ? "" : $sformatf(" (%s on line %h)", worst_fault.err_type.name(),
+             worst_fault.line), env.mesh.fault_log.faults.size(), env.records.size(), bound_misses);
   endtask
 
-  // Single and double flips in SLC words of lines the model knows are held
-  task automatic flip_slc_words(int flips);
-    for (int index = 0; index < flips; index++) begin
-      repeat (tb_random::range(200, 2000)) @(env.vif.cb);
-      foreach (env.model.lines[line]) begin
-        tb_line_state state;
-        int word;
-        int bit_count;
-        tb_fault fault;
-        state = env.model.lines[line];
-        if (state.slc != SLC_ST_CLEAN && state.slc != SLC_ST_DIRTY) continue;
-        if (state.slc_maybe || state.queue.size() != 0) continue;
-        word = $urandom % WORDS_PER_LINE;
-        bit_count = tb_random::range(1, 2);
-        if (!env.ram_backdoor.flip_slc_data(line, word, bit_count)) continue;
-        if (bit_count == 2) state.slc_data.poison[word] = 1'b1;
-        fault = new();
-        fault.err_type = bit_count == 2 ? ERR_SLC_DATA_UE : ERR_SLC_DATA_CE;
-        fault.line = line;
-        fault.source = cfg.hn_node_id;
-        fault.cycle = env.mesh.cycle;
-        env.mesh.fault_log.add(fault);
-        break;
-      end
-    end
-  endtask
+  `include "jun_tb_tests_recovery.svh"
 endclass

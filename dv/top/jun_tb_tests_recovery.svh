@@ -1,0 +1,540 @@
+  // ERRORS, CONTAINMENT AND RECOVERY
+  // Included in the body of jun_tests.
+
+  localparam logic [11:0] REG_WDOG_TICK_ADDR = 12'h030;
+  localparam logic [11:0] REG_SCRUB_INTERVAL = 12'h038;
+
+  function tb_ram_flipper ram();
+    tb_ram_flipper flipper;
+    if (env.ram_backdoor == null || !$cast(flipper, env.ram_backdoor)) return null;
+    flipper.model = env.model;
+    return flipper;
+  endfunction
+
+  // Starts a request and returns the RN's record of it once it is outstanding
+  task automatic issue(int rn, req_opcode_e opcode, logic [ADDR_W-1:0] addr, tb_line_t data,
+                       output tb_rn_request handle);
+    line_addr_t line;
+    line = line_of(addr);
+    handle = null;
+    fork
+      request(rn, opcode, addr, data);
+    join_none
+    while (handle == null) begin
+      foreach (env.rns[rn].outstanding[txn_id])
+      if (line_of(env.rns[rn].outstanding[txn_id].flit.addr) == line &&
+          env.rns[rn].outstanding[txn_id].flit.opcode == opcode)
+        handle = env.rns[rn].outstanding[txn_id];
+      if (handle == null) #1;
+    end
+  endtask
+
+  // Records of one type on one line, after a sweep
+  function int records_on(err_type_e err_type, line_addr_t line, bit any_line = 0);
+    int found;
+    found = 0;
+    foreach (env.records[index])
+    if (env.records[index].err_type == err_type &&
+        (any_line || env.records[index].addr == {line, 6'b0}))
+      found++;
+    return found;
+  endfunction
+
+  task automatic expect_records(err_type_e err_type, line_addr_t line, int expected,
+                                bit any_line = 0);
+    int found;
+    env.sweep_records();
+    found = records_on(err_type, line, any_line);
+    if (found != expected)
+      env.error($sformatf(
+                "%0d %s records on line %h, expected %0d", found, err_type.name(), line, expected));
+    else env.scoreboard.checks++;
+  endtask
+
+  // Word index of the last record of a type, or -1
+  function int record_word(err_type_e err_type);
+    int word;
+    word = -1;
+    foreach (env.records[index])
+    if (env.records[index].err_type == err_type) word = env.records[index].syndrome[2:0];
+    return word;
+  endfunction
+
+  task automatic set_alloc_write_no_snp(bit allocate);
+    alloc_policy_t alloc;
+    alloc = ALLOC_RESET;
+    alloc.write_no_snp = allocate;
+    env.apb_write(REG_ALLOC, 32'(alloc));
+  endtask
+
+  // The downstream write of a line whose data a flip poisoned in the write buffer
+  task automatic poison_down_write(line_addr_t line, int word);
+    for (int wait_cycles = 0; wait_cycles < 2000; wait_cycles++) begin
+      foreach (env.model.by_sn_txn[id]) begin
+        tb_down down;
+        down = env.model.by_sn_txn[id];
+        if (down.line == line && down.kind inside {DOWN_WRITE, DOWN_WRITE_CMO} && !down.dead &&
+            !(down.comp_seen && !down.data_due)) begin
+          down.data.poison[word] = 1'b1;
+          return;
+        end
+      end
+      @(env.vif.cb);
+    end
+    env.error($sformatf("no downstream write of line %h to poison", line));
+  endtask
+
+  // WRITE BUFFER
+
+  // A flip in the buffered data of a WriteNoSnpFull that waits for the SN's DBIDResp
+  task automatic dbuf_flip_write(int rn, logic [ADDR_W-1:0] addr, int bit_count,
+                                 output tb_rn_request handle, output bit flipped);
+    tb_line_t data;
+    line_addr_t line;
+    int word;
+    line = line_of(addr);
+    data = tb_random::line();
+    word = $urandom % WORDS_PER_LINE;
+    env.sn.line_fault[line] = SN_FAULT_HOLD;
+    issue(rn, WRITE_NO_SNP_FULL, addr, data, handle);
+    flipped = 0;
+    wait (handle.data_sent || handle.done);
+    for (int wait_cycles = 0; wait_cycles < 200 && !flipped; wait_cycles++) begin
+      flipped = ram().flip_dbuf_word(handle.dbid, word, data.data[64*word+:64], bit_count);
+      if (!flipped) @(env.vif.cb);
+    end
+    if (!flipped) return;
+    if (bit_count == 2) poison_down_write(line, word);
+  endtask
+
+  task automatic dbuf_bit_flip();
+    set_mode(MODE_RESET);
+    set_alloc_write_no_snp(0);
+    env.drain();
+    for (int bit_count = 1; bit_count <= 2; bit_count++) begin
+      logic [ADDR_W-1:0] addr;
+      tb_rn_request handle;
+      bit flipped;
+      addr = line_address(1100 + bit_count);
+      dbuf_flip_write(0, addr, bit_count, handle, flipped);
+      if (!flipped) begin
+        env.error($sformatf("write data of line %h never found in the write buffer", line_of(addr)));
+        continue;
+      end
+      $display("dbuf_bit_flip: %s", ram().last.describe());
+      wait (handle.done);
+      env.drain();
+      request(1, READ_NO_SNP, addr);
+      expect_records(bit_count == 1 ? ERR_DBUF_CE : ERR_DBUF_UE, line_of(addr), 1);
+    end
+  endtask
+
+  // SLC DATA AND TAGS
+
+  // Single and double flips in the data and in each tag copy of lines the SLC holds
+  task automatic slc_bit_flip();
+    for (int variant = 0; variant < 6; variant++) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      int word;
+      int bit_count;
+      bit flipped;
+      err_type_e err_type;
+      addr = line_address(1120 + variant);
+      line = line_of(addr);
+      bit_count = variant % 2 + 1;
+      word = $urandom % WORDS_PER_LINE;
+      write_line(0, WRITE_UNIQUE_FULL, addr);
+      env.drain();
+      if (variant < 2) begin
+        flipped = ram().flip_slc_data(line, word, bit_count);
+        if (bit_count == 2) env.model.lines[line].slc_data.poison[word] = 1'b1;
+        err_type = bit_count == 1 ? ERR_SLC_DATA_CE : ERR_SLC_DATA_UE;
+      end else begin
+        flipped = ram().flip_slc_tag(line, variant / 2 - 1, bit_count);
+        err_type = ERR_SLC_TAG;
+      end
+      if (!flipped) begin
+        env.error($sformatf("line %h not found for flip variant %0d", line, variant));
+        continue;
+      end
+      $display("slc_bit_flip: %s", ram().last.describe());
+      request(1, READ_ONCE, addr);
+      env.drain();
+      expect_records(err_type, line, 1);
+      if (variant < 2 && record_word(err_type) != word)
+        env.error($sformatf("%s record names word %0d, flipped %0d", err_type.name(),
+                            record_word(err_type), word));
+    end
+  endtask
+
+  // SCRUBBER
+
+  // The scrubber repairs a single flip and rewrites a double flip poisoned. Either
+  // is logged once, with address zero, so a later read of the line logs nothing.
+  task automatic scrub_flip(int bit_count);
+    logic [ADDR_W-1:0] addr;
+    line_addr_t line;
+    int word;
+    err_type_e err_type;
+    addr = line_address(1130 + bit_count);
+    line = line_of(addr);
+    word = $urandom % WORDS_PER_LINE;
+    err_type = bit_count == 1 ? ERR_SLC_DATA_CE : ERR_SLC_DATA_UE;
+    write_line(0, WRITE_UNIQUE_FULL, addr);
+    env.drain();
+    if (!ram().flip_slc_data(line, word, bit_count)) begin
+      env.error($sformatf("line %h not found in the SLC data", line));
+      return;
+    end
+    $display("scrub: %s", ram().last.describe());
+    env.apb_write(REG_SCRUB_INTERVAL, 32'd1);
+
+    // Every row is visited within rows x interval cycles
+    for (int waited = 0; waited < 10000 && records_on(err_type, 0) == 0; waited += 64) begin
+      repeat (64) @(env.vif.cb);
+      env.sweep_records();
+    end
+    env.apb_write(REG_SCRUB_INTERVAL, 32'd0);
+    expect_records(err_type, 0, 1);
+    if (record_word(err_type) != word)
+      env.error($sformatf("scrub record names word %0d, flipped %0d", record_word(err_type), word));
+    if (bit_count == 1) begin
+      int bank;
+      int row;
+      int offset;
+      if (!ram().find_slc_word(line, env.model.lines[line].slc_data, word, bank, row, offset))
+        env.error("scrubber left the corrected word unrepaired in the array");
+    end else env.model.lines[line].slc_data.poison[word] = 1'b1;
+    request(1, READ_ONCE, addr);
+    env.drain();
+    expect_records(err_type, line, 0);
+    expect_records(err_type, 0, 1);
+  endtask
+
+  task automatic scrub_single_bit();
+    scrub_flip(1);
+  endtask
+
+  task automatic scrub_double_bit();
+    scrub_flip(2);
+  endtask
+
+  // SILENT SUBORDINATE
+
+  task automatic short_watchdog();
+    env.apb_write(REG_WDOG_TICK_ADDR, 32'd16);
+    env.apb_write(REG_WDOG_LIMIT, 32'd16);
+  endtask
+
+  // DWT write whose SN says nothing: Home sends DBIDResp, takes the data and completes
+  task automatic silent_sn_dwt();
+    mode_t mode;
+    mode = MODE_RESET;
+    mode.dwt = 1;
+    set_mode(mode);
+    short_watchdog();
+    env.sn.line_fault[line_of(line_address(500))] = SN_FAULT_SILENT;
+    write_line(0, WRITE_NO_SNP_FULL, line_address(500));
+    env.drain();
+    expect_records(ERR_SN_TIMEOUT, line_of(line_address(500)), 1);
+    write_line(1, WRITE_NO_SNP_FULL, line_address(500));
+    request(2, READ_NO_SNP, line_address(500));
+  endtask
+
+  // Reads the SN may answer straight to the requester, each hit by a silent SN
+  task automatic silent_sn_dmt();
+    int direct_reads;
+    alloc_policy_t alloc;
+    short_watchdog();
+    alloc = ALLOC_RESET;
+    alloc.read_fill = 0;
+    env.apb_write(REG_ALLOC, 32'(alloc));
+    direct_reads = 0;
+    fork
+      forever begin
+        @(env.vif.mon);
+        if (env.vif.mon.sn_txreq_flit_valid && env.vif.mon.sn_txreq_flit.opcode == READ_NO_SNP &&
+            env.vif.mon.sn_txreq_flit.return_nid != cfg.hn_node_id)
+          direct_reads++;
+      end
+    join_none
+    for (int index = 0; index < 4; index++) begin
+      env.sn.line_fault[line_of(line_address(510 + index))] = SN_FAULT_SILENT;
+      request(index, index % 2 ? READ_ONCE : READ_NO_SNP, line_address(510 + index));
+    end
+    env.drain();
+    for (int index = 0; index < 4; index++)
+      expect_records(ERR_SN_TIMEOUT, line_of(line_address(510 + index)), 1);
+    if (direct_reads == 0) env.error("no read went to the SN with DMT");
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+  endtask
+
+  // The SN sends its DBIDResp and notice for a DWT write, then nothing. Home sends only
+  // the Comp, with RespErr mapped from SN_TIMEOUT, and no second DBIDResp.
+  task automatic silent_sn_after_dbid();
+    mode_t mode;
+    mode = MODE_RESET;
+    mode.dwt = 1;
+    set_mode(mode);
+    short_watchdog();
+    for (int index = 0; index < 2; index++) begin
+      env.sn.line_fault[line_of(line_address(500 + index))] = SN_FAULT_SILENT_AFTER_DBID;
+      write_line(index, index == 0 ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL,
+                 line_address(500 + index), index == 0);
+      env.drain();
+      expect_records(ERR_SN_TIMEOUT, line_of(line_address(500 + index)), 1);
+    end
+  endtask
+
+  // The SN answers a write past the watchdog. Home reissues it, and answers the late
+  // DBIDResp on the dead slot with WriteDataCancel.
+  task automatic late_dbid_dead_slot();
+    line_addr_t line;
+    int cancels;
+    int reason;
+    line = line_of(line_address(520));
+    set_mode(MODE_RESET);
+    set_alloc_write_no_snp(0);
+    short_watchdog();
+    env.drain();
+    cancels = 0;
+    fork
+      forever begin
+        @(env.vif.mon);
+        if (env.vif.mon.sn_txdat_flit_valid &&
+            env.vif.mon.sn_txdat_flit.opcode == WRITE_DATA_CANCEL)
+          cancels++;
+      end
+    join_none
+    env.sn.line_fault[line] = SN_FAULT_LATE;
+    write_line(0, WRITE_NO_SNP_FULL, line_address(520));
+    env.drain();
+    for (int waited = 0; waited < env.sn.late_cycles + 2000 && cancels < 2; waited++)
+      @(env.vif.cb);
+    repeat (200) @(env.vif.cb);
+    if (cancels != 2)
+      env.error($sformatf("%0d WriteDataCancel beats for the late DBIDResp, expected 2", cancels));
+    else env.scoreboard.checks++;
+    expect_records(ERR_SN_TIMEOUT, line, 1);
+    reason = -1;
+    foreach (env.records[index])
+    if (env.records[index].err_type == ERR_PROTOCOL && env.records[index].syndrome[12:8] == 6 &&
+        env.records[index].syndrome[15:13] == 3)
+      reason = 6;
+    if (reason != 6) env.error("no PROTOCOL record with reason 6 on SN RXRSP for the late DBIDResp");
+    else env.scoreboard.checks++;
+    request(1, READ_NO_SNP, line_address(520));
+  endtask
+
+  // RN WAITS
+
+  // Slow RNs past a short watchdog are logged, never aborted, and the line goes on
+  task automatic rn_timeout();
+    line_addr_t line;
+    int wrong;
+    line = line_of(line_address(530));
+    env.apb_write(REG_WDOG_TICK_ADDR, 32'd16);
+    env.apb_write(REG_WDOG_LIMIT, 32'd4);
+    env.settings.sn_fixed_latency = 1;
+    env.settings.sn_latency_min = 4;
+    env.settings.rn_delay_max = 400;
+    fork
+      env.poll_records();
+    join_none
+    fork
+      begin
+        for (int rn = 0; rn < 4; rn++)
+        fork
+          automatic int node = rn;
+          write_line(node, WRITE_UNIQUE_FULL, line_address(530));
+        join_none
+        wait fork;
+      end
+    join
+    env.settings.rn_delay_max = 8;
+    request(4, READ_ONCE, line_address(530));
+    request(5, READ_UNIQUE, line_address(530));
+    env.drain();
+    env.polling = 0;
+    env.sweep_records();
+    env.settings.sn_fixed_latency = 0;
+    env.apb_write(REG_WDOG_LIMIT, 32'd128);
+    wrong = 0;
+    foreach (env.records[index])
+    if (env.records[index].err_type == ERR_RN_TIMEOUT &&
+        (env.records[index].addr != {line, 6'b0} || env.records[index].syndrome[9:8] == 3))
+      wrong++;
+    if (records_on(ERR_RN_TIMEOUT, line) == 0) env.error("no RN_TIMEOUT record for slow RNs");
+    else if (wrong != 0) env.error($sformatf("%0d RN_TIMEOUT records with a wrong field", wrong));
+    else env.scoreboard.checks++;
+    expect_records(ERR_SN_TIMEOUT, line, 0, 1);
+  endtask
+
+  // ERROR POLICY
+
+  // RESPERR_MAP with every field moved: poison OK, SN NDERR as DERR, SN DERR and
+  // time-outs as NDERR
+  task automatic resperr_map();
+    logic [31:0] value;
+    logic [31:0] readback;
+    bit slverr;
+    tb_data_fault_t fault;
+    value = (32'b00 << 14) | (32'b10 << 16) | (32'b11 << 18) | (32'b11 << 20);
+    short_watchdog();
+    env.apb_write(REG_RESPERR_MAP, value);
+    env.apb_read(REG_RESPERR_MAP, readback, slverr);
+    if (readback != value) env.error($sformatf("RESPERR_MAP reads %h, written %h", readback, value));
+    fault = no_fault();
+    fault.poison[3] = 1'b1;
+    env.rns[0].write_fault[line_of(line_address(540))] = fault;
+    write_line(0, WRITE_UNIQUE_FULL, line_address(540));
+    request(1, READ_ONCE, line_address(540));
+    env.sn.line_fault[line_of(line_address(541))] = SN_FAULT_NDERR;
+    request(2, READ_ONCE, line_address(541));
+    env.sn.line_fault[line_of(line_address(542))] = SN_FAULT_DERR;
+    request(3, READ_NO_SNP, line_address(542));
+    env.sn.line_fault[line_of(line_address(543))] = SN_FAULT_SILENT;
+    request(4, READ_ONCE, line_address(543));
+    env.sn.line_fault[line_of(line_address(544))] = SN_FAULT_NDERR;
+    request(5, CLEAN_INVALID, line_address(544));
+    env.drain();
+    expect_records(ERR_SN_NDERR, line_of(line_address(541)), 1);
+    expect_records(ERR_SN_DERR, line_of(line_address(542)), 1);
+    expect_records(ERR_SN_TIMEOUT, line_of(line_address(543)), 1);
+  endtask
+
+  // parity_poison and sn_error_poison, each clear then set, on SN read data
+  task automatic poison_policy();
+    for (int policy = 0; policy < 4; policy++) begin
+      logic [ADDR_W-1:0] addr;
+      env.apb_write(REG_POISON_POLICY, 32'(policy));
+      addr = line_address(550 + 2 * policy);
+      env.sn.line_fault[line_of(addr)] = SN_FAULT_PARITY;
+      request(policy, READ_ONCE, addr);
+      addr = line_address(551 + 2 * policy);
+      env.sn.line_fault[line_of(addr)] = SN_FAULT_DERR;
+      request(policy + 4, READ_ONCE, addr);
+      env.drain();
+      expect_records(ERR_PARITY, line_of(line_address(550 + 2 * policy)), 1);
+      expect_records(ERR_SN_DERR, line_of(line_address(551 + 2 * policy)), 1);
+    end
+    env.apb_write(REG_POISON_POLICY, 32'h3);
+  endtask
+
+  // POISON RECORDS
+
+  // One POISON record a beat: RN data with a poisoned enabled word, or with RespErr
+  // DERR or NDERR and an enabled byte
+  task automatic count_poisoned_beats(ref int beats);
+    forever begin
+      @(env.vif.mon);
+      if (env.vif.mon.rxdat_flit_valid) begin
+        dat_flit_t flit;
+        logic [WORDS_PER_BEAT-1:0] enabled;
+        flit = env.vif.mon.rxdat_flit;
+        for (int word = 0; word < WORDS_PER_BEAT; word++)
+          enabled[word] = flit.byte_enable[8*word+:8] != '0;
+        if ((flit.poison & enabled) != '0 ||
+            (flit.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR} && enabled != '0))
+          beats++;
+      end
+    end
+  endtask
+
+  // RECOVERY RUN: SRAM FLIPS
+
+  // One flip on a line of its own, then the request that finds it. The lines sit
+  // outside the SF and SLC sets of the traffic pool, so an imprecise SF set or a
+  // poisoned word never reaches the random traffic.
+  task automatic ram_fault(tb_ram_e target, int bit_count, logic [ADDR_W-1:0] addr, int rn_a,
+                           int rn_b, output bit flipped);
+    line_addr_t line;
+    tb_rn_request handle;
+    tb_fault fault;
+    int word;
+    line = line_of(addr);
+    word = $urandom % WORDS_PER_LINE;
+    fault = new();
+    fault.line = line;
+    fault.source = cfg.hn_node_id;
+    flipped = 0;
+    handle = null;
+    case (target)
+      RAM_SLC_DATA, RAM_TAG0, RAM_TAG1: begin
+        write_line(rn_a, WRITE_UNIQUE_FULL, addr);
+
+        // The SLC write may follow the completion by some cycles
+        for (int wait_cycles = 0; wait_cycles < 300 && !flipped; wait_cycles++) begin
+          if (target == RAM_SLC_DATA) flipped = ram().flip_slc_data(line, word, bit_count);
+          else flipped = ram().flip_slc_tag(line, target == RAM_TAG1, bit_count);
+          if (!flipped) @(env.vif.cb);
+        end
+        if (!flipped) return;
+        if (target == RAM_SLC_DATA) begin
+          fault.err_type = bit_count == 1 ? ERR_SLC_DATA_CE : ERR_SLC_DATA_UE;
+          if (bit_count == 2) env.model.lines[line].slc_data.poison[word] = 1'b1;
+        end else fault.err_type = ERR_SLC_TAG;
+        fault.cycle = env.mesh.cycle;
+        issue(rn_b, READ_ONCE, addr, '0, handle);
+      end
+      RAM_SF: begin
+        request(rn_a, READ_SHARED, addr);
+        for (int wait_cycles = 0; wait_cycles < 100 && !flipped; wait_cycles++) begin
+          flipped = ram().flip_sf_way(line, bit_count);
+          if (!flipped) @(env.vif.cb);
+        end
+        if (!flipped) return;
+        fault.err_type = bit_count == 1 ? ERR_SF_CE : ERR_SF_UE;
+        if (bit_count == 2) begin
+          tb_line_state state;
+          env.model.mark_imprecise(env.model.sf_set_of(line));
+          state = env.model.line_state(line);
+          state.presence = '0;
+          state.owner_valid = 0;
+        end
+        fault.cycle = env.mesh.cycle;
+        issue(rn_b, READ_UNIQUE, addr, '0, handle);
+      end
+      default: begin
+        dbuf_flip_write(rn_a, addr, bit_count, handle, flipped);
+        if (!flipped) begin
+          wait (handle.done);
+          return;
+        end
+        fault.err_type = bit_count == 1 ? ERR_DBUF_CE : ERR_DBUF_UE;
+        fault.cycle = env.mesh.cycle;
+      end
+    endcase
+    fault.request = handle;
+    env.mesh.fault_log.add(fault);
+    wait (handle.done);
+  endtask
+
+  // Every array gets single and double flips in turn. A flip that finds no data (a
+  // write that took DWT, say) is tried again on a new line.
+  task automatic ram_fault_thread(int flips, int rn_a, int rn_b);
+    int landed[tb_ram_e];
+    int next_line;
+    next_line = 0;
+    for (int index = 0; index < flips; index++) begin
+      tb_ram_e target;
+      int bit_count;
+      bit flipped;
+      target = tb_ram_e'(index % 5);
+      bit_count = (index / 5) % 2 + 1;
+      flipped = 0;
+      for (int tries = 0; tries < 3 && !flipped && next_line < 40; tries++) begin
+        repeat (tb_random::range(100, 1000)) @(env.vif.cb);
+        wait (!env.traffic_hold);
+        env.traffic_active++;
+        ram_fault(target, bit_count, line_address(2000 + next_line), rn_a, rn_b, flipped);
+        env.traffic_active--;
+        next_line++;
+      end
+      if (flipped) landed[target]++;
+    end
+    for (int target = 0; target < 5; target++)
+    if (!landed.exists(tb_ram_e'(target)))
+      env.error($sformatf("no flip landed in %s", tb_ram_e'(target).name()));
+  endtask
