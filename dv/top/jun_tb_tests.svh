@@ -467,6 +467,7 @@ class jun_tests;
       "rn_timeout": rn_timeout();
       "resperr_map": resperr_map();
       "poison_policy": poison_policy();
+      "own_write_fail": own_write_fail();
       "random": random_traffic(2000, 64);
       "random_small": random_traffic(2000, 16);
       "reset_mid_traffic": reset_mid_traffic();

@@ -534,7 +534,48 @@
       end
       if (flipped) landed[target]++;
     end
-    for (int target = 0; target < 5; target++)
-    if (!landed.exists(tb_ram_e'(target)))
-      env.error($sformatf("no flip landed in %s", tb_ram_e'(target).name()));
+    for (int index = 0; index < 5; index++) begin
+      tb_ram_e target;
+      target = tb_ram_e'(index);
+      if (!landed.exists(target)) env.error($sformatf("no flip landed in %s", target.name()));
+    end
+  endtask
+
+  // FAILED WRITE OF HOME'S OWN DATA
+
+  // A WriteNoSnpFull that Home writes down itself fails twice. Its completion already
+  // went with OK, so the line is parked in the SLC poisoned: reads get the POISON
+  // RespErr until a full write replaces it.
+  task automatic own_write_fail();
+    logic [ADDR_W-1:0] addr;
+    int reissued;
+    int reissue_failed;
+    addr = line_address(560);
+    set_mode(MODE_RESET);
+    set_alloc_write_no_snp(0);
+    env.drain();
+    env.settings.sn_nderr_percent = 100;
+    write_line(0, WRITE_NO_SNP_FULL, addr);
+    env.drain();
+    env.settings.sn_nderr_percent = 0;
+    request(1, READ_ONCE, addr);
+    request(2, READ_NO_SNP, addr);
+    write_line(3, WRITE_UNIQUE_PTL, addr, 0);
+    request(4, READ_ONCE, addr);
+    write_line(5, WRITE_UNIQUE_FULL, addr);
+    request(6, READ_ONCE, addr);
+    env.drain();
+    env.sweep_records();
+    reissued = 0;
+    reissue_failed = 0;
+    foreach (env.records[index])
+    if (env.records[index].err_type == ERR_SN_NDERR && env.records[index].addr == {line_of(addr), 6'b0})
+    begin
+      if (env.records[index].syndrome[9]) reissue_failed++;
+      else if (env.records[index].syndrome[8]) reissued++;
+    end
+    if (reissued != 1 || reissue_failed != 1)
+      env.error($sformatf("SN_NDERR records: %0d marked reissue, %0d marked reissue failed, expected 1 and 1",
+                          reissued, reissue_failed));
+    else env.scoreboard.checks++;
   endtask
