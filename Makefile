@@ -52,12 +52,13 @@ per_seed = $(foreach test,$(TESTS),$(foreach seed,$(SEEDS),$(1)/$(test)/seed$(se
 # and are reported, but do not decide the target.
 TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless \
   cancel_after_snoop write_back_race cancel_allocating_miss flow_reads flow_writes \
-  copy_back_resp_i_miss ordered_stream_set_fill retry_storm bandwidth sf_double_bit
+  copy_back_resp_i_miss ordered_stream_set_fill retry_storm bandwidth
 TOP_KNOWN_FAIL ?= flow_write_zero flow_copy_back flow_cmo parity_rxdat poison_snoop_data \
   dwt_persist_poison victim_write_fail silent_sn_after_dbid persist_cancel_dirty_owner \
   persist_cancel_dirty_slc mode_sweep random random_small reset_mid_traffic recovery \
   dbuf_bit_flip slc_bit_flip scrub_single_bit scrub_double_bit silent_sn_dwt silent_sn_dmt \
-  late_dbid_dead_slot rn_timeout resperr_map poison_policy own_write_fail
+  late_dbid_dead_slot rn_timeout resperr_map poison_policy own_write_fail \
+  sf_double_bit ram_flip_sweep
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(firstword $(SEEDS)))

@@ -468,6 +468,7 @@ class jun_tests;
       "resperr_map": resperr_map();
       "poison_policy": poison_policy();
       "own_write_fail": own_write_fail();
+      "ram_flip_sweep": ram_flip_sweep();
       "random": random_traffic(2000, 64);
       "random_small": random_traffic(2000, 16);
       "reset_mid_traffic": reset_mid_traffic();
@@ -1152,7 +1153,7 @@ class jun_tests;
     end
     request(2, READ_UNIQUE, line_address(970));
     env.drain();
-    count_records(ERR_SF_UE, 1);
+    expect_records(ERR_SF_UE, line_of(line_address(970)), 1);
   endtask
 
   // RECOVERY
@@ -1161,10 +1162,6 @@ class jun_tests;
   // flips in every array. Every fault must leave its record, and every request it hits
   // must end within 4,096 cycles of the later of its issue and the fault.
   task automatic recovery(int count, int pool);
-    int bound_misses;
-    int worst;
-    tb_fault worst_fault;
-    bit used[int];
     if (ram() == null) env.error("SRAM flips need the RAM backdoor");
     env.settings.fault_permille = 10;
     fork
@@ -1178,48 +1175,7 @@ class jun_tests;
     env.drain();
     env.polling = 0;
     repeat (200) @(env.vif.cb);
-    env.sweep_records();
-    bound_misses = 0;
-    worst = 0;
-    worst_fault = null;
-    foreach (env.mesh.fault_log.faults[index]) begin
-      tb_fault fault;
-      fault = env.mesh.fault_log.faults[index];
-      if (!env.take_record(fault, used))
-        env.error($sformatf(
-                  "no %s record for line %h (injected at cycle %0d)",
-                  fault.err_type.name(),
-                  fault.line,
-                  fault.cycle
-                  ));
-      else env.scoreboard.checks++;
-      if (fault.request != null) begin
-        int start;
-        start = fault.cycle > fault.request.issue_cycle ? fault.cycle : fault.request.issue_cycle;
-        if (fault.request.done && fault.request.done_cycle - start > worst) begin
-          worst = fault.request.done_cycle - start;
-          worst_fault = fault;
-        end
-        if (!fault.request.done || fault.request.done_cycle - start > 4096) begin
-          bound_misses++;
-          env.error($sformatf(
-                    "%s on line %h: request not finished within 4,096 cycles",
-                    fault.err_type.name(),
-                    fault.line
-                    ));
-        end else env.scoreboard.checks++;
-      end
-    end
-    foreach (env.records[index])
-      if (env.records[index].err_type inside {ERR_PROTOCOL, ERR_RN_TIMEOUT})
-        env.error($sformatf(
-                  "unexpected %s record, syndrome %h",
-                  env.records[index].err_type.name(),
-                  env.records[index].syndrome
-                  ));
-    $display("recovery: worst fault to completion %0d cycles%s, %0d faults, %0d records, %0d over the bound",
-             worst, worst_fault == null ? "" : $sformatf(" (%s on line %h)", worst_fault.err_type.name(),
-             worst_fault.line), env.mesh.fault_log.faults.size(), env.records.size(), bound_misses);
+    check_fault_log("recovery");
   endtask
 
   `include "jun_tb_tests_recovery.svh"

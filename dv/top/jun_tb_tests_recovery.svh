@@ -579,3 +579,68 @@
                           reissued, reissue_failed));
     else env.scoreboard.checks++;
   endtask
+
+  // FAULT LOG CHECK
+
+  // Every fault left its record, and every request it hit ended within 4,096 cycles
+  // of the later of its issue and the fault. Prints the worst distance.
+  task automatic check_fault_log(string label);
+    int bound_misses;
+    int worst;
+    tb_fault worst_fault;
+    bit used[int];
+    env.sweep_records();
+    bound_misses = 0;
+    worst = 0;
+    worst_fault = null;
+    foreach (env.mesh.fault_log.faults[index]) begin
+      tb_fault fault;
+      fault = env.mesh.fault_log.faults[index];
+      if (!env.take_record(fault, used))
+        env.error($sformatf(
+                  "no %s record for line %h (injected at cycle %0d)",
+                  fault.err_type.name(),
+                  fault.line,
+                  fault.cycle
+                  ));
+      else env.scoreboard.checks++;
+      if (fault.request != null) begin
+        int start;
+        start = fault.cycle > fault.request.issue_cycle ? fault.cycle : fault.request.issue_cycle;
+        if (fault.request.done && fault.request.done_cycle - start > worst) begin
+          worst = fault.request.done_cycle - start;
+          worst_fault = fault;
+        end
+        if (!fault.request.done || fault.request.done_cycle - start > 4096) begin
+          bound_misses++;
+          env.error($sformatf(
+                    "%s on line %h: request not finished within 4,096 cycles",
+                    fault.err_type.name(),
+                    fault.line
+                    ));
+        end else env.scoreboard.checks++;
+      end
+    end
+    foreach (env.records[index])
+      if (env.records[index].err_type inside {ERR_PROTOCOL, ERR_RN_TIMEOUT})
+        env.error($sformatf(
+                  "unexpected %s record, syndrome %h",
+                  env.records[index].err_type.name(),
+                  env.records[index].syndrome
+                  ));
+    $display("%s: worst fault to completion %0d cycles%s, %0d faults, %0d records, %0d over the bound",
+             label, worst, worst_fault == null ? "" : $sformatf(" (%s on line %h)", worst_fault.err_type.name(),
+             worst_fault.line), env.mesh.fault_log.faults.size(), env.records.size(), bound_misses);
+  endtask
+
+  // SRAM flips in every array at random times, on an otherwise quiet slice
+  task automatic ram_flip_sweep();
+    fork
+      env.poll_records();
+    join_none
+    ram_fault_thread(20, 0, 1);
+    env.drain();
+    env.polling = 0;
+    repeat (200) @(env.vif.cb);
+    check_fault_log("ram_flip_sweep");
+  endtask
