@@ -99,9 +99,19 @@
     issue(rn, WRITE_NO_SNP_FULL, addr, data, handle);
     flipped = 0;
     wait (handle.data_sent || handle.done);
-    for (int wait_cycles = 0; wait_cycles < 200 && !flipped; wait_cycles++) begin
-      flipped = ram().flip_dbuf_word(handle.dbid, word, data.data[64*word+:64], bit_count);
-      if (!flipped) @(env.vif.cb);
+
+    // The flip waits a few cycles after the beat lands, so a later write of the same
+    // row (a merge) cannot undo it unseen
+    for (int wait_cycles = 0; wait_cycles < 200; wait_cycles++) begin
+      int bank;
+      bank = (word / WORDS_PER_BEAT) * 2 + handle.dbid % 2;
+      if (ram().find_field(ram().rows.peek(RAM_DBUF, bank, handle.dbid / 2),
+                           ram().rows.row_bits(RAM_DBUF), 64, data.data[64*word+:64]) >= 0) begin
+        repeat (8) @(env.vif.cb);
+        flipped = ram().flip_dbuf_word(handle.dbid, word, data.data[64*word+:64], bit_count);
+        break;
+      end
+      @(env.vif.cb);
     end
     if (!flipped) return;
     if (bit_count == 2) poison_down_write(line, word);
