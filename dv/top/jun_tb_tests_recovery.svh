@@ -1,7 +1,6 @@
   // ERRORS, CONTAINMENT AND RECOVERY
   // Included in the body of jun_tests.
 
-  localparam logic [11:0] REG_WDOG_TICK_ADDR = 12'h030;
   localparam logic [11:0] REG_SCRUB_INTERVAL = 12'h038;
 
   function tb_ram_flipper ram();
@@ -233,7 +232,7 @@
   // SILENT SUBORDINATE
 
   task automatic short_watchdog();
-    env.apb_write(REG_WDOG_TICK_ADDR, 32'd16);
+    env.apb_write(REG_WDOG_TICK, 32'd16);
     env.apb_write(REG_WDOG_LIMIT, 32'd16);
   endtask
 
@@ -344,7 +343,7 @@
     line_addr_t line;
     int wrong;
     line = line_of(line_address(530));
-    env.apb_write(REG_WDOG_TICK_ADDR, 32'd16);
+    env.apb_write(REG_WDOG_TICK, 32'd16);
     env.apb_write(REG_WDOG_LIMIT, 32'd4);
     env.settings.sn_fixed_latency = 1;
     env.settings.sn_latency_min = 4;
