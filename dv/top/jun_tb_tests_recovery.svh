@@ -174,6 +174,10 @@
       if (variant < 2 && record_word(err_type) != word)
         env.error($sformatf("%s record names word %0d, flipped %0d", err_type.name(),
                             record_word(err_type), word));
+      if (variant >= 2)
+        foreach (env.records[index])
+        if (env.records[index].err_type == ERR_SLC_TAG && env.records[index].syndrome[4])
+          env.error("SLC_TAG record marks both copies failed after a flip in one copy");
     end
   endtask
 
