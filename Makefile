@@ -60,7 +60,24 @@ TOP_KNOWN_FAIL ?= flow_write_zero flow_copy_back flow_cmo parity_rxdat poison_sn
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(firstword $(SEEDS)))
-TEST_RESULTS = $(call per_seed,$(BUILD)/test) $(TOP_RESULTS)
+
+# PARAMETER RANGE
+# Each configuration builds tb_jun_hn with the ranged fields at their ends, named
+# rn<RN count>_t<tracker depth>_sf<SF sets>, and runs a few tests on every seed.
+# TOP_CONFIG_KNOWN_FAIL lists configuration/test pairs that fail today.
+TOP_CONFIGS ?= rn2_t8_sf64 rn16_t8_sf64 rn2_t64_sf4096
+TOP_CONFIG_TESTS ?= write_unique_full_miss flow_reads flow_writes retry_storm random_carried \
+  reset_first_cycle
+TOP_CONFIG_KNOWN_FAIL ?=
+config_field = $(patsubst $(2)%,%,$(filter $(2)%,$(subst _, ,$(1))))
+config_defines = +define+JUN_TB_RN_COUNT=$(call config_field,$(1),rn) \
+  +define+JUN_TB_TRACKER_DEPTH=$(call config_field,$(1),t) +define+JUN_TB_SF_SETS=$(call config_field,$(1),sf)
+CONFIG_RUNS = $(foreach config,$(TOP_CONFIGS),$(addprefix $(config)/,$(TOP_CONFIG_TESTS)))
+config_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach run,$(1),$(foreach seed,$(2),$(BUILD)/config/$(run)/seed$(seed).result)))
+CONFIG_RESULTS = $(call config_runs,$(filter-out $(TOP_CONFIG_KNOWN_FAIL),$(CONFIG_RUNS)),$(SEEDS))
+KNOWN_RESULTS += $(call config_runs,$(TOP_CONFIG_KNOWN_FAIL),$(firstword $(SEEDS)))
+
+TEST_RESULTS = $(call per_seed,$(BUILD)/test) $(TOP_RESULTS) $(CONFIG_RESULTS)
 VERILATOR_RESULTS = $(call per_seed,$(BUILD)/verilator)
 seed_of = $(patsubst seed%,%,$(*F))
 
@@ -168,6 +185,11 @@ $(BUILD)/elab/%.result: FORCE
 $(BUILD)/top/%.result: FORCE
 	@dv/run_test.sh "top $(*D) seed $(seed_of)" $(basename $@) \
 	  $(call sim_cmd,dv/top/files.f,tb_jun_hn,$(seed_of)) +test=$(*D)
+
+$(BUILD)/config/%.result: FORCE
+	@dv/run_test.sh "top $(*D) seed $(seed_of)" $(basename $@) \
+	  $(call sim_cmd,dv/top/files.f,tb_jun_hn,$(seed_of)) \
+	  $(call config_defines,$(patsubst %/,%,$(dir $(*D)))) +test=$(notdir $(*D))
 
 $(BUILD)/test/%.result: FORCE
 	@dv/run_test.sh "$(*D) seed $(seed_of)" $(basename $@) \

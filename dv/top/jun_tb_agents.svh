@@ -111,7 +111,16 @@ class jun_mesh_model;
   int txsnp_given;
   bit credits_frozen;  // a test withholds every TX credit
 
-  int rxdat_beats;  // RXDAT beats carried, for the bandwidth run
+  // Port counts for the retry and bandwidth runs
+  int rxdat_beats;
+  int rxreq_flits;
+  int txrsp_flits;
+  int retry_acks;
+  int grants;
+  int rxreq_credit_waits;  // cycles with a flit queued and no credit
+  int rxdat_credit_waits;
+  int rxdat_empty;  // cycles with no beat queued
+  int rxdat_credits_held;  // credits held, summed over cycles
   int epoch;  // moves on at each reset, which drops older messages
   int cycle;
   tb_fault_log fault_log = new();
@@ -154,10 +163,15 @@ class jun_mesh_model;
       vif.cb.rxreq_flit_valid <= 1'b0;
       vif.cb.rxrsp_flit_valid <= 1'b0;
       vif.cb.rxdat_flit_valid <= 1'b0;
+      if (rxreq_credits == 0 && rxreq_queue.num() > 0) rxreq_credit_waits++;
+      if (rxdat_credits == 0 && rxdat_queue.num() > 0) rxdat_credit_waits++;
+      if (rxdat_queue.num() == 0) rxdat_empty++;
+      rxdat_credits_held += rxdat_credits;
       if (rxreq_credits > 0 && rxreq_queue.try_get(req)) begin
         vif.cb.rxreq_flit_valid <= 1'b1;
         vif.cb.rxreq_flit <= req;
         rxreq_credits--;
+        rxreq_flits++;
       end
       if (rxrsp_credits > 0 && rxrsp_queue.try_get(rsp)) begin
         vif.cb.rxrsp_flit_valid <= 1'b1;
@@ -183,6 +197,9 @@ class jun_mesh_model;
       cycle++;
       if (vif.cb.txrsp_flit_valid) begin
         txrsp_given--;
+        txrsp_flits++;
+        if (vif.cb.txrsp_flit.opcode == RETRY_ACK) retry_acks++;
+        if (vif.cb.txrsp_flit.opcode == PCRD_GRANT) grants++;
         deliver_rsp(vif.cb.txrsp_flit);
       end
       if (vif.cb.txdat_flit_valid) begin

@@ -7,5 +7,7 @@ package jun_tb_pkg;
   `include "jun_coverage.svh"
   `include "jun_tb_agents.svh"
   `include "jun_scoreboard.svh"
+  typedef class jun_reach_tests;
   `include "jun_tb_tests.svh"
+  `include "jun_tb_tests_reach.svh"
 endpackage

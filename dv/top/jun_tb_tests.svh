@@ -387,10 +387,13 @@ class jun_tests;
   jun_env env;
   jun_cfg_t cfg;
   logic [ADDR_W-1:0] base = 52'h0_1234_0000_0000;
+  jun_reach_tests reach;
+  bit carried_only;  // random traffic without CMOs, Write Zero or mode changes
 
   function new(jun_env env);
     this.env = env;
     cfg = env.cfg;
+    reach = new(env, this);
   endfunction
 
   function logic [ADDR_W-1:0] line_address(int index);
@@ -409,6 +412,7 @@ class jun_tests;
   task automatic request(int rn, req_opcode_e opcode, logic [ADDR_W-1:0] addr, tb_line_t data = '0,
                          bit cancel = 0, int order = 0, bit cah = 0, bit exp_comp_ack = 0);
     req_flit_t flit;
+    rn = rn % cfg.rn_count;
     flit = env.rns[rn].make_request(opcode, addr);
     flit.order = order_e'(order);
     flit.cah = cah;
@@ -424,6 +428,7 @@ class jun_tests;
   task automatic make_dirty(int rn, logic [ADDR_W-1:0] addr);
     line_addr_t line;
     line = line_of(addr);
+    rn = rn % cfg.rn_count;
     request(rn, READ_UNIQUE, addr);
     env.rns[rn].state[line] = RN_UD;
     env.rns[rn].cache[line] = tb_random::line();
@@ -463,6 +468,7 @@ class jun_tests;
       "reset_mid_traffic": reset_mid_traffic();
       "latency": latency();
       "bandwidth": bandwidth();
+      "random_carried", "reset_first_cycle", "reset_carried_traffic": reach.run(name);
       default: env.error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -670,21 +676,37 @@ class jun_tests;
     env.expect_record(ERR_DIRECT_DATA, 0, 0);
   endtask
 
-  // Class 0 floods a full tracker, and each grant is timed against 64
+  // Class 0 floods a full tracker three times. A slow SN holds the entries, and each
+  // round sends the tracker's worth of requests and 64 more, so no more than 64
+  // retries are pending. The reference model times each grant against 64.
   task automatic retry_storm();
+    int total;
+    int retries;
+    int grants;
+    int sn_latency;
+    bit sn_fixed;
+    int unsigned counts[string];
+    total = cfg.tracker_depth + 64;
+    sn_latency = env.settings.sn_latency_min;
+    sn_fixed = env.settings.sn_fixed_latency;
     env.apb_write(REG_QOS_RESERVE, 32'h0000_0000);
+    reach.clear_events();
+    retries = env.mesh.retry_acks;
+    grants = env.mesh.grants;
+    env.settings.sn_fixed_latency = 1;
+    env.settings.sn_latency_min = 400;
 
     // The outer fork keeps wait fork off the environment's own threads
+    for (int round = 0; round < 3; round++)
     fork
       begin
-        for (int round = 0; round < 4; round++)
-        for (int rn = 0; rn < cfg.rn_count; rn++)
+        for (int index = 0; index < total; index++)
         fork
-          automatic int node = rn;
-          automatic int index = round * cfg.rn_count + rn;
+          automatic int node = index % cfg.rn_count;
+          automatic int line = 400 + round * 128 + index;
           begin
             req_flit_t flit;
-            flit = env.rns[node].make_request(READ_ONCE, line_address(400 + index));
+            flit = env.rns[node].make_request(READ_ONCE, line_address(line));
             flit.qos = 4'h0;
             env.rns[node].transact(flit);
           end
@@ -692,9 +714,24 @@ class jun_tests;
         wait fork;
       end
     join
+    env.settings.sn_fixed_latency = sn_fixed;
+    env.settings.sn_latency_min = sn_latency;
+    env.drain();
+
+    // Port counts against the event counters
+    retries = env.mesh.retry_acks - retries;
+    grants = env.mesh.grants - grants;
+    reach.read_events(counts);
+    if (retries == 0) env.error("retry storm: the tracker never filled, no RetryAck seen");
+    else env.scoreboard.checks++;
+    if (counts["retries"] != retries || counts["grants"] != grants)
+      env.error($sformatf("EVT_RETRIES %0d and EVT_GRANTS %0d, ports carried %0d and %0d",
+                          counts["retries"], counts["grants"], retries, grants));
+    else env.scoreboard.checks++;
     if (env.model.max_grant_distance > 64)
-      env.error($sformatf("grant distance %0d", env.model.max_grant_distance));
-    $display("retry storm: longest wait %0d grants", env.model.max_grant_distance);
+      env.error($sformatf("grant distance %0d, target 64", env.model.max_grant_distance));
+    $display("retry storm: %0d retries, %0d grants, longest wait %0d grants (target 64)", retries,
+             grants, env.model.max_grant_distance);
   endtask
 
   // REVIEW CASES
@@ -819,7 +856,8 @@ class jun_tests;
           line = line_of(line_address(pick));
           current = env.rns[node].line_state(line);
           opcode = pick_opcode(current);
-          if (tb_random::chance(5) && !env.traffic_hold) begin
+          while (carried_only && !reach.carried(opcode)) opcode = pick_opcode(current);
+          if (tb_random::chance(5) && !env.traffic_hold && !carried_only) begin
             // Other threads stop issuing, so the mode changes with nothing live
             env.traffic_hold = 1;
             wait (env.traffic_active == 0);

@@ -1,0 +1,221 @@
+// REACH TESTS
+
+class jun_reach_tests;
+  jun_env env;
+  jun_tests tests;
+  jun_cfg_t cfg;
+
+  localparam logic [31:0] ID_VALUE = 32'h4A55_4E48;
+  localparam logic [31:0] WDOG_TICK_RESET = 32'h10;
+
+  function new(jun_env env, jun_tests tests);
+    this.env = env;
+    this.tests = tests;
+    cfg = env.cfg;
+  endfunction
+
+  task automatic run(string name);
+    case (name)
+      "random_carried": random_carried(2000, 64);
+      "reset_first_cycle": reset_first_cycle();
+      "reset_carried_traffic": reset_carried_traffic();
+      default: env.error($sformatf("no test named %s", name));
+    endcase
+  endtask
+
+  // Flows the slice carries today: no CMO and no Write Zero
+  function bit carried(req_opcode_e opcode);
+    return op_info(opcode).cmo == CMO_NONE && op_info(opcode).flow != FLOW_WRITE_ZERO;
+  endfunction
+
+  task automatic random_carried(int count, int pool);
+    int cancel_percent;
+    cancel_percent = env.settings.cancel_percent;
+    env.settings.cancel_percent = 0;
+    tests.carried_only = 1;
+    tests.random_traffic(count, pool);
+    env.settings.cancel_percent = cancel_percent;
+    tests.carried_only = 0;
+  endtask
+
+  // EVENT COUNTERS
+
+  localparam logic [11:0] EVT_CTRL = 12'h200;
+  localparam string EVENT_NAMES[8] = '{
+      "cycles",
+      "passes",
+      "pick_idle",
+      "hazard_stalls",
+      "replays",
+      "requests",
+      "retries",
+      "grants"
+  };
+
+  // Clears every counter and leaves counting enabled
+  task automatic clear_events();
+    env.apb_write(EVT_CTRL, 32'h3);
+  endtask
+
+  task automatic read_events(output int unsigned counts[string]);
+    foreach (EVENT_NAMES[index]) begin
+      logic [31:0] value;
+      bit slverr;
+      env.apb_read(EVT_CTRL + 12'(4 * (index + 1)), value, slverr);
+      if (slverr) env.error($sformatf("event counter %s: pslverr", EVENT_NAMES[index]));
+      counts[EVENT_NAMES[index]] = value;
+    end
+  endtask
+
+  // RESET
+
+  function void check(bit good, string text);
+    if (good) env.scoreboard.checks++;
+    else env.error(text);
+  endfunction
+
+  // Cycles the init sweep may take at most
+  function int sweep_bound();
+    int data_rows;
+    data_rows = 2 * cfg.slc_sets * cfg.slc_ways / cfg.slc_data_banks;
+    return (cfg.sf_sets > data_rows ? cfg.sf_sets : data_rows) + 16;
+  endfunction
+
+  // Resets the slice and accesses it in the first cycles it allows. Requests are
+  // queued before the release, so each goes in the cycle after its first credit.
+  task automatic reset_and_check();
+    int edge_count;
+    int last_not_done;
+    int first_done;
+    int first_credit[5];
+    int credit_count[5];
+    bit tx_early;
+    bit pready_seen[8];
+    bit watching;
+    logic [31:0] data;
+    bit slverr;
+
+    env.reset();
+    edge_count = 0;
+    last_not_done = -1;
+    first_done = -1;
+    first_credit = '{default: -1};
+    credit_count = '{default: 0};
+    tx_early = 0;
+    watching = 1;
+    fork
+      // Port sampling, edge 1 being the first edge with rst_n high
+      while (watching) begin
+        logic [4:0] credit;
+        @(env.vif.cb);
+        if (!env.vif.rst_n) continue;
+        edge_count++;
+        if (edge_count < 8) pready_seen[edge_count] = env.vif.cb.pready;
+        credit = {env.vif.cb.rxreq_credit_return, env.vif.cb.rxrsp_credit_return,
+                  env.vif.cb.rxdat_credit_return, env.vif.cb.sn_rxrsp_credit_return,
+                  env.vif.cb.sn_rxdat_credit_return};
+        foreach (first_credit[channel])
+        if (credit[4-channel]) begin
+          if (first_credit[channel] < 0) first_credit[channel] = edge_count;
+          credit_count[channel]++;
+        end
+        if (first_done < 0 && (env.vif.cb.txrsp_flit_valid || env.vif.cb.txdat_flit_valid ||
+                               env.vif.cb.txsnp_flit_valid || env.vif.cb.sn_txreq_flit_valid ||
+                               env.vif.cb.sn_txdat_flit_valid))
+          tx_early = 1;
+      end
+    join_none
+
+    // A write in the first cycle after the release, then reads during the sweep
+    env.apb_write(REG_WDOG_TICK, 32'h21);
+    env.apb_read(REG_WDOG_TICK, data, slverr);
+    check(data == 32'h21 && !slverr, $sformatf("WDOG_TICK written in the first cycle reads %h", data));
+    env.apb_read(REG_ID, data, slverr);
+    check(data == ID_VALUE && !slverr, $sformatf("ID reads %h during the sweep", data));
+
+    // Requests wait in the mesh for the first credits
+    fork
+      tests.write_line(0, WRITE_UNIQUE_FULL, tests.line_address(1000));
+      tests.request(1, READ_SHARED, tests.line_address(1001));
+      tests.make_dirty(1 + cfg.rn_count / 2, tests.line_address(1002));
+    join_none
+
+    // STATUS back to back until init_done
+    for (int tries = 0; tries < 4 * sweep_bound(); tries++) begin
+      env.apb_read(REG_STATUS, data, slverr);
+      if (data[0]) begin
+        first_done = edge_count;
+        break;
+      end
+      last_not_done = edge_count;
+    end
+    check(first_done >= 0, "init_done never read 1");
+
+    // The first access after the sweep
+    env.apb_write(REG_WDOG_TICK, WDOG_TICK_RESET);
+    env.apb_read(REG_WDOG_TICK, data, slverr);
+    check(data == WDOG_TICK_RESET && !slverr,
+          $sformatf("WDOG_TICK written after the sweep reads %h", data));
+    repeat (4 * cfg.link_depth + 32) @(env.vif.cb);
+    watching = 0;
+
+    // pready low before edge 3 and high from it
+    check(!pready_seen[1] && !pready_seen[2] && !pready_seen[3],
+          "pready high before edge 3 after the release");
+    check(pready_seen[4] && pready_seen[5], "pready low after edge 3");
+    check(last_not_done <= sweep_bound() + 2,
+          $sformatf("init_done still clear %0d cycles after the release, bound %0d",
+                    last_not_done, sweep_bound()));
+    check(!tx_early, "the slice sent a flit before the init sweep ended");
+    foreach (first_credit[channel]) begin
+      check(first_credit[channel] > last_not_done,
+            $sformatf("receive channel %0d: credit at edge %0d, init_done still clear at edge %0d",
+                      channel, first_credit[channel], last_not_done));
+      check(credit_count[channel] >= cfg.link_depth,
+            $sformatf("receive channel %0d: %0d credits after the sweep, link_depth %0d",
+                      channel, credit_count[channel], cfg.link_depth));
+    end
+    $display("reset: init_done read at edge %0d (clear at %0d, bound %0d), first credits at %p",
+             first_done, last_not_done, sweep_bound(), first_credit);
+  endtask
+
+  // A reset with the slice idle, then traffic
+  task automatic reset_first_cycle();
+    tests.write_line(0, WRITE_UNIQUE_FULL, tests.line_address(1010));
+    tests.request(1, READ_ONCE, tests.line_address(1010));
+    env.drain();
+    reset_and_check();
+    env.drain();
+    tests.request(1, READ_ONCE, tests.line_address(1000));
+    tests.request(0, READ_ONCE, tests.line_address(1002));
+    random_carried(400, 32);
+  endtask
+
+  // A reset under traffic of the carried flows, then clean traffic
+  task automatic reset_carried_traffic();
+    int cancel_percent;
+    cancel_percent = env.settings.cancel_percent;
+    env.settings.cancel_percent = 0;
+    tests.carried_only = 1;
+    for (int round = 0; round < 2; round++) begin
+      // The inner fork keeps disable fork off the environment's own threads
+      fork
+        begin
+          fork
+            tests.random_traffic(400, 32);
+          join_none
+          repeat (tb_random::range(200, 2000)) @(env.vif.cb);
+          disable fork;
+        end
+      join
+      env.traffic_active = 0;
+      env.traffic_hold   = 0;
+      reset_and_check();
+      env.drain();
+    end
+    tests.write_line(0, WRITE_UNIQUE_FULL, tests.line_address(1020));
+    tests.request(1, READ_ONCE, tests.line_address(1020));
+    random_carried(400, 32);
+    env.settings.cancel_percent = cancel_percent;
+  endtask
+endclass
