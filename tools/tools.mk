@@ -9,6 +9,9 @@ REQUIRED_TOOLS += $(SIM_TOOL) $(SYNTH_TOOL)
 # One thread a run, because make already runs one simulation per core.
 sim_cmd = $(SIM_TOOL) sim --threads 1 --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) +seed=$(3)
 
+# $(call sim_build_cmd,FILE_LIST,TOP) compiles and elaborates without running
+sim_build_cmd = $(SIM_TOOL) sim --lint-only --timescale 1ns/1ps -f $(1) --top $(2)
+
 # ELABORATION CHECK
 # $(call elab_cmd,TOP,FILE_LIST)
 elab_cmd = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches $(addprefix -D ,$(RTL_DEFINES)) \
