@@ -195,6 +195,11 @@ $(BUILD)/test/%.result: FORCE
 	@dv/run_test.sh "$(*D) seed $(seed_of)" $(basename $@) \
 	  $(call sim_cmd,dv/unit/$(*D)/files.f,tb_$(*D),$(seed_of))
 
+# A unit testbench compiled and elaborated in the simulator, not run
+$(BUILD)/sim-build/%.result: FORCE
+	@dv/run_test.sh --expect "" "sim build $*" $(basename $@) \
+	  $(call sim_build_cmd,dv/unit/$*/files.f,tb_$*)
+
 # A failed build removes the binary, so each of its runs fails too.
 $(BUILD)/verilator/%/sim: FORCE
 	@rm -f $@ && mkdir -p $(@D)

@@ -28,15 +28,40 @@ DATA_OPS = [
 CONTROL_HINT = re.compile(r"\b(if|case|valid|ready|state|grant|request|enable|full|empty|hit|busy|pending|done)\b")
 
 
+RESET_BRANCH = re.compile(r"\bif\s*\(\s*!\s*\w*rst_n\w*\s*\)")
+
+
+# Reset branches are left out: the line testing the reset and every line it
+# guards, up to the matching end or the single statement it governs.
 def candidate_lines(path):
     lines = path.read_text().splitlines()
     in_sim_only = 0
+    reset_depth = 0
+    reset_statement = False
     for number, text in enumerate(lines, 1):
         stripped = text.strip()
         if stripped.startswith("`ifndef SYNTHESIS"):
             in_sim_only += 1
         elif stripped.startswith("`endif") and in_sim_only:
             in_sim_only -= 1
+        code = stripped.split("//")[0]
+        words = re.findall(r"\b(begin|end)\b", code)
+        if reset_depth:
+            for word in words:
+                reset_depth += 1 if word == "begin" else -1
+                if not reset_depth:
+                    break
+            continue
+        if reset_statement:
+            reset_statement = not code.endswith(";") and code != ""
+            continue
+        if RESET_BRANCH.search(code):
+            after = RESET_BRANCH.split(code, 1)[1].strip()
+            if after.startswith("begin"):
+                reset_depth = max(words.count("begin") - words.count("end"), 0)
+            elif not after.endswith(";"):
+                reset_statement = True
+            continue
         if in_sim_only or not stripped or stripped.startswith("//"):
             continue
         if re.match(r"(module|input|output|parameter|localparam|logic|typedef|import|function|`)", stripped):

@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """Apply each drawn fault to a copy of the tree and run the test that must catch it."""
 import argparse
+import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -28,6 +30,12 @@ def apply(row, tree):
     return None
 
 
+def make(tree, *arguments):
+    return subprocess.run(["make", *arguments], cwd=tree, capture_output=True, text=True)
+
+
+# A fault that stops the lint or the simulator build is no kill, and neither is a
+# run cut off by the wall-clock limit. Only a finished run that fails counts.
 def run_one(row, work, seeds):
     tree = work / row["id"]
     shutil.rmtree(tree, ignore_errors=True)
@@ -35,16 +43,25 @@ def run_one(row, work, seeds):
     problem = apply(row, tree)
     if problem:
         return problem
-    unit_list = f"rtl/{row['unit']}.f"
-    built = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "+define+JUN_RAM_MACROS",
-                            "-f", "rtl/common/sim/macro_models.f", "-f", unit_list],
-                           cwd=tree, capture_output=True, text=True)
-    if built.returncode != 0:
-        return "does not build"
-    tested = subprocess.run(["make", "test", f"TESTS={row['test']}", f"SEEDS={seeds}", "JOBS=1",
-                             "TOP_PASSING=", "TOP_KNOWN_FAIL="],
+    linted = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "+define+JUN_RAM_MACROS",
+                             "-f", "rtl/common/sim/macro_models.f", "-f", f"rtl/{row['unit']}.f"],
                             cwd=tree, capture_output=True, text=True)
-    return "survived" if tested.returncode == 0 else "killed"
+    if linted.returncode != 0:
+        return "does not build"
+    built = make(tree, f"build/sim-build/{row['test']}.result")
+    if built.returncode != 0 or not (tree / f"build/sim-build/{row['test']}.result").read_text().startswith("PASS"):
+        return "does not build"
+
+    tested = make(tree, "test", f"TESTS={row['test']}", f"SEEDS={seeds}", "JOBS=1", "TOP_PASSING=",
+                  "TOP_KNOWN_FAIL=", "TOP_CONFIGS=")
+    failures = re.findall(r"^FAIL .*", tested.stdout, re.MULTILINE)
+    if tested.returncode == 0 and not failures:
+        return "survived"
+    if not failures:
+        return "did not run"
+    if all("timed out" in line for line in failures):
+        return "timed out"
+    return "killed"
 
 
 def main():
@@ -52,24 +69,28 @@ def main():
     parser.add_argument("--units", required=True, help="units whose rows run")
     parser.add_argument("--seeds", default="1 2 3")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--ids", default="", help="only these rows")
     args = parser.parse_args()
     units = args.units.split()
     work = ROOT / "build/mutants"
     work.mkdir(parents=True, exist_ok=True)
     selected = [row for row in rows() if row["unit"] in units]
+    if args.ids:
+        selected = [row for row in selected if row["id"] in args.ids.split()]
     if not selected:
         sys.exit("mutants: no rows for " + args.units)
 
-    from concurrent.futures import ThreadPoolExecutor
     with ThreadPoolExecutor(args.jobs) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, work, args.seeds), selected))
 
+    # A row that does not build or whose line is gone leaves the table
     failed = 0
     for row, outcome in zip(selected, outcomes):
         waived = row.get("status", "").startswith("waived")
         good = outcome == "killed" or (outcome == "survived" and waived)
         failed += not good
-        print(f"{'PASS' if good else 'FAIL'} mutant {row['id']} {row['file']}:{row['line']} {outcome}")
+        note = ", remove the row" if outcome in ("does not build", "line gone") else ""
+        print(f"{'PASS' if good else 'FAIL'} mutant {row['id']} {row['file']}:{row['line']} {outcome}{note}")
     print(f"mutants: {len(selected) - failed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
