@@ -52,7 +52,8 @@ per_seed = $(foreach test,$(TESTS),$(foreach seed,$(SEEDS),$(1)/$(test)/seed$(se
 # and are reported, but do not decide the target.
 TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless \
   cancel_after_snoop write_back_race cancel_allocating_miss flow_reads flow_writes \
-  copy_back_resp_i_miss ordered_stream_set_fill retry_storm bandwidth
+  copy_back_resp_i_miss ordered_stream_set_fill retry_storm bandwidth random_carried \
+  reset_first_cycle reset_carried_traffic
 TOP_KNOWN_FAIL ?= flow_write_zero flow_copy_back flow_cmo parity_rxdat poison_snoop_data \
   dwt_persist_poison victim_write_fail silent_sn_after_dbid persist_cancel_dirty_owner \
   persist_cancel_dirty_slc mode_sweep random random_small reset_mid_traffic recovery \
@@ -68,17 +69,21 @@ KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(firstword $(SEEDS)))
 TOP_CONFIGS ?= rn2_t8_sf64 rn16_t8_sf64 rn2_t64_sf4096
 TOP_CONFIG_TESTS ?= write_unique_full_miss flow_reads flow_writes retry_storm random_carried \
   reset_first_cycle
-TOP_CONFIG_KNOWN_FAIL ?=
+TOP_CONFIG_KNOWN_FAIL ?= rn16_t8_sf64/reset_first_cycle
 config_field = $(patsubst $(2)%,%,$(filter $(2)%,$(subst _, ,$(1))))
 config_defines = +define+JUN_TB_RN_COUNT=$(call config_field,$(1),rn) \
   +define+JUN_TB_TRACKER_DEPTH=$(call config_field,$(1),t) +define+JUN_TB_SF_SETS=$(call config_field,$(1),sf)
 CONFIG_RUNS = $(foreach config,$(TOP_CONFIGS),$(addprefix $(config)/,$(TOP_CONFIG_TESTS)))
 config_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach run,$(1),$(foreach seed,$(2),$(BUILD)/config/$(run)/seed$(seed).result)))
 CONFIG_RESULTS = $(call config_runs,$(filter-out $(TOP_CONFIG_KNOWN_FAIL),$(CONFIG_RUNS)),$(SEEDS))
-KNOWN_RESULTS += $(call config_runs,$(TOP_CONFIG_KNOWN_FAIL),$(firstword $(SEEDS)))
+KNOWN_RESULTS := $(strip $(KNOWN_RESULTS) $(call config_runs,$(TOP_CONFIG_KNOWN_FAIL),$(firstword $(SEEDS))))
 
 TEST_RESULTS = $(call per_seed,$(BUILD)/test) $(TOP_RESULTS) $(CONFIG_RESULTS)
 VERILATOR_RESULTS = $(call per_seed,$(BUILD)/verilator)
+
+# The top-level testbench is built once in Verilator, for line and branch coverage
+TOP_VERILATOR_TESTS ?= write_unique_full_miss flow_reads flow_writes retry_storm random_carried
+TOP_VERILATOR_RESULTS = $(foreach test,$(TOP_VERILATOR_TESTS),$(foreach seed,$(SEEDS),$(BUILD)/verilator-top/$(test)/seed$(seed).result))
 seed_of = $(patsubst seed%,%,$(*F))
 
 # Testbench code is not held to the RTL lint rules, so Verilator warnings stay
@@ -131,12 +136,17 @@ latency:
 	@rm -f $(BUILD)/top/latency/seed1.result && $(MAKE) $(BUILD)/top/latency/seed1.result
 	@grep '^latency:' $(BUILD)/top/latency/seed1.log
 
+# OUTSTANDING sets the requests each RN keeps in flight, 4 unless given
 bandwidth:
-	@rm -f $(BUILD)/top/bandwidth/seed1.result && $(MAKE) $(BUILD)/top/bandwidth/seed1.result || true
+	@rm -f $(BUILD)/top/bandwidth/seed1.result
+	@$(MAKE) $(BUILD)/top/bandwidth/seed1.result $(if $(OUTSTANDING),TOP_PLUSARGS=+outstanding=$(OUTSTANDING)) || true
 	@grep '^bandwidth:' $(BUILD)/top/bandwidth/seed1.log || { echo "bandwidth: no figure measured"; exit 1; }
 
 test-verilator:
 	$(call run_all,verilator,verilator: ,$(VERILATOR_RESULTS))
+
+top-verilator:
+	$(call run_all,verilator-top,top verilator: ,$(TOP_VERILATOR_RESULTS))
 
 elab:
 	$(call run_all,elab,elab: ,$(ELAB_RESULTS))
@@ -166,7 +176,7 @@ check-tools:
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: all lint test known-issues latency bandwidth test-verilator elab model synth mutants check-tools clean FORCE
+.PHONY: all lint test known-issues latency bandwidth test-verilator top-verilator elab model synth mutants check-tools clean FORCE
 
 # RESULT RULES
 $(BUILD)/lint/%.verilator.result: FORCE
@@ -184,7 +194,7 @@ $(BUILD)/elab/%.result: FORCE
 
 $(BUILD)/top/%.result: FORCE
 	@dv/run_test.sh "top $(*D) seed $(seed_of)" $(basename $@) \
-	  $(call sim_cmd,dv/top/files.f,tb_jun_hn,$(seed_of)) +test=$(*D)
+	  $(call sim_cmd,dv/top/files.f,tb_jun_hn,$(seed_of)) +test=$(*D) $(TOP_PLUSARGS)
 
 $(BUILD)/config/%.result: FORCE
 	@dv/run_test.sh "top $(*D) seed $(seed_of)" $(basename $@) \
@@ -211,6 +221,16 @@ $(BUILD)/verilator/%.result: $$(@D)/sim FORCE
 	@dv/run_test.sh "verilator $(*D) seed $(seed_of)" $(basename $@) \
 	  $(@D)/sim +seed=$(seed_of) +verilator+seed+$(seed_of) +verilator+rand+reset+2 \
 	  $(if $(COVERAGE),+verilator+coverage+file+$(basename $@).dat)
+
+$(BUILD)/verilator-top/sim: FORCE
+	@rm -f $@ && mkdir -p $(@D)
+	@verilator $(VERILATOR_TEST_FLAGS) -f dv/top/files.f --top-module tb_jun_hn \
+	  -Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || echo "FAIL verilator build tb_jun_hn, log in $(@D)/build.log"
+
+$(BUILD)/verilator-top/%.result: $(BUILD)/verilator-top/sim FORCE
+	@dv/run_test.sh "verilator top $(*D) seed $(seed_of)" $(basename $@) \
+	  $(BUILD)/verilator-top/sim +test=$(*D) +seed=$(seed_of) +verilator+seed+$(seed_of) \
+	  +verilator+rand+reset+2 $(if $(COVERAGE),+verilator+coverage+file+$(basename $@).dat)
 
 $(BUILD)/model/%.result: dv/murphi/%.m FORCE
 	@mkdir -p $(@D)

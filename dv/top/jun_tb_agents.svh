@@ -157,6 +157,14 @@ class jun_mesh_model;
       rsp_flit_t rsp;
       dat_flit_t dat;
       @(vif.cb);
+
+      // Nothing goes while rst_n is low, which also covers the edge of the release
+      if (!vif.rst_n) begin
+        vif.cb.rxreq_flit_valid <= 1'b0;
+        vif.cb.rxrsp_flit_valid <= 1'b0;
+        vif.cb.rxdat_flit_valid <= 1'b0;
+        continue;
+      end
       if (vif.cb.rxreq_credit_return) rxreq_credits++;
       if (vif.cb.rxrsp_credit_return) rxrsp_credits++;
       if (vif.cb.rxdat_credit_return) rxdat_credits++;
@@ -314,6 +322,7 @@ class jun_rn_model;
   tb_rn_request outstanding[int];
   tb_rn_request retried[QOS_CLASSES][$];
   int credits[QOS_CLASSES];
+  int outstanding_limit;  // requests in flight at once, 0 for no limit
   int next_txn;
   int ordered_dbids;  // DBIDRespOrd seen, for streams that wait on it
   int errors;
@@ -373,6 +382,7 @@ class jun_rn_model;
   task automatic transact(req_flit_t flit, tb_line_t write_line = '0, bit cancel = 0);
     tb_rn_request request;
     int txn_id;
+    while (outstanding_limit > 0 && outstanding.size() >= outstanding_limit) @(vif.cb);
     txn_id = free_txn_id();
     while (txn_id < 0) begin
       @(vif.cb);
@@ -873,6 +883,11 @@ class jun_sn_model;
       rsp_flit_t rsp;
       dat_flit_t dat;
       @(vif.cb);
+      if (!vif.rst_n) begin
+        vif.cb.sn_rxrsp_flit_valid <= 1'b0;
+        vif.cb.sn_rxdat_flit_valid <= 1'b0;
+        continue;
+      end
       if (vif.cb.sn_rxrsp_credit_return) rsp_credits++;
       if (vif.cb.sn_rxdat_credit_return) dat_credits++;
       if (vif.cb.sn_txreq_flit_valid) begin

@@ -926,38 +926,47 @@ class jun_tests;
       env.error($sformatf("latency %0d cycles, target 8", answered - accepted));
   endtask
 
-  // WriteBackFull from 8 RNs hitting the SLC, 40-cycle memory. The figure is
-  // printed whatever it is, and only the checks on the traffic decide the result.
+  // WriteBackFull from 8 RNs hitting the SLC, 40-cycle memory. Each RN keeps up to
+  // 4 requests in flight (+outstanding=N) over 32 lines. The figure is printed
+  // whatever it is, with the counts that show what limits it, and only the checks
+  // on the traffic decide the result.
   task automatic bandwidth();
-    localparam int WINDOW = 20000;
-    int start_beats;
-    int beats;
+    localparam int LINES = 32;
     bit measured;
+    int limit;
     env.settings.sn_fixed_latency = 1;
     env.settings.sn_latency_min = 40;
     env.settings.rn_delay_max = 0;
     env.settings.rx_latency_max = 0;
-    for (int rn = 0; rn < 8; rn++)
-      for (int index = 0; index < 8; index++) make_dirty(rn, line_address(800 + rn * 8 + index));
+    fork
+      begin
+        for (int rn = 0; rn < 8; rn++)
+        fork
+          automatic int node = rn;
+          for (int index = 0; index < LINES; index++)
+            make_dirty(node, line_address(800 + node * LINES + index));
+        join_none
+        wait fork;
+      end
+    join
     env.drain();
+    if (!$value$plusargs("outstanding=%d", limit)) limit = 4;
+    for (int rn = 0; rn < 8; rn++) env.rns[rn].outstanding_limit = limit;
 
     fork
       begin
         // Window opens with the first RXREQ flit
         wait (env.vif.mon.rxreq_flit_valid);
-        start_beats = env.mesh.rxdat_beats;
-        repeat (WINDOW) @(env.vif.cb);
-        beats = env.mesh.rxdat_beats - start_beats;
+        reach.measure_bandwidth(20000);
         measured = 1;
       end
       begin
         for (int rn = 0; rn < 8; rn++)
+        for (int index = 0; index < LINES; index++)
         fork
           automatic int node = rn;
-          while (!measured)
-          for (int index = 0; index < 8; index++) begin
-            logic [ADDR_W-1:0] addr;
-            addr = line_address(800 + node * 8 + index);
+          automatic logic [ADDR_W-1:0] addr = line_address(800 + rn * LINES + index);
+          while (!measured) begin
             request(node, MAKE_UNIQUE, addr);
             request(node, WRITE_BACK_FULL, addr);
           end
@@ -965,7 +974,7 @@ class jun_tests;
         wait fork;
       end
     join
-    $display("bandwidth: %0d RXDAT beats in 20,000 cycles", beats);
+    for (int rn = 0; rn < 8; rn++) env.rns[rn].outstanding_limit = 0;
   endtask
 
   // R5: WRITEDATACANCEL ON PERSIST WRITES

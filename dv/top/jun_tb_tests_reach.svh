@@ -67,6 +67,96 @@ class jun_reach_tests;
     end
   endtask
 
+  // BANDWIDTH
+
+  // Counts RXDAT beats over a window, with what each resource did in it. A
+  // request's response time runs from its RXREQ flit to the first TXRSP or TXDAT
+  // flit for it, a RetryAck excluded.
+  task automatic measure_bandwidth(int window);
+    int unsigned events[string];
+    int mesh_start[string];
+    int arrival[int];
+    int in_flight_sum;
+    int responses;
+    longint response_sum;
+    int response_max;
+    int beats;
+    int requests;
+    int retries;
+    int rxdat_waits;
+    int rxreq_waits;
+    int empty;
+    real figure;
+    string limit;
+
+    mesh_start["beats"] = env.mesh.rxdat_beats;
+    mesh_start["requests"] = env.mesh.rxreq_flits;
+    mesh_start["txrsp"] = env.mesh.txrsp_flits;
+    mesh_start["retries"] = env.mesh.retry_acks;
+    mesh_start["rxreq_waits"] = env.mesh.rxreq_credit_waits;
+    mesh_start["rxdat_waits"] = env.mesh.rxdat_credit_waits;
+    mesh_start["empty"] = env.mesh.rxdat_empty;
+    mesh_start["held"] = env.mesh.rxdat_credits_held;
+    clear_events();
+    in_flight_sum = 0;
+    responses = 0;
+    response_sum = 0;
+    response_max = 0;
+    for (int cycle = 0; cycle < window; cycle++) begin
+      int key;
+      @(env.vif.mon);
+      foreach (env.rns[rn]) in_flight_sum += env.rns[rn].outstanding.size();
+      if (env.vif.mon.rxreq_flit_valid)
+        arrival[{env.vif.mon.rxreq_flit.src_id, env.vif.mon.rxreq_flit.txn_id}] = cycle;
+      if (env.vif.mon.txrsp_flit_valid && env.vif.mon.txrsp_flit.opcode != PCRD_GRANT) begin
+        key = {env.vif.mon.txrsp_flit.tgt_id, env.vif.mon.txrsp_flit.txn_id};
+        if (env.vif.mon.txrsp_flit.opcode == RETRY_ACK) arrival.delete(key);
+        else if (arrival.exists(key)) begin
+          responses++;
+          response_sum += cycle - arrival[key];
+          if (cycle - arrival[key] > response_max) response_max = cycle - arrival[key];
+          arrival.delete(key);
+        end
+      end
+    end
+    read_events(events);
+
+    beats = env.mesh.rxdat_beats - mesh_start["beats"];
+    requests = env.mesh.rxreq_flits - mesh_start["requests"];
+    retries = env.mesh.retry_acks - mesh_start["retries"];
+    rxdat_waits = env.mesh.rxdat_credit_waits - mesh_start["rxdat_waits"];
+    rxreq_waits = env.mesh.rxreq_credit_waits - mesh_start["rxreq_waits"];
+    empty = env.mesh.rxdat_empty - mesh_start["empty"];
+    figure = real'(beats) / window;
+
+    // RXDAT waits on its credits when the write buffer holds back room, and on the
+    // RNs otherwise. The RNs wait on retries when the tracker is full, or on slow
+    // answers when responses take long with the pick stage often idle or stalled.
+    if (rxdat_waits > window / 10) limit = "RXDAT credits held back by the write buffer";
+    else if (env.mesh.txrsp_flits - mesh_start["txrsp"] > window * 9 / 10)
+      limit = $sformatf("TXRSP, of whose flits %0d are RetryAck and PCrdGrant", 2 * retries);
+    else if (retries > window / 100) limit = "tracker entries (RetryAck)";
+    else if (events["hazard_stalls"] > events["cycles"] / 10) limit = "pick stage set and bank hazards";
+    else if (responses > 0 && response_sum / responses > 16 && events["pick_idle"] > events["cycles"] / 5)
+      limit = "slow answers with the pick stage idle, so requests wait outside the pick";
+    else if (responses > 0 && response_sum / responses > 16) limit = "pick stage throughput";
+    else limit = "requests in flight at the RNs";
+
+    $display("bandwidth: %0d RXDAT beats in 20,000 cycles", beats);
+    $display("bandwidth: %0.3f beats a cycle, target 0.9, limited by %s", figure, limit);
+    $display("bandwidth: ports %0d RXREQ flits, %0d TXRSP flits, %0d retries, %0.1f requests in flight",
+             requests, env.mesh.txrsp_flits - mesh_start["txrsp"], retries,
+             real'(in_flight_sum) / window);
+    $display("bandwidth: response time %0.1f cycles on average, %0d at most, over %0d requests",
+             responses ? real'(response_sum) / responses : 0.0, response_max, responses);
+    $display("bandwidth: RXDAT %0d cycles waiting on a credit, %0d with nothing queued, %0.1f credits held",
+             rxdat_waits, empty, real'(env.mesh.rxdat_credits_held - mesh_start["held"]) / window);
+    $display("bandwidth: RXREQ %0d cycles waiting on a credit", rxreq_waits);
+    $display("bandwidth: events %0d cycles, %0d passes, %0d idle picks, %0d hazard stalls, %0d replays, %0d requests",
+             events["cycles"], events["passes"], events["pick_idle"], events["hazard_stalls"],
+             events["replays"], events["requests"]);
+  endtask
+
   // RESET
 
   function void check(bit good, string text);
