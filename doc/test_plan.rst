@@ -206,9 +206,12 @@ Corner cases
        and ``pcmo_alone`` values
      - ``data_fault`` logged as DIRECT_DATA, RespErr unchanged, poison read back
    * - ``retry_storm``
-     - All RNs in one class with no reservation, four rounds over a full tracker
-       (R11, S6)
-     - grants in RetryAck order, longest wait against 64 grants
+     - All RNs in one class with no reservation, three rounds of ``tracker_depth``
+       + 64 ReadOnce against an SN slowed to 400 cycles, so the tracker fills and
+       64 retries wait (R11, S6)
+     - grants in RetryAck order, longest wait against 64 grants and printed, at
+       least one RetryAck, ``EVT_RETRIES`` and ``EVT_GRANTS`` equal to the ports'
+       counts
    * - ``persist_cancel_dirty_owner``
      - WriteUniqueFullCleanShPerSep cancelled while another RN holds the line dirty,
        for both ``rsp_combined`` and both ``persist_from_sn`` values (R5)
@@ -308,19 +311,33 @@ Random, reset and targets
        cancels, CAH and mode changes between transactions. Seeds 1 to 3, with and
        without ``+backpressure``.
    * - ``random_small``
-     - The same on 16 lines, built with the smallest, a middle and the default value
-       of ``rn_count``, ``tracker_depth`` and ``sf_sets`` (defines
-       ``JUN_TB_RN_COUNT``, ``JUN_TB_TRACKER_DEPTH``, ``JUN_TB_SF_SETS``).
+     - The same on 16 lines.
+   * - ``random_carried``
+     - As ``random``, without CMOs, Write Zero, WriteDataCancel or mode changes.
+       It is the random test of the configurations below.
    * - ``reset_mid_traffic``
      - Reset at a random cycle under random traffic, then a write and a read as soon
        as the init sweep ends.
+   * - ``reset_first_cycle``
+     - Reset with the slice idle. An APB write in the first cycle after ``rst_n``
+       rises and reads during the sweep, requests queued at the mesh before the
+       release, ``STATUS`` read back to back until ``init_done``, then an APB write
+       in the next access. ``pready`` low up to edge 3 and high after it, no credit
+       on any receive channel while ``init_done`` reads 0, ``link_depth`` credits
+       on each after it, no flit sent before it, the sweep within its bound. Random
+       traffic follows.
+   * - ``reset_carried_traffic``
+     - Twice a reset at a random cycle under ``random_carried`` traffic, with the
+       checks of ``reset_first_cycle``, then clean traffic.
    * - ``latency``
      - Unloaded WriteUniqueFull, SF miss, no DWT, combined. CompDBIDResp within 8
        cycles of the request.
    * - ``bandwidth``
-     - Eight RNs alternate MakeUnique and WriteBackFull on lines held in the SLC, SN
-       at 40 cycles. Prints the RXDAT beats in the 20,000 cycles from the first
-       RXREQ flit (target 18,000). The figure does not decide the result.
+     - Eight RNs alternate MakeUnique and WriteBackFull on 32 lines each held in the
+       SLC, up to four requests in flight per RN (``+outstanding=N``), SN at 40
+       cycles. Prints the RXDAT beats in the 20,000 cycles from the first RXREQ
+       flit (target 18,000), the port counts, the answer time, the event counters
+       and the resource they point to. The figure does not decide the result.
    * - ``recovery``
      - 2,000 random requests on 64 lines with faults on about 1% of write data,
        snoop data and SN requests: a poisoned word, bad parity or RespErr DERR on a
@@ -330,6 +347,14 @@ Random, reset and targets
        record, every request it hits must end within 4,096 cycles of the later of
        its issue and the fault, and no PROTOCOL or RN_TIMEOUT record may appear.
        The test fails while ``jun_hn`` has no RAM backdoor.
+
+The configurations of ``TOP_CONFIGS`` in the Makefile rebuild the testbench at the
+ends of the ranges (defines ``JUN_TB_RN_COUNT``, ``JUN_TB_TRACKER_DEPTH`` and
+``JUN_TB_SF_SETS``): 2 RNs, tracker 8 and 64 SF sets, 16 RNs with tracker 8 and 64
+SF sets, and 2 RNs with tracker 64 and 4,096 SF sets. Each runs
+``write_unique_full_miss``, ``flow_reads``, ``flow_writes``, ``retry_storm``,
+``random_carried`` and ``reset_first_cycle`` on seeds 1 to 3 in ``make test``.
+Directed tests name RNs modulo ``rn_count``.
 
 Status
 ======
@@ -353,7 +378,7 @@ round. The results were the same on all three seeds.
      - testbench checks pass
    * - ``bandwidth`` figure
      - below target
-     - about 12,300 RXDAT beats in 20,000 cycles, against 18,000
+     - about 13,400 RXDAT beats in 20,000 cycles, against 18,000
    * - ``victim_write_fail``
      - fail
      - a ReadOnce of a line whose victim write failed twice gets no answer
