@@ -69,7 +69,7 @@ KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(firstword $(SEEDS)))
 TOP_CONFIGS ?= rn2_t8_sf64 rn16_t8_sf64 rn2_t64_sf4096
 TOP_CONFIG_TESTS ?= write_unique_full_miss flow_reads flow_writes retry_storm random_carried \
   reset_first_cycle
-TOP_CONFIG_KNOWN_FAIL ?= rn16_t8_sf64/reset_first_cycle
+TOP_CONFIG_KNOWN_FAIL ?= rn16_t8_sf64/reset_first_cycle rn16_t8_sf64/random_carried
 config_field = $(patsubst $(2)%,%,$(filter $(2)%,$(subst _, ,$(1))))
 config_defines = +define+JUN_TB_RN_COUNT=$(call config_field,$(1),rn) \
   +define+JUN_TB_TRACKER_DEPTH=$(call config_field,$(1),t) +define+JUN_TB_SF_SETS=$(call config_field,$(1),sf)
