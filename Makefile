@@ -65,7 +65,8 @@ KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(firstword $(SEEDS)))
 # PARAMETER RANGE
 # Each configuration builds tb_jun_hn with the ranged fields at their ends, named
 # rn<RN count>_t<tracker depth>_sf<SF sets>, and runs a few tests on every seed.
-# TOP_CONFIG_KNOWN_FAIL lists configuration/test pairs that fail today.
+# TOP_CONFIG_KNOWN_FAIL lists configuration/test pairs that fail today, which run
+# on every seed because they fail on some seeds only.
 TOP_CONFIGS ?= rn2_t8_sf64 rn16_t8_sf64 rn2_t64_sf4096
 TOP_CONFIG_TESTS ?= write_unique_full_miss flow_reads flow_writes retry_storm random_carried \
   reset_first_cycle
@@ -76,7 +77,7 @@ config_defines = +define+JUN_TB_RN_COUNT=$(call config_field,$(1),rn) \
 CONFIG_RUNS = $(foreach config,$(TOP_CONFIGS),$(addprefix $(config)/,$(TOP_CONFIG_TESTS)))
 config_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach run,$(1),$(foreach seed,$(2),$(BUILD)/config/$(run)/seed$(seed).result)))
 CONFIG_RESULTS = $(call config_runs,$(filter-out $(TOP_CONFIG_KNOWN_FAIL),$(CONFIG_RUNS)),$(SEEDS))
-KNOWN_RESULTS := $(strip $(KNOWN_RESULTS) $(call config_runs,$(TOP_CONFIG_KNOWN_FAIL),$(firstword $(SEEDS))))
+KNOWN_RESULTS := $(strip $(KNOWN_RESULTS) $(call config_runs,$(TOP_CONFIG_KNOWN_FAIL),$(SEEDS)))
 
 TEST_RESULTS = $(call per_seed,$(BUILD)/test) $(TOP_RESULTS) $(CONFIG_RESULTS)
 VERILATOR_RESULTS = $(call per_seed,$(BUILD)/verilator)
