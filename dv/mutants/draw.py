@@ -44,7 +44,7 @@ def candidate_lines(path):
             in_sim_only += 1
         elif stripped.startswith("`endif") and in_sim_only:
             in_sim_only -= 1
-        code = stripped.split("//")[0]
+        code = stripped.split("//")[0].strip()
         words = re.findall(r"\b(begin|end)\b", code)
         if reset_depth:
             for word in words:
@@ -53,7 +53,7 @@ def candidate_lines(path):
                     break
             continue
         if reset_statement:
-            reset_statement = not code.endswith(";") and code != ""
+            reset_statement = not code.endswith(";")
             continue
         if RESET_BRANCH.search(code):
             after = RESET_BRANCH.split(code, 1)[1].strip()
