@@ -111,7 +111,16 @@ class jun_mesh_model;
   int txsnp_given;
   bit credits_frozen;  // a test withholds every TX credit
 
-  int rxdat_beats;  // RXDAT beats carried, for the bandwidth run
+  // Port counts for the retry and bandwidth runs
+  int rxdat_beats;
+  int rxreq_flits;
+  int txrsp_flits;
+  int retry_acks;
+  int grants;
+  int rxreq_credit_waits;  // cycles with a flit queued and no credit
+  int rxdat_credit_waits;
+  int rxdat_empty;  // cycles with no beat queued
+  int rxdat_credits_held;  // credits held, summed over cycles
   int epoch;  // moves on at each reset, which drops older messages
   int cycle;
   tb_fault_log fault_log = new();
@@ -148,16 +157,29 @@ class jun_mesh_model;
       rsp_flit_t rsp;
       dat_flit_t dat;
       @(vif.cb);
+
+      // Nothing goes while rst_n is low, which also covers the edge of the release
+      if (!vif.rst_n) begin
+        vif.cb.rxreq_flit_valid <= 1'b0;
+        vif.cb.rxrsp_flit_valid <= 1'b0;
+        vif.cb.rxdat_flit_valid <= 1'b0;
+        continue;
+      end
       if (vif.cb.rxreq_credit_return) rxreq_credits++;
       if (vif.cb.rxrsp_credit_return) rxrsp_credits++;
       if (vif.cb.rxdat_credit_return) rxdat_credits++;
       vif.cb.rxreq_flit_valid <= 1'b0;
       vif.cb.rxrsp_flit_valid <= 1'b0;
       vif.cb.rxdat_flit_valid <= 1'b0;
+      if (rxreq_credits == 0 && rxreq_queue.num() > 0) rxreq_credit_waits++;
+      if (rxdat_credits == 0 && rxdat_queue.num() > 0) rxdat_credit_waits++;
+      if (rxdat_queue.num() == 0) rxdat_empty++;
+      rxdat_credits_held += rxdat_credits;
       if (rxreq_credits > 0 && rxreq_queue.try_get(req)) begin
         vif.cb.rxreq_flit_valid <= 1'b1;
         vif.cb.rxreq_flit <= req;
         rxreq_credits--;
+        rxreq_flits++;
       end
       if (rxrsp_credits > 0 && rxrsp_queue.try_get(rsp)) begin
         vif.cb.rxrsp_flit_valid <= 1'b1;
@@ -183,6 +205,9 @@ class jun_mesh_model;
       cycle++;
       if (vif.cb.txrsp_flit_valid) begin
         txrsp_given--;
+        txrsp_flits++;
+        if (vif.cb.txrsp_flit.opcode == RETRY_ACK) retry_acks++;
+        if (vif.cb.txrsp_flit.opcode == PCRD_GRANT) grants++;
         deliver_rsp(vif.cb.txrsp_flit);
       end
       if (vif.cb.txdat_flit_valid) begin
@@ -297,6 +322,7 @@ class jun_rn_model;
   tb_rn_request outstanding[int];
   tb_rn_request retried[QOS_CLASSES][$];
   int credits[QOS_CLASSES];
+  int outstanding_limit;  // requests in flight at once, 0 for no limit
   int next_txn;
   int ordered_dbids;  // DBIDRespOrd seen, for streams that wait on it
   int errors;
@@ -356,6 +382,7 @@ class jun_rn_model;
   task automatic transact(req_flit_t flit, tb_line_t write_line = '0, bit cancel = 0);
     tb_rn_request request;
     int txn_id;
+    while (outstanding_limit > 0 && outstanding.size() >= outstanding_limit) @(vif.cb);
     txn_id = free_txn_id();
     while (txn_id < 0) begin
       @(vif.cb);
@@ -871,6 +898,11 @@ class jun_sn_model;
       rsp_flit_t rsp;
       dat_flit_t dat;
       @(vif.cb);
+      if (!vif.rst_n) begin
+        vif.cb.sn_rxrsp_flit_valid <= 1'b0;
+        vif.cb.sn_rxdat_flit_valid <= 1'b0;
+        continue;
+      end
       if (vif.cb.sn_rxrsp_credit_return) rsp_credits++;
       if (vif.cb.sn_rxdat_credit_return) dat_credits++;
       if (vif.cb.sn_txreq_flit_valid) begin
