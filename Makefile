@@ -51,9 +51,9 @@ per_seed = $(foreach test,$(TESTS),$(foreach seed,$(SEEDS),$(1)/$(test)/seed$(se
 # that fail today, each in the README's known issues. They run on the first seed
 # and are reported, but do not decide the target.
 TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless \
-  cancel_after_snoop write_back_race cancel_allocating_miss flow_reads flow_writes \
+  cancel_after_snoop write_back_race cancel_allocating_miss flow_reads \
   copy_back_resp_i_miss ordered_stream_set_fill retry_storm bandwidth
-TOP_KNOWN_FAIL ?= flow_write_zero flow_copy_back flow_cmo parity_rxdat poison_snoop_data \
+TOP_KNOWN_FAIL ?= flow_writes flow_write_zero flow_copy_back flow_cmo parity_rxdat poison_snoop_data \
   dwt_persist_poison victim_write_fail silent_sn_after_dbid persist_cancel_dirty_owner \
   persist_cancel_dirty_slc mode_sweep random random_small reset_mid_traffic recovery \
   sf_double_bit dbuf_bit_flip

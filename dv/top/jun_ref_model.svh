@@ -138,6 +138,7 @@ class tb_txn;
   slc_model_state_e slc_at_pass;
   int copy_back_resp = -1;
   bit owner_at_pass;  // CopyBack requester was the named owner
+  int completions;  // Comp, CompDBIDResp or CompData seen
   tb_txn stream_pred;
   int stream_src = -1;
 
@@ -222,6 +223,7 @@ class jun_ref_model;
   bit imprecise_set[int];
   line_addr_t slc_members[int][$];  // lines the model has seen, by SLC set
   bit exclusive_monitor[string];
+  int accepted_count;  // requests that owe exactly one completion
   int errors;
   int checks;
   string last_error;
@@ -488,6 +490,7 @@ class jun_ref_model;
       // No tracker entry, one Comp with NDERR
       txn.accepted = 1;
       txn.passed   = 1;
+      accepted_count++;
       void'(expect_rsp(txn, COMP, -1, RE_NDERR, 0));
       by_requester[requester_key(req.src_id, req.txn_id)] = txn;
       live.push_back(txn);
@@ -518,6 +521,7 @@ class jun_ref_model;
       end
     end
     txn.accepted = 1;
+    accepted_count++;
     by_requester[requester_key(txn.req.src_id, txn.req.txn_id)] = txn;
     live.push_back(txn);
     state = line_state(txn.line);
@@ -1471,6 +1475,8 @@ class jun_ref_model;
   function void finish(tb_txn txn);
     tb_line_state state;
     txn.finished = 1;
+    if (txn.completions != 1)
+      fail($sformatf("%s: released after %0d completions", txn.describe(), txn.completions));
     by_requester.delete(requester_key(txn.req.src_id, txn.req.txn_id));
     if (txn.dbid >= 0 && by_dbid.exists(txn.dbid) && by_dbid[txn.dbid] == txn)
       by_dbid.delete(txn.dbid);
@@ -1589,6 +1595,9 @@ class jun_ref_model;
         return 0;
       end
     end
+    if (flit.opcode inside {COMP, COMP_DBID_RESP} ||
+        (flit.opcode == COMP_PERSIST && txn.info.flow == FLOW_DATALESS))
+      count_completion(txn, flit.opcode.name());
     item = find_expect(txn, CH_TXRSP, flit.opcode, why);
     if (item == null) begin
       fail($sformatf(
@@ -1632,6 +1641,14 @@ class jun_ref_model;
     return 1;
   endfunction
 
+  // Exactly one Comp, CompDBIDResp or CompData per accepted request
+  function void count_completion(tb_txn txn, string what);
+    txn.completions++;
+    if (txn.completions > 1)
+      fail($sformatf("%s: %s is completion number %0d", txn.describe(), what, txn.completions));
+    else pass_check();
+  endfunction
+
   function void after_home_message(tb_txn txn, int opcode);
     if (opcode inside {COMP, COMP_DBID_RESP}) begin
       foreach (live[index])
@@ -1657,6 +1674,7 @@ class jun_ref_model;
       fail($sformatf("%s: TXDAT opcode %s", txn.describe(), message.header.opcode.name()));
       return 0;
     end
+    count_completion(txn, "CompData");
     item = find_expect(txn, CH_TXDAT, COMP_DATA, why);
     if (item == null) begin
       fail($sformatf("%s: unexpected CompData%s%s", txn.describe(), why != "" ? ", " : "", why));
@@ -2109,9 +2127,9 @@ class jun_ref_model;
     state = line_state(down.line);
     case (down.kind)
       DOWN_WRITE, DOWN_WRITE_CMO, DOWN_VICTIM: begin
-        // The Comp in a CompDBIDResp counts at once, and memory changes with the data
-        if (txn != null) set_event(txn, EV_WRITE_DOWN_DONE);
+        // A CompDBIDResp counts as the Comp only once both data beats have left
         if (down.data_due) return;
+        if (txn != null) set_event(txn, EV_WRITE_DOWN_DONE);
         state.memory = merge_line(state.memory, down.data);
         if (line_full(down.data)) state.memory_unknown = 0;
       end
@@ -2250,6 +2268,7 @@ class jun_ref_model;
     down = by_sn_txn[message.header.dbid];
     txn  = down.owner;
     if (txn == null || down.kind != DOWN_READ_DMT) return;
+    count_completion(txn, "direct CompData");
     expected_line = txn.read_line;
     expected_line.valid = '1;
     if (message.header.resp_err == RESP_ERR_OK && !lines_match(expected_line, message.line, why))

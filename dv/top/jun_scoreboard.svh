@@ -4,9 +4,11 @@ class jun_scoreboard;
   jun_ref_model  model;
   jun_rn_model   rns                                               [$];
   jun_sn_model   sn;
-  tb_sf_backdoor sf_backdoor;  // null until the top exposes the SF
+  tb_sf_backdoor sf_backdoor;
   int            errors;
   int            checks;
+  int            completions;  // Comp, CompDBIDResp and CompData messages seen
+  int            sf_checks;
 
   // beats waiting for their partner
   tb_line_t      rxdat_lines[int];
@@ -40,6 +42,7 @@ class jun_scoreboard;
     sn_txdat_open = 0;
     sn_rxdat_lines.delete();
     sn_rxdat_beats.delete();
+    completions = 0;
   endfunction
 
   // MONITOR INPUTS
@@ -85,10 +88,18 @@ class jun_scoreboard;
   endfunction
 
   function void txrsp(rsp_flit_t flit);
+    bit dataless;
+    int key;
+    key = model.requester_key(flit.tgt_id, flit.txn_id);
+    dataless = model.by_requester.exists(key) &&
+        model.by_requester[key].info.flow == FLOW_DATALESS;
+    if (flit.opcode inside {PERSIST, COMP_PERSIST}) check_persisted(flit);
+    if (flit.opcode == COMP_CMO || (flit.opcode == COMP && dataless)) check_cmo_persisted(flit);
     void'(model.observe_txrsp(flit));
     checks++;
-    if (flit.opcode inside {PERSIST, COMP_PERSIST}) check_persisted(flit);
-    if (flit.opcode inside {COMP, COMP_DBID_RESP}) count_completion(flit.tgt_id, flit.txn_id);
+    // CompPersist stands for Comp only on a dataless persist CMO
+    if (flit.opcode inside {COMP, COMP_DBID_RESP} || (flit.opcode == COMP_PERSIST && dataless))
+      count_completion(flit.tgt_id, flit.txn_id);
   endfunction
 
   // Home's own beats leave in order, beat 0 first, with nothing between
@@ -165,6 +176,7 @@ class jun_scoreboard;
   endfunction
 
   function void direct_comp_data(int rn, tb_data_msg_t message);
+    count_completion(rn, message.header.txn_id);
     model.observe_direct_comp_data(rn, message);
   endfunction
 
@@ -174,8 +186,16 @@ class jun_scoreboard;
 
   // INVARIANTS
 
-  // Comp, CompDBIDResp or CompData: one per request, CompData counted once per message
+  // Comp, CompDBIDResp or CompData, one per accepted request. The model checks each
+  // transaction at its release, and the totals are compared at the end.
   function void count_completion(int rn, int txn_id);
+    completions++;
+  endfunction
+
+  function void check_completion_total();
+    if (completions != model.accepted_count)
+      error($sformatf("%0d completions for %0d accepted requests", completions,
+                      model.accepted_count));
     checks++;
   endfunction
 
@@ -208,6 +228,23 @@ class jun_scoreboard;
     checks++;
   endfunction
 
+  // CompCMO of a CMO that reaches memory, and the Comp of such a dataless CMO, go only
+  // once memory holds every write the slice has had answered for the line
+  function void check_cmo_persisted(rsp_flit_t flit);
+    tb_txn txn;
+    tb_line_t expected;
+    int key;
+    string why;
+    key = model.requester_key(flit.tgt_id, flit.txn_id);
+    txn = model.by_requester.exists(key) ? model.by_requester[key] : null;
+    if (txn == null || !txn.passed || !txn.cmo_to_memory || txn.slc_poisoned_at_pass) return;
+    if (txn.sn_err != RESP_ERR_OK || !model.expected_memory(txn.line, expected)) return;
+    if (!lines_match(expected, sn.read_memory(txn.line), why))
+      error($sformatf("%s: %s ahead of the data at memory: %s", txn.describe(),
+                      flit.opcode.name(), why));
+    checks++;
+  endfunction
+
   // At most one unique owner, and the SF names it
   function void check_ownership();
     int owners [line_addr_t];
@@ -233,13 +270,28 @@ class jun_scoreboard;
     logic [RN_MAX-1:0] presence;
     bit owner_valid;
     int owner;
+    sf_checks++;
     if (!sf_backdoor.read_line(line, presence, owner_valid, owner)) begin
-      error($sformatf("RN%0d holds line %h, which the SF does not track", rn, line));
+      // A set that lost a way is imprecise, so a holder may be untracked there
+      if (model.imprecise_set.exists(model.sf_set_of(line))) return;
+      error($sformatf("RN%0d holds line %h in %s, which the SF does not track", rn, line,
+                      current.name()));
       return;
     end
-    if (!presence[rn]) error($sformatf("RN%0d holds line %h without its presence bit", rn, line));
+    if (!presence[rn])
+      error($sformatf("RN%0d holds line %h in %s without its presence bit", rn, line,
+                      current.name()));
     if (current inside {RN_UC, RN_UCE, RN_UD, RN_UDP} && !(owner_valid && owner == rn))
-      error($sformatf("RN%0d owns line %h, the SF names no such owner", rn, line));
+      error($sformatf("RN%0d owns line %h in %s, the SF names %s", rn, line, current.name(),
+                      owner_valid ? $sformatf("RN%0d", owner) : "no owner"));
+    if (owner_valid && (presence & ~(RN_MAX'(1) << owner)) != '0)
+      error($sformatf("SF names RN%0d owner of line %h with presence %h", owner, line, presence));
+    checks++;
+  endfunction
+
+  // Run while nothing is in flight, so the SF rows and the RN states have settled
+  function void idle_check();
+    check_ownership();
   endfunction
 
   // END OF TEST
@@ -247,6 +299,10 @@ class jun_scoreboard;
   function void final_check();
     model.final_check();
     check_ownership();
+    check_completion_total();
+    if (sf_backdoor == null) error("no SF backdoor, so the SF invariants could not run");
+    $display("scoreboard: %0d SF entries checked, %0d completions for %0d accepted requests",
+             sf_checks, completions, model.accepted_count);
     foreach (model.lines[line]) begin
       tb_line_t expected;
       string why;

@@ -47,11 +47,14 @@ class jun_env;
 
   task automatic monitor();
     bit trace;
+    int idle_cycles;
     trace = $test$plusargs("trace");
     forever begin
       @(vif.mon);
       cycle++;
       if (!vif.mon.rst_n) continue;
+      idle_cycles = busy() ? 0 : idle_cycles + 1;
+      if (idle_cycles == 64) scoreboard.idle_check();
       if (trace) trace_flits();
       if (vif.mon.rxreq_flit_valid) scoreboard.rxreq(vif.mon.rxreq_flit);
       if (vif.mon.rxrsp_flit_valid) scoreboard.rxrsp(vif.mon.rxrsp_flit);

@@ -137,6 +137,64 @@ module tb_jun_hn;
       .irq_err(irq_err)
   );
 
+  // SF BACKDOOR
+  // Reads the SF rows behind jun_ram_sp without disturbing them. A stored way is
+  // {check, tag, presence, owner_valid, owner}, and a way is valid when a presence bit is set.
+  localparam int unsigned SfSetWidth = $clog2(CFG.sf_sets);
+  localparam int unsigned SfTagWidth = LINE_ADDR_W - SfSetWidth;
+  localparam int unsigned SfDataWidth = SfTagWidth + RN_MAX + 1 + RN_ID_W;
+  localparam int unsigned SfCodeWidth = SfDataWidth + secded_check_width(SfDataWidth);
+
+  function automatic logic [2047:0] sf_row(input int bank, input int row);
+    case (bank)
+      0: return 2048'(dut.u_sf.gen_bank[0].u_ram.gen_array.peek(row));
+      1: return 2048'(dut.u_sf.gen_bank[1].u_ram.gen_array.peek(row));
+      2: return 2048'(dut.u_sf.gen_bank[2].u_ram.gen_array.peek(row));
+      3: return 2048'(dut.u_sf.gen_bank[3].u_ram.gen_array.peek(row));
+      4: return 2048'(dut.u_sf.gen_bank[4].u_ram.gen_array.peek(row));
+      5: return 2048'(dut.u_sf.gen_bank[5].u_ram.gen_array.peek(row));
+      6: return 2048'(dut.u_sf.gen_bank[6].u_ram.gen_array.peek(row));
+      7: return 2048'(dut.u_sf.gen_bank[7].u_ram.gen_array.peek(row));
+      8: return 2048'(dut.u_sf.gen_bank[8].u_ram.gen_array.peek(row));
+      9: return 2048'(dut.u_sf.gen_bank[9].u_ram.gen_array.peek(row));
+      10: return 2048'(dut.u_sf.gen_bank[10].u_ram.gen_array.peek(row));
+      11: return 2048'(dut.u_sf.gen_bank[11].u_ram.gen_array.peek(row));
+      12: return 2048'(dut.u_sf.gen_bank[12].u_ram.gen_array.peek(row));
+      13: return 2048'(dut.u_sf.gen_bank[13].u_ram.gen_array.peek(row));
+      14: return 2048'(dut.u_sf.gen_bank[14].u_ram.gen_array.peek(row));
+      default: return 2048'(dut.u_sf.gen_bank[15].u_ram.gen_array.peek(row));
+    endcase
+  endfunction
+
+  class tb_sf_peek extends tb_sf_backdoor;
+    function bit read_line(input line_addr_t line, output logic [RN_MAX-1:0] presence,
+                           output bit owner_valid, output int owner);
+      logic [2047:0] row;
+      int set;
+      bit found;
+      set = int'(line & line_addr_t'(CFG.sf_sets - 1));
+      row = sf_row(set % CFG.sf_banks, set / CFG.sf_banks);
+      presence = '0;
+      owner_valid = 0;
+      owner = 0;
+      found = 0;
+      for (int way = 0; way < CFG.sf_ways; way++) begin
+        logic [SfDataWidth-1:0] data;
+        logic [RN_MAX-1:0] way_presence;
+        data = row[way*SfCodeWidth+:SfDataWidth];
+        way_presence = data[RN_ID_W+1+:RN_MAX];
+        if (way_presence == '0 || data[SfDataWidth-1-:SfTagWidth] != line[LINE_ADDR_W-1:SfSetWidth])
+          continue;
+        if (found) $error("SF backdoor: line %h held in two ways of set %0d", line, set);
+        found = 1;
+        presence = way_presence;
+        owner_valid = data[RN_ID_W];
+        owner = int'(data[RN_ID_W-1:0]);
+      end
+      return found;
+    endfunction
+  endclass
+
   // TEST
 
   jun_env     env;
@@ -153,6 +211,11 @@ module tb_jun_hn;
     settings.rn_count = CFG.rn_count;
     if ($test$plusargs("backpressure")) settings.credit_percent = 30;
     env   = new(bus, CFG, settings);
+    begin
+      tb_sf_peek sf_peek;
+      sf_peek = new();
+      env.scoreboard.sf_backdoor = sf_peek;
+    end
     tests = new(env);
     $display("test %s, seed %0d, %0d RNs, tracker %0d, SF sets %0d", test_name, settings.seed,
              CFG.rn_count, CFG.tracker_depth, CFG.sf_sets);
