@@ -130,6 +130,8 @@ class tb_txn;
   bit cmo_to_memory;
   bit dwt;
   bit exclusive_pass;
+  bit exokay;  // an exclusive load or passing store, EXOKAY unless an error
+  req_opcode_e served;  // a failing exclusive MakeReadUnique without a copy runs as ReadShared
   bit write_through;
   bit allocates;
   bit alloc_if_miss;  // would allocate if a possibly dropped clean copy is gone
@@ -222,7 +224,9 @@ class jun_ref_model;
   tb_txn stream_tail[int];  // last ordered write per source
   bit imprecise_set[int];
   line_addr_t slc_members[int][$];  // lines the model has seen, by SLC set
-  bit exclusive_monitor[string];
+  string exclusive_agents[$];  // "src:lpid", oldest set first
+  line_addr_t exclusive_lines[$];  // line of each entry, same order
+  int exclusive_entries = 32;
   int accepted_count;  // requests that owe exactly one completion
   int errors;
   int checks;
@@ -612,60 +616,54 @@ class jun_ref_model;
     txn.snoop_pending = mask;
   endfunction
 
+  // A store clears the entries of other agents on its line
   function void exclusive_store_clears(tb_txn txn);
-    string stale[$];
-    foreach (exclusive_monitor[agent])
-    if (exclusive_monitor[agent] && agent_line(
-            agent
-        ) == txn.line && agent_src(
-            agent
-        ) != txn.requester)
-      stale.push_back(agent);
-    foreach (stale[index]) exclusive_monitor.delete(stale[index]);
+    string own;
+    own = agent_key(txn);
+    for (int index = exclusive_agents.size() - 1; index >= 0; index--)
+    if (exclusive_lines[index] == txn.line && exclusive_agents[index] != own) begin
+      exclusive_agents.delete(index);
+      exclusive_lines.delete(index);
+    end
   endfunction
 
   function string agent_key(tb_txn txn);
-    return $sformatf("%0d:%0d:%h", txn.requester, txn.req.lpid, txn.line);
+    return $sformatf("%0d:%0d", txn.requester, txn.req.lpid);
   endfunction
 
-  function line_addr_t agent_line(string agent);
-    string parts[$];
-    int start;
-    line_addr_t line;
-    start = 0;
-    for (int position = 0; position < agent.len(); position++)
-    if (agent[position] == ":") begin
-      parts.push_back(agent.substr(start, position - 1));
-      start = position + 1;
-    end
-    parts.push_back(agent.substr(start, agent.len() - 1));
-    line = parts[2].atohex();
-    return line;
+  function int agent_index(string agent);
+    foreach (exclusive_agents[index]) if (exclusive_agents[index] == agent) return index;
+    return -1;
   endfunction
 
-  function int agent_src(string agent);
-    string head;
-    for (int position = 0; position < agent.len(); position++)
-    if (agent[position] == ":") begin
-      head = agent.substr(0, position - 1);
-      break;
-    end
-    return head.atoi();
-  endfunction
-
-  // An agent holds one entry, so setting it drops any other line of that agent
+  // An agent holds one entry. A new agent on a full monitor replaces the entry set
+  // longest ago.
   function void exclusive_set(tb_txn txn);
-    string stale  [$];
-    string prefix;
-    prefix = $sformatf("%0d:%0d:", txn.requester, txn.req.lpid);
-    foreach (exclusive_monitor[agent])
-    if (agent.substr(0, prefix.len() - 1) == prefix) stale.push_back(agent);
-    foreach (stale[index]) exclusive_monitor.delete(stale[index]);
-    exclusive_monitor[agent_key(txn)] = 1;
+    int index;
+    index = agent_index(agent_key(txn));
+    if (index >= 0) begin
+      exclusive_agents.delete(index);
+      exclusive_lines.delete(index);
+    end else if (exclusive_agents.size() >= exclusive_entries) begin
+      void'(exclusive_agents.pop_front());
+      void'(exclusive_lines.pop_front());
+    end
+    exclusive_agents.push_back(agent_key(txn));
+    exclusive_lines.push_back(txn.line);
   endfunction
 
   function bit exclusive_check(tb_txn txn);
-    return exclusive_monitor.exists(agent_key(txn));
+    int index;
+    index = agent_index(agent_key(txn));
+    return index >= 0 && exclusive_lines[index] == txn.line;
+  endfunction
+
+  function void exclusive_clear_own(tb_txn txn);
+    int index;
+    index = agent_index(agent_key(txn));
+    if (index < 0) return;
+    exclusive_agents.delete(index);
+    exclusive_lines.delete(index);
   endfunction
 
   // READS
@@ -676,10 +674,28 @@ class jun_ref_model;
     others = others_present(txn, state);
     owner_mask = '0;
     if (state.owner_valid) owner_mask[state.owner] = 1'b1;
-    if (txn.req.excl && txn.req.opcode != MAKE_READ_UNIQUE) exclusive_set(txn);
-    if (txn.req.opcode inside {READ_UNIQUE, READ_PREFER_UNIQUE, MAKE_READ_UNIQUE})
+    txn.served = txn.req.opcode;
+    if (txn.req.excl && txn.req.opcode inside {READ_NO_SNP, READ_CLEAN, READ_NOT_SHARED_DIRTY,
+                                               READ_SHARED, READ_PREFER_UNIQUE}) begin
+      exclusive_set(txn);
+      txn.exokay = 1;
+    end
+    if (txn.req.excl && txn.req.opcode == MAKE_READ_UNIQUE) begin
+      // An exclusive MakeReadUnique is a store, and a failing one changes nothing
+      if (exclusive_check(txn)) begin
+        txn.exclusive_pass = 1;
+        txn.exokay = 1;
+        exclusive_clear_own(txn);
+      end else begin
+        exclusive_set(txn);
+        if (!state.presence[txn.requester] || txn.sf_class == SF_IMPRECISE)
+          txn.served = READ_SHARED;
+      end
+    end
+    if (txn.served inside {READ_UNIQUE, READ_PREFER_UNIQUE} ||
+        (txn.served == MAKE_READ_UNIQUE && (!txn.req.excl || txn.exclusive_pass)))
       exclusive_store_clears(txn);
-    case (txn.req.opcode)
+    case (txn.served)
       READ_NO_SNP: ;
       READ_ONCE: begin
         if (txn.sf_class == SF_OWNED) send_snoop(txn, SNP_ONCE, owner_mask, 1);
@@ -688,8 +704,8 @@ class jun_ref_model;
       READ_CLEAN, READ_NOT_SHARED_DIRTY, READ_SHARED: begin
         if (txn.sf_class == SF_OWNED)
           send_snoop(txn,
-                     txn.req.opcode == READ_CLEAN ? SNP_CLEAN :
-                     txn.req.opcode == READ_SHARED ? SNP_SHARED : SNP_NOT_SHARED_DIRTY,
+                     txn.served == READ_CLEAN ? SNP_CLEAN :
+                     txn.served == READ_SHARED ? SNP_SHARED : SNP_NOT_SHARED_DIRTY,
                      owner_mask, 1);
         else if (txn.sf_class == SF_IMPRECISE) send_snoop(txn, SNP_CLEAN_INVALID, others, 0);
         case (txn.sf_class)
@@ -704,9 +720,8 @@ class jun_ref_model;
       READ_UNIQUE, READ_PREFER_UNIQUE, MAKE_READ_UNIQUE: begin
         if (txn.req.opcode == MAKE_READ_UNIQUE && state.presence[txn.requester] &&
             txn.sf_class != SF_IMPRECISE) begin
-          if (txn.req.excl && !exclusive_check(txn)) begin
-            exclusive_set(txn);
-            void'(expect_rsp(txn, COMP, RESP_SC, RE_OK, ev(EV_SNOOPS_DONE), ev(EV_COMP_SENT)));
+          if (txn.req.excl && !txn.exclusive_pass) begin
+            void'(expect_rsp(txn, COMP, RESP_SC, RE_OK, 0, ev(EV_COMP_SENT)));
             return;
           end
           send_snoop(txn, SNP_CLEAN_INVALID, others, 0);
@@ -722,7 +737,6 @@ class jun_ref_model;
               ev(
                   EV_COMP_SENT)
           ));
-          if (txn.req.excl) exclusive_monitor.delete(agent_key(txn));
           return;
         end
         case (txn.sf_class)
@@ -749,7 +763,7 @@ class jun_ref_model;
   endfunction
 
   function int granted_state(tb_txn txn);
-    case (txn.req.opcode)
+    case (txn.served)
       READ_NO_SNP, READ_ONCE: return RESP_I;
       READ_CLEAN, READ_NOT_SHARED_DIRTY, READ_SHARED:
       return txn.sf_class inside {SF_SHARED, SF_OWNED} ? RESP_SC : RESP_UC;
@@ -771,8 +785,10 @@ class jun_ref_model;
       return;
     end
     need_home = slc_valid(state) && !state.slc_maybe;
+    // An exclusive read needs Home's own CompData for EXOKAY
     dmt_allowed = resp inside {RESP_I, RESP_UC} &&
-        !(slc_valid(state) ? txn.alloc_if_miss : txn.allocates) && !txn.snoop_partial;
+        !(slc_valid(state) ? txn.alloc_if_miss : txn.allocates) && !txn.snoop_partial &&
+        !txn.req.excl;
     txn.read_line = txn.snoop_partial ? merge_line(home_data(state), txn.snoop_line) :
         home_data(state);
     if (txn.snoop_partial) keep_snoop_data(txn, state);
@@ -876,7 +892,7 @@ class jun_ref_model;
             ev(
                 EV_COMP_SENT)
         ));
-        if (txn.req.excl) exclusive_monitor.delete(agent_key(txn));
+        if (txn.req.excl) exclusive_clear_own(txn);
       end
       MAKE_UNIQUE: begin
         exclusive_store_clears(txn);
@@ -933,6 +949,8 @@ class jun_ref_model;
   endfunction
 
   function req_opcode_e cmo_alone_opcode(tb_txn txn);
+    // A CleanSharedPersist request goes down as itself, with Persist owed to no one
+    if (txn.req.opcode == CLEAN_SHARED_PERSIST) return CLEAN_SHARED_PERSIST;
     if (txn.info.cmo == CMO_PERSIST_SEP)
       return txn.regs.mode.persist_from_sn ? CLEAN_SHARED_PERSIST_SEP : CLEAN_SHARED_PERSIST;
     if (txn.info.cmo == CMO_CLEAN_INVALID)
@@ -1012,7 +1030,8 @@ class jun_ref_model;
   endfunction
 
   function void cmo_cmo_kind(tb_txn txn, output tb_down_kind_e kind);
-    if (txn.info.cmo == CMO_PERSIST_SEP)
+    if (txn.req.opcode == CLEAN_SHARED_PERSIST) kind = DOWN_PERSIST;
+    else if (txn.info.cmo == CMO_PERSIST_SEP)
       kind = txn.regs.mode.persist_from_sn ? DOWN_PERSIST_SEP : DOWN_PERSIST;
     else kind = DOWN_CMO;
   endfunction
@@ -1037,7 +1056,7 @@ class jun_ref_model;
     if (txn.req.excl && !write_unique(txn)) begin
       if (exclusive_check(txn)) begin
         txn.exclusive_pass = 1;
-        exclusive_monitor.delete(agent_key(txn));
+        exclusive_clear_own(txn);
       end else begin
         exclusive_fail = 1;
         exclusive_set(txn);
@@ -1070,7 +1089,8 @@ class jun_ref_model;
     comp_needs = ev(EV_SNOOPS_DONE, EV_PRED_COMP);
     if (txn.write_through) comp_needs |= ev(EV_WRITE_DOWN_DONE);
     if (combined) begin
-      void'(expect_rsp(txn, COMP_DBID_RESP, -1, RE_SN, comp_needs, ev(EV_DBID_SENT, EV_COMP_SENT)));
+      void'(expect_rsp(txn, COMP_DBID_RESP, -1, txn.exclusive_pass ? RE_EXOKAY : RE_SN, comp_needs,
+                       ev(EV_DBID_SENT, EV_COMP_SENT)));
     end else begin
       if (!ordered(txn)) void'(expect_rsp(txn, DBID_RESP, -1, RE_OK, 0, ev(EV_DBID_SENT)));
       void'(expect_rsp(
@@ -1095,7 +1115,11 @@ class jun_ref_model;
     bit [31:0] needs;
     needs = ev(EV_COMP_SENT, EV_SNOOPS_DONE, EV_DATA);
     if (txn.dwt) needs |= ev(EV_WRITE_DOWN_DONE);
-    if (txn.cmo_to_memory) needs |= ev(EV_CMO_DOWN_DONE, EV_WRITE_DOWN_DONE);
+    if (txn.cmo_to_memory) needs |= ev(EV_WRITE_DOWN_DONE);
+    // A persist CMO's CompCMO waits for the SN's answer to the CMO only under an observer
+    if (txn.regs.mode.observer || txn.info.cmo_popa ||
+        (txn.cmo_to_memory && txn.info.cmo != CMO_PERSIST_SEP))
+      needs |= ev(EV_CMO_DOWN_DONE);
     if (txn.info.cmo != CMO_PERSIST_SEP) begin
       void'(expect_rsp(txn, COMP_CMO, -1, RE_CMO, needs, ev(EV_CMO_COMP_SENT)));
       return;
@@ -1511,6 +1535,7 @@ class jun_ref_model;
       RE_DATA: begin
         value = txn.sn_err;
         if (data.poison != '0) value = worse_resp_err(value, mapped(ERR_POISON));
+        if (txn.exokay && value == RESP_ERR_OK) value = RESP_ERR_EXOKAY;
         return value;
       end
       RE_CMO: begin
@@ -1840,8 +1865,12 @@ class jun_ref_model;
   function void release_cancelled_responses(tb_txn txn);
     foreach (txn.expected[index])
     if (txn.expected[index].channel == CH_TXRSP) begin
-      if (txn.expected[index].opcode == COMP)
+      if (txn.expected[index].opcode == COMP) begin
         txn.expected[index].needs &= ~ev(EV_WRITE_DOWN_DONE, EV_SNOOPS_DONE, EV_PRED_COMP);
+        // The write did not happen, so a cancelled exclusive store gets OK
+        if (!txn.expected[index].done && txn.expected[index].rerr == RE_EXOKAY)
+          txn.expected[index].rerr = RE_OK;
+      end
       else if (txn.expected[index].opcode == COMP_CMO)
         txn.expected[index].needs &= ~ev(EV_WRITE_DOWN_DONE);
     end

@@ -304,6 +304,7 @@ class jun_rn_model;
   tb_data_fault_t write_fault[line_addr_t];  // taken by the next write data of the line
   tb_data_fault_t snoop_fault[line_addr_t];  // taken by the next snoop data of the line
   bit drop_before_data[line_addr_t];  // silent drop before CopyBack data
+  int comp_ack_delay;  // extra cycles before each CompAck
 
   function new(int id, jun_cfg_t cfg, tb_settings settings, jun_mesh_model mesh,
                virtual jun_hn_if vif);
@@ -355,6 +356,12 @@ class jun_rn_model;
   // Sends one request and waits for its last message
   task automatic transact(req_flit_t flit, tb_line_t write_line = '0, bit cancel = 0);
     tb_rn_request request;
+    transact_request(flit, write_line, cancel, request);
+  endtask
+
+  // As transact, and hands back the finished request with its responses
+  task automatic transact_request(req_flit_t flit, tb_line_t write_line, bit cancel,
+                                  output tb_rn_request request);
     int txn_id;
     txn_id = free_txn_id();
     while (txn_id < 0) begin
@@ -415,6 +422,7 @@ class jun_rn_model;
       COMP: begin
         request.comp_seen = 1;
         request.resp_err = flit.resp_err;
+        request.comp_resp = flit.resp;
         request.dbid = flit.dbid;
         complete_dataless(request, flit);
       end
@@ -443,9 +451,13 @@ class jun_rn_model;
     case (flow)
       FLOW_DATALESS: begin
         case (request.flit.opcode)
+          // A failing exclusive store gets Comp_SC or Comp_I and keeps its state
           CLEAN_UNIQUE, MAKE_READ_UNIQUE:
           if (flit.resp == RESP_UC)
             state[line] = line_state(line) inside {RN_SC, RN_UC} ? RN_UC : RN_UCE;
+          else if (flit.resp == RESP_I && line_state(line) != RN_I)
+            error($sformatf("Comp_I for %s while holding line %h in %s",
+                            request.flit.opcode.name(), line, line_state(line).name()));
           MAKE_UNIQUE: begin
             state[line] = RN_UD;
             cache[line] = tb_random::line();
@@ -482,7 +494,7 @@ class jun_rn_model;
     ack.opcode = COMP_ACK;
     fork
       begin
-        repeat (tb_random::range(0, settings.rn_delay_max)) @(vif.cb);
+        repeat (tb_random::range(0, settings.rn_delay_max) + comp_ack_delay) @(vif.cb);
         mesh.send_rsp(ack);
       end
     join_none
@@ -671,9 +683,8 @@ class jun_rn_model;
         !request.data_sent)
       return;
     if (request.need_cmo && !request.cmo_seen) return;
-    if (info.cmo == CMO_PERSIST_SEP && info.flow != FLOW_COPY_BACK && !request.persist_seen &&
-        request.need_cmo)
-      return;
+    // Persist is owed to the persist writes and CopyBacks, never to the dataless CMOs here
+    if (info.cmo == CMO_PERSIST_SEP && !request.persist_seen && request.need_cmo) return;
     request.done = 1;
     request.done_cycle = mesh.cycle;
     outstanding.delete(request.flit.txn_id);

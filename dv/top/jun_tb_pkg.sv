@@ -8,4 +8,5 @@ package jun_tb_pkg;
   `include "jun_tb_agents.svh"
   `include "jun_scoreboard.svh"
   `include "jun_tb_tests.svh"
+  `include "jun_tb_tests_coherence.svh"
 endpackage

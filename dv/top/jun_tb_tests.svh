@@ -1,5 +1,7 @@
 // ENVIRONMENT AND TESTS
 
+typedef class jun_coherence_tests;
+
 class jun_env;
   virtual jun_hn_if vif;
   jun_cfg_t cfg;
@@ -391,9 +393,12 @@ class jun_tests;
   jun_cfg_t cfg;
   logic [ADDR_W-1:0] base = 52'h0_1234_0000_0000;
 
+  jun_coherence_tests coherence;
+
   function new(jun_env env);
     this.env = env;
     cfg = env.cfg;
+    coherence = new(env, this);
   endfunction
 
   function logic [ADDR_W-1:0] line_address(int index);
@@ -466,7 +471,11 @@ class jun_tests;
       "reset_mid_traffic": reset_mid_traffic();
       "latency": latency();
       "bandwidth": bandwidth();
-      default: env.error($sformatf("no test named %s", name));
+      default: begin
+        bit found;
+        coherence.run(name, found);
+        if (!found) env.error($sformatf("no test named %s", name));
+      end
     endcase
   endtask
 

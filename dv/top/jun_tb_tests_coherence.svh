@@ -1,0 +1,566 @@
+// COHERENCE, EXCLUSIVE AND RACE TESTS
+
+class jun_coherence_tests;
+  jun_env env;
+  jun_tests base;
+  jun_cfg_t cfg;
+
+  function new(jun_env env, jun_tests base);
+    this.env = env;
+    this.base = base;
+    cfg = env.cfg;
+  endfunction
+
+  // Lines of these tests sit above those of the other tests
+  function logic [ADDR_W-1:0] line_address(int index);
+    return base.line_address(4000 + index);
+  endfunction
+
+  // Lines that share one SF set with line_address(index), and so one SLC set too
+  function logic [ADDR_W-1:0] same_sf_set(int index, int way);
+    return line_address(index) + ADDR_W'(way) * 64 * ADDR_W'(cfg.sf_sets);
+  endfunction
+
+  function logic [ADDR_W-1:0] same_slc_set(int index, int way);
+    return line_address(index) + ADDR_W'(way) * 64 * 512;
+  endfunction
+
+  // DISPATCH
+
+  task automatic run(string name, output bit found);
+    found = 1;
+    case (name)
+      "excl_clean_unique": excl_clean_unique();
+      "excl_make_read_unique": excl_make_read_unique();
+      "excl_write_no_snp": excl_write_no_snp();
+      "excl_monitor_full": excl_monitor_full();
+      "excl_local_load_store": excl_local_load_store();
+      "excl_race": excl_race();
+      "shared_line_flows": shared_line_flows();
+      "copy_back_snoop_race": copy_back_snoop_race();
+      "evict_snoop_race": evict_snoop_race();
+      "read_unique_copy_back": read_unique_copy_back();
+      "dmt_late_comp_ack": dmt_late_comp_ack();
+      "lost_write_after_comp": lost_write_after_comp();
+      "back_invalidation_evict_queue": back_invalidation_evict_queue();
+      "persist_copy_back_lost_line": persist_copy_back_lost_line();
+      "observed_cmo_cancel": observed_cmo_cancel();
+      default: found = 0;
+    endcase
+  endtask
+
+  // HELPERS
+
+  task automatic issue(int rn, req_opcode_e opcode, logic [ADDR_W-1:0] addr, bit excl, int lpid,
+                       output tb_rn_request done, input tb_line_t data = '0, input bit cancel = 0);
+    req_flit_t flit;
+    flit = env.rns[rn].make_request(opcode, addr);
+    flit.excl = excl;
+    flit.lpid = LPID_W'(lpid);
+    if (data.valid == '0 && op_info(opcode).flow == FLOW_IMMEDIATE)
+      data = tb_random::line(op_info(opcode).full_line);
+    env.rns[rn].transact_request(flit, data, cancel, done);
+  endtask
+
+  task automatic plain(int rn, req_opcode_e opcode, logic [ADDR_W-1:0] addr);
+    tb_rn_request done;
+    issue(rn, opcode, addr, 0, 0, done);
+  endtask
+
+  // RespErr and Resp that the specification gives for the step
+  function void expect_outcome(tb_rn_request done, logic [1:0] resp_err, int resp, string what);
+    if (done.resp_err != resp_err)
+      env.error($sformatf("%s: RespErr %0d, expected %0d", what, done.resp_err, resp_err));
+    if (resp >= 0 && done.comp_resp != 3'(resp))
+      env.error($sformatf("%s: Resp %s, expected %s", what, resp_name(done.comp_resp), resp_name(
+                          3'(resp))));
+  endfunction
+
+  // A store by the RN itself: full lines make UD, and a partial store in UCE makes UDP
+  function void store_local(int rn, logic [ADDR_W-1:0] addr, bit full = 1);
+    line_addr_t line;
+    rn_state_e current;
+    line = line_of(addr);
+    current = env.rns[rn].line_state(line);
+    if (!(current inside {RN_UC, RN_UCE, RN_UD, RN_UDP})) begin
+      env.error($sformatf("RN%0d stores to line %h in %s", rn, line, current.name()));
+      return;
+    end
+    if (current == RN_UCE && !full) begin
+      env.rns[rn].state[line] = RN_UDP;
+      env.rns[rn].cache[line] = tb_random::line(0);
+    end else if (current != RN_UDP) begin
+      env.rns[rn].state[line] = RN_UD;
+      env.rns[rn].cache[line] = tb_random::line();
+    end
+  endfunction
+
+  // EXCLUSIVE STORES
+
+  task automatic excl_clean_unique();
+    tb_rn_request done;
+
+    // Pass: load and store with the line shared
+    plain(1, READ_SHARED, line_address(0));
+    issue(0, READ_SHARED, line_address(0), 1, 0, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, RESP_SC, "exclusive ReadShared");
+    issue(0, CLEAN_UNIQUE, line_address(0), 1, 0, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, RESP_UC, "exclusive CleanUnique after its load");
+    store_local(0, line_address(0));
+
+    // Fail: another agent's store came first and took the copy
+    plain(1, READ_SHARED, line_address(1));
+    issue(2, READ_SHARED, line_address(1), 1, 0, done);
+    issue(3, READ_SHARED, line_address(1), 1, 0, done);
+    issue(2, CLEAN_UNIQUE, line_address(1), 1, 0, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, RESP_UC, "first exclusive CleanUnique");
+    store_local(2, line_address(1));
+    issue(3, CLEAN_UNIQUE, line_address(1), 1, 0, done);
+    expect_outcome(done, RESP_ERR_OK, RESP_I, "exclusive CleanUnique after losing the copy");
+
+    // The failing store set the entry, so the retried pair passes
+    issue(3, READ_SHARED, line_address(1), 1, 0, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, RESP_SC, "reload after a failing store");
+    issue(3, CLEAN_UNIQUE, line_address(1), 1, 0, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, RESP_UC, "retried exclusive CleanUnique");
+    store_local(3, line_address(1));
+
+    // An ordinary store of another RN clears the entry
+    plain(4, READ_SHARED, line_address(2));
+    issue(5, READ_SHARED, line_address(2), 1, 3, done);
+    plain(6, WRITE_UNIQUE_PTL, line_address(2));
+    issue(5, CLEAN_UNIQUE, line_address(2), 1, 3, done);
+    expect_outcome(done, RESP_ERR_OK, RESP_I, "exclusive CleanUnique after a WriteUniquePtl");
+  endtask
+
+  task automatic excl_make_read_unique();
+    tb_rn_request done;
+
+    // Present, pass
+    issue(0, READ_SHARED, line_address(10), 1, 0, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, RESP_UC, "exclusive ReadShared alone");
+    plain(1, READ_SHARED, line_address(10));
+    issue(0, MAKE_READ_UNIQUE, line_address(10), 1, 0, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, RESP_UC, "exclusive MakeReadUnique, requester present");
+    store_local(0, line_address(10));
+
+    // Present, fail, then pass on the second attempt
+    plain(0, READ_SHARED, line_address(11));
+    plain(1, READ_SHARED, line_address(11));
+    issue(0, MAKE_READ_UNIQUE, line_address(11), 1, 0, done);
+    expect_outcome(done, RESP_ERR_OK, RESP_SC, "exclusive MakeReadUnique without a load");
+    issue(0, MAKE_READ_UNIQUE, line_address(11), 1, 0, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, RESP_UC, "second exclusive MakeReadUnique");
+    store_local(0, line_address(11));
+
+    // Absent, fail: served as ReadShared, the owner is snooped and both share
+    issue(2, READ_SHARED, line_address(12), 1, 0, done);
+    issue(3, READ_SHARED, line_address(12), 1, 0, done);
+    issue(3, MAKE_READ_UNIQUE, line_address(12), 1, 0, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, RESP_UC, "exclusive MakeReadUnique that snoops");
+    issue(2, MAKE_READ_UNIQUE, line_address(12), 1, 0, done);
+    expect_outcome(done, RESP_ERR_OK, RESP_SC, "failing exclusive MakeReadUnique without a copy");
+
+    // Absent, pass: a CleanInvalid takes the copies but is no store
+    issue(4, READ_SHARED, line_address(13), 1, 0, done);
+    plain(5, READ_SHARED, line_address(13));
+    plain(6, CLEAN_INVALID, line_address(13));
+    issue(4, MAKE_READ_UNIQUE, line_address(13), 1, 0, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, RESP_UC, "exclusive MakeReadUnique without a copy");
+    store_local(4, line_address(13));
+  endtask
+
+  // Non-snoopable lines, ReadNoSnp and WriteNoSnp pairs
+  task automatic excl_write_no_snp();
+    tb_rn_request done;
+    issue(0, READ_NO_SNP, line_address(20), 1, 0, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, RESP_I, "exclusive ReadNoSnp");
+    issue(0, WRITE_NO_SNP_FULL, line_address(20), 1, 0, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, -1, "exclusive WriteNoSnpFull");
+
+    issue(0, READ_NO_SNP, line_address(21), 1, 0, done);
+    issue(1, READ_NO_SNP, line_address(21), 1, 0, done);
+    issue(1, WRITE_NO_SNP_PTL, line_address(21), 1, 0, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, -1, "first exclusive WriteNoSnpPtl");
+    issue(0, WRITE_NO_SNP_FULL, line_address(21), 1, 0, done);
+    expect_outcome(done, RESP_ERR_OK, -1, "exclusive WriteNoSnpFull after another store");
+    plain(2, READ_NO_SNP, line_address(21));
+    issue(0, WRITE_NO_SNP_FULL, line_address(21), 1, 0, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, -1, "exclusive WriteNoSnpFull after a failing one");
+    plain(2, READ_NO_SNP, line_address(21));
+
+    // A cancelled exclusive store leaves the line as it was. Its Comp may go before
+    // the cancel arrives, so the model decides between EXOKAY and OK.
+    issue(3, READ_NO_SNP, line_address(22), 1, 1, done);
+    issue(3, WRITE_NO_SNP_FULL, line_address(22), 1, 1, done, tb_random::line(), 1);
+    plain(2, READ_NO_SNP, line_address(22));
+  endtask
+
+  // 33 agents load, so the first agent's entry is replaced
+  task automatic excl_monitor_full();
+    tb_rn_request done;
+    for (int agent = 0; agent < 33; agent++) begin
+      issue(agent / 8, READ_NO_SNP, line_address(30 + agent), 1, agent % 8, done);
+      expect_outcome(done, RESP_ERR_EXOKAY, RESP_I, $sformatf("exclusive load of agent %0d", agent));
+    end
+
+    // Agent 0 lost its entry. Its failing store sets it again and so replaces agent 1,
+    // and each passing store frees its own entry.
+    issue(0, WRITE_NO_SNP_FULL, line_address(30), 1, 0, done);
+    expect_outcome(done, RESP_ERR_OK, -1, "store of the replaced agent 0");
+    for (int agent = 2; agent < 33; agent++) begin
+      issue(agent / 8, WRITE_NO_SNP_FULL, line_address(30 + agent), 1, agent % 8, done);
+      expect_outcome(done, RESP_ERR_EXOKAY, -1, $sformatf("store of agent %0d", agent));
+    end
+    issue(0, WRITE_NO_SNP_FULL, line_address(31), 1, 1, done);
+    expect_outcome(done, RESP_ERR_OK, -1, "store of agent 1, replaced by agent 0");
+    issue(0, WRITE_NO_SNP_FULL, line_address(30), 1, 0, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, -1, "second store of agent 0");
+  endtask
+
+  // A store after a load that hit the RN's own copy fails once and then passes
+  task automatic excl_local_load_store();
+    tb_rn_request done;
+    plain(0, READ_SHARED, line_address(70));
+    plain(1, READ_SHARED, line_address(70));
+    issue(0, CLEAN_UNIQUE, line_address(70), 1, 2, done);
+    expect_outcome(done, RESP_ERR_OK, RESP_SC, "CleanUnique after a local load");
+    issue(0, CLEAN_UNIQUE, line_address(70), 1, 2, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, RESP_UC, "CleanUnique on the second attempt");
+    store_local(0, line_address(70));
+
+    plain(2, READ_SHARED, line_address(71));
+    plain(3, READ_SHARED, line_address(71));
+    issue(3, MAKE_READ_UNIQUE, line_address(71), 1, 2, done);
+    expect_outcome(done, RESP_ERR_OK, RESP_SC, "MakeReadUnique after a local load");
+    issue(3, MAKE_READ_UNIQUE, line_address(71), 1, 2, done);
+    expect_outcome(done, RESP_ERR_EXOKAY, RESP_UC, "MakeReadUnique on the second attempt");
+    store_local(3, line_address(71));
+  endtask
+
+  // Two RNs race exclusive pairs on one line. Each must store three times within
+  // 32 attempts.
+  task automatic excl_race();
+    fork
+      race_thread(0);
+      race_thread(1);
+    join
+  endtask
+
+  task automatic race_thread(int rn);
+    tb_rn_request done;
+    line_addr_t line;
+    int successes;
+    int attempts;
+    line = line_of(line_address(80));
+    while (successes < 3) begin
+      rn_state_e current;
+      attempts++;
+      if (attempts > 32) begin
+        env.error($sformatf("RN%0d stored %0d times in 32 exclusive attempts", rn, successes));
+        return;
+      end
+      current = env.rns[rn].line_state(line);
+      if (current == RN_I) begin
+        issue(rn, tb_random::chance(50) ? READ_SHARED : READ_CLEAN, line_address(80), 1, 0, done);
+        if (done.resp_err != RESP_ERR_EXOKAY) env.error($sformatf("RN%0d exclusive load not EXOKAY",
+                                                                  rn));
+        current = env.rns[rn].line_state(line);
+      end
+      repeat (tb_random::range(0, 20)) @(env.vif.cb);
+      current = env.rns[rn].line_state(line);
+      if (current inside {RN_UC, RN_UD}) begin
+        store_local(rn, line_address(80));
+        successes++;
+        continue;
+      end
+      issue(rn, tb_random::chance(50) ? CLEAN_UNIQUE : MAKE_READ_UNIQUE, line_address(80), 1, 0,
+            done);
+      if (done.resp_err == RESP_ERR_EXOKAY) begin
+        store_local(rn, line_address(80));
+        successes++;
+      end
+    end
+  endtask
+
+  // SHARED LINES
+
+  // Every read and dataless request from RN0 on a line that others hold in each state
+  task automatic shared_line_flows();
+    req_opcode_e requests[$] = '{
+        READ_ONCE,
+        READ_CLEAN,
+        READ_NOT_SHARED_DIRTY,
+        READ_SHARED,
+        READ_UNIQUE,
+        READ_PREFER_UNIQUE,
+        MAKE_READ_UNIQUE,
+        CLEAN_UNIQUE,
+        MAKE_UNIQUE,
+        CLEAN_SHARED,
+        CLEAN_SHARED_PERSIST,
+        CLEAN_SHARED_PERSIST_SEP,
+        CLEAN_INVALID,
+        CLEAN_INVALID_POPA,
+        MAKE_INVALID,
+        EVICT
+    };
+    int index;
+    index = 100;
+    for (int holders = 0; holders < 7; holders++)
+    foreach (requests[request]) begin
+      logic [ADDR_W-1:0] addr;
+      addr = line_address(index++);
+      hold_line(holders, addr);
+      if (requests[request] inside {MAKE_READ_UNIQUE, CLEAN_UNIQUE, EVICT})
+        plain(0, READ_SHARED, addr);
+      plain(0, requests[request], addr);
+      if (requests[request] == MAKE_UNIQUE) store_local(0, addr);
+      plain(7, READ_ONCE, addr);
+    end
+  endtask
+
+  // Holders: two sharers, UC, UD, UCE, UDP, an owner downgraded by SnpOnce, and three
+  // sharers
+  task automatic hold_line(int holders, logic [ADDR_W-1:0] addr);
+    case (holders)
+      0: begin
+        plain(1, READ_SHARED, addr);
+        plain(2, READ_SHARED, addr);
+      end
+      1: plain(1, READ_UNIQUE, addr);
+      2: base.make_dirty(1, addr);
+      3, 4: begin
+        // RN1 loses its copy to RN2's CleanUnique, then its own CleanUnique leaves UCE
+        plain(1, READ_SHARED, addr);
+        plain(2, READ_SHARED, addr);
+        plain(2, CLEAN_UNIQUE, addr);
+        plain(1, CLEAN_UNIQUE, addr);
+        if (holders == 4) store_local(1, addr, 0);
+      end
+      5: begin
+        plain(1, READ_UNIQUE, addr);
+        plain(2, READ_ONCE, addr);
+      end
+      default: begin
+        plain(1, READ_SHARED, addr);
+        plain(2, READ_SHARED, addr);
+        plain(3, READ_SHARED, addr);
+      end
+    endcase
+  endtask
+
+  // RACES
+
+  // CopyBack from RN0 racing RN1's sharing or invalidating read, both orders
+  task automatic copy_back_snoop_race();
+    req_opcode_e copy_backs[$] = '{WRITE_BACK_FULL, WRITE_CLEAN_FULL, WRITE_EVICT_FULL};
+    req_opcode_e snoopers[$] = '{READ_SHARED, READ_UNIQUE, CLEAN_INVALID, READ_ONCE};
+    int index;
+    index = 300;
+    foreach (copy_backs[copy_back])
+    foreach (snoopers[snooper])
+    for (int gap = -2; gap <= 4; gap += 2) begin
+      logic [ADDR_W-1:0] addr;
+      addr = line_address(index++);
+      if (copy_backs[copy_back] == WRITE_EVICT_FULL) plain(0, READ_UNIQUE, addr);
+      else base.make_dirty(0, addr);
+      fork
+        begin
+          if (gap < 0) repeat (-gap) @(env.vif.cb);
+          plain(1, snoopers[snooper], addr);
+        end
+        begin
+          if (gap > 0) repeat (gap) @(env.vif.cb);
+          plain(0, copy_backs[copy_back], addr);
+        end
+      join
+      plain(2, READ_ONCE, addr);
+    end
+  endtask
+
+  task automatic evict_snoop_race();
+    for (int variant = 0; variant < 8; variant++) begin
+      logic [ADDR_W-1:0] addr;
+      addr = line_address(400 + variant);
+      plain(0, READ_SHARED, addr);
+      if (variant[0]) plain(3, READ_SHARED, addr);
+      fork
+        plain(1, variant[1] ? READ_UNIQUE : READ_SHARED, addr);
+        begin
+          repeat (variant[2] ? 2 : 0) @(env.vif.cb);
+          // Evict only from a valid copy, which RN3's read may have taken
+          if (env.rns[0].line_state(line_of(addr)) != RN_I) plain(0, EVICT, addr);
+        end
+      join
+      plain(2, READ_ONCE, addr);
+    end
+  endtask
+
+  // The CopyBack is accepted first, so the read must see its data
+  task automatic read_unique_copy_back();
+    for (int variant = 0; variant < 6; variant++) begin
+      logic [ADDR_W-1:0] addr;
+      addr = line_address(420 + variant);
+      base.make_dirty(0, addr);
+      fork
+        plain(0, variant[0] ? WRITE_CLEAN_FULL : WRITE_BACK_FULL, addr);
+        begin
+          repeat (1 + variant / 2) @(env.vif.cb);
+          plain(1, READ_UNIQUE, addr);
+        end
+      join
+      plain(2, READ_ONCE, addr);
+    end
+  endtask
+
+  // A read with DMT and ExpCompAck whose CompAck comes 400 cycles late. The next
+  // request's snoop must wait for it.
+  task automatic dmt_late_comp_ack();
+    alloc_policy_t alloc;
+    alloc = ALLOC_RESET;
+    alloc.read_fill = 0;
+    env.apb_write(REG_ALLOC, 32'(alloc));
+    env.rns[0].comp_ack_delay = 400;
+    for (int variant = 0; variant < 3; variant++) begin
+      logic [ADDR_W-1:0] addr;
+      addr = line_address(440 + variant);
+      fork
+        plain(0, variant == 0 ? READ_UNIQUE : variant == 1 ? READ_SHARED : READ_CLEAN, addr);
+        begin
+          repeat (30) @(env.vif.cb);
+          plain(1, READ_UNIQUE, addr);
+        end
+      join
+    end
+    env.rns[0].comp_ack_delay = 0;
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+  endtask
+
+  // PROTOCOL MODEL COUNTEREXAMPLES
+
+  // A downstream write of Home's own data fails after Comp went with OK. It is
+  // reissued once, and if that fails too the line is parked poisoned in the SLC.
+  task automatic lost_write_after_comp();
+    mode_t mode;
+    env.apb_write(REG_WDOG_LIMIT, 32'd16);
+    for (int variant = 0; variant < 4; variant++) begin
+      logic [ADDR_W-1:0] addr;
+      int silent_before;
+      addr = line_address(460 + variant);
+      env.drain();
+      mode = MODE_RESET;
+      mode.observer = variant >= 2;
+      base.set_mode(mode);
+      if (variant >= 2) begin
+        // A dirty SLC copy that the CleanShared makes clean and writes downstream
+        base.write_line(3, WRITE_UNIQUE_FULL, addr);
+        env.drain();
+      end
+      silent_before = env.sn.silent_count;
+      env.settings.sn_silent_percent = 100;
+      fork
+        begin
+          if (variant >= 2) plain(2, CLEAN_SHARED, addr);
+          else base.write_line(2, WRITE_UNIQUE_PTL, addr, 0);
+        end
+        begin
+          // Odd variants let the reissue through
+          if (variant % 2 == 1) begin
+            wait (env.sn.silent_count > silent_before);
+            env.settings.sn_silent_percent = 0;
+          end
+        end
+      join
+      env.drain();
+      env.settings.sn_silent_percent = 0;
+      plain(4, READ_ONCE, addr);
+      env.drain();
+      env.expect_record(ERR_SN_TIMEOUT, addr, 1);
+    end
+  endtask
+
+  // RN0 holds D1 dirty while the SLC holds D0 dirty. The SF set and the SLC set fill
+  // at once, so the back-invalidation meets the SLC victim of the same line.
+  task automatic back_invalidation_evict_queue();
+    for (int round = 0; round < 2; round++) begin
+      logic [ADDR_W-1:0] addr;
+      addr = line_address(480 + round);
+      base.write_line(1, WRITE_UNIQUE_FULL, addr);
+      plain(0, READ_UNIQUE, addr);
+      store_local(0, addr);
+      fork
+        for (int way = 1; way <= 20; way++) plain(2 + way % 2, READ_SHARED, same_sf_set(480 + round,
+                                                                                        way));
+        for (int way = 1; way <= 20; way++)
+        base.write_line(4 + way % 2, WRITE_UNIQUE_FULL, same_slc_set(480 + round, 8 * way + 1));
+      join
+      env.drain();
+      plain(6, READ_ONCE, addr);
+    end
+  endtask
+
+  // RN1's WriteBackFullCleanShPerSep races RN0's ReadUnique. Whichever goes first,
+  // the line persisted must be RN1's dirty data.
+  task automatic persist_copy_back_lost_line();
+    mode_t mode;
+    for (int variant = 0; variant < 8; variant++) begin
+      logic [ADDR_W-1:0] addr;
+      tb_line_t dirty;
+      string why;
+      addr = line_address(500 + variant);
+      env.drain();
+      mode = MODE_RESET;
+      mode.persist_from_sn = variant[0];
+      mode.observer = variant[1];
+      base.set_mode(mode);
+      base.make_dirty(1, addr);
+      dirty = env.rns[1].cache[line_of(addr)];
+      fork
+        plain(0, READ_UNIQUE, addr);
+        begin
+          repeat (variant[2] ? 3 : 1) @(env.vif.cb);
+          plain(1, WRITE_BACK_FULL_CLEAN_SH_PER_SEP, addr);
+        end
+      join
+      env.drain();
+      if (!env.sn.persisted.exists(line_of(addr)))
+        env.error($sformatf("line %h never persisted", line_of(addr)));
+      else if (!lines_match(dirty, env.sn.persisted[line_of(addr)], why))
+        env.error($sformatf("line %h persisted without RN1's dirty data: %s", line_of(addr), why));
+      plain(2, READ_ONCE, addr);
+    end
+  endtask
+
+  // A cancelled write with a CMO under an observer still sends the CMO downstream
+  // and gets CompCMO
+  task automatic observed_cmo_cancel();
+    req_opcode_e writes[$] = '{
+        WRITE_UNIQUE_FULL_CLEAN_SH,
+        WRITE_UNIQUE_PTL_CLEAN_SH,
+        WRITE_NO_SNP_FULL_CLEAN_SH,
+        WRITE_NO_SNP_FULL_CLEAN_INV,
+        WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP
+    };
+    mode_t mode;
+    foreach (writes[index])
+    for (int variant = 0; variant < 4; variant++) begin
+      logic [ADDR_W-1:0] addr;
+      tb_rn_request done;
+      addr = line_address(520 + index * 4 + variant);
+      env.drain();
+      mode = MODE_RESET;
+      mode.observer = 1;
+      mode.down_combined = variant[0];
+      mode.rsp_combined = variant[1];
+      base.set_mode(mode);
+      // A dirty copy at Home on odd lines, from the SLC or an owner
+      if (variant[0] && op_info(writes[index]).snoopable) base.make_dirty(3, addr);
+      else if (variant[0]) base.write_line(3, WRITE_NO_SNP_FULL, addr);
+      issue(2, writes[index], addr, 0, 0, done, tb_random::line(op_info(writes[index]).full_line),
+            1);
+      if (!done.cmo_seen) env.error($sformatf("%s cancelled: no CompCMO", writes[index].name()));
+      plain(4, op_info(writes[index]).snoopable ? READ_ONCE : READ_NO_SNP, addr);
+    end
+  endtask
+endclass
