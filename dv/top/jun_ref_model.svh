@@ -93,6 +93,9 @@ class tb_down;
   bit dead;
   bit direct_data_seen;  // DWT data as the SN stored it
   tb_txn owner;  // null for a victim
+  bit has_alt;  // eviction that may carry the SLC data from before a back-invalidation
+  tb_line_t alt_data;
+  tb_line_t alt_victim;
 endclass
 
 class tb_txn;
@@ -181,6 +184,9 @@ class tb_line_state;
   tb_line_t victim_data;  // dirty data from a back-invalidation, not yet placed
   bit victim_write_due;
   bit victim_write_optional;
+  bit victim_hit_unsure;  // back-invalidation data merged, the SLC may have evicted first
+  tb_line_t victim_hit_old;
+  tb_line_t victim_hit_new;
 endclass
 
 // A back-invalidation in flight, by its snoop ID
@@ -581,6 +587,7 @@ class jun_ref_model;
     // MODE and ALLOC were taken when the request arrived. Tests change them only
     // while no transaction is live, so the value at arrival is the one at the pass.
     txn.passed = 1;
+    state.victim_hit_unsure = 0;
     refresh_slc_set(txn.line);
     txn.slc_hit_at_pass = slc_valid(state);
     txn.slc_maybe_at_pass = state.slc_maybe;
@@ -1970,6 +1977,13 @@ class jun_ref_model;
     if (!victim.dirty) return;
     state = line_state(victim.line);
     if (slc_valid(state) && !state.slc_maybe) begin
+      // A dirty copy may already sit in the eviction queue, and then this data goes
+      // downstream after it
+      if (state.slc == SLC_ST_DIRTY) begin
+        state.victim_hit_unsure = 1;
+        state.victim_hit_old = state.slc_data;
+        state.victim_hit_new = victim.data;
+      end
       state.slc = (state.slc == SLC_ST_POISONED && !line_full(victim.data)) ? SLC_ST_POISONED :
           SLC_ST_DIRTY;
       state.slc_data = merge_line(home_data(state), victim.data);
@@ -2096,6 +2110,12 @@ class jun_ref_model;
       failed_victims.delete(down.line);
     end else if (state.slc == SLC_ST_DIRTY) begin
       down.data = state.slc_data;
+      if (state.victim_hit_unsure) begin
+        down.has_alt = 1;
+        down.alt_data = state.victim_hit_old;
+        down.alt_victim = state.victim_hit_new;
+        state.victim_hit_unsure = 0;
+      end
     end else begin
       return 0;
     end
@@ -2269,6 +2289,16 @@ class jun_ref_model;
     end
     down = by_sn_dbid[message.header.txn_id];
     by_sn_dbid.delete(message.header.txn_id);
+    if (down.has_alt && !lines_match(down.data, message.line, why) &&
+        lines_match(down.alt_data, message.line, why)) begin
+      // The eviction came first, so the back-invalidation data follows it downstream
+      tb_line_state state;
+      state = line_state(down.line);
+      down.data = down.alt_data;
+      state.victim_write_due = 1;
+      state.victim_write_optional = 0;
+      state.victim_data = down.alt_victim;
+    end
     if (message.header.opcode != NON_COPY_BACK_WR_DATA) begin
       fail($sformatf("SN write data opcode %s", message.header.opcode.name()));
       return 0;

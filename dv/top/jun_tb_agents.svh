@@ -375,6 +375,9 @@ class jun_rn_model;
     request.cancel = cancel;
     request.need_cmo = op_info(flit.opcode).cmo != CMO_NONE &&
         op_info(flit.opcode).flow != FLOW_DATALESS;
+    // Persist is owed to CleanSharedPersistSep and to the writes with a persist CMO
+    request.need_persist = flit.opcode == CLEAN_SHARED_PERSIST_SEP ||
+        (request.need_cmo && op_info(flit.opcode).cmo == CMO_PERSIST_SEP);
     request.issue_cycle = mesh.cycle;
     outstanding[txn_id] = request;
     mesh.send_req(flit);
@@ -431,6 +434,11 @@ class jun_rn_model;
       COMP_PERSIST: begin
         request.cmo_seen = 1;
         request.persist_seen = 1;
+        // For a dataless CleanSharedPersistSep it stands for Comp too
+        if (op_info(request.flit.opcode).flow == FLOW_DATALESS) begin
+          request.comp_seen = 1;
+          request.resp_err = flit.resp_err;
+        end
       end
       READ_RECEIPT: ;
       TAG_MATCH: ;
@@ -683,8 +691,7 @@ class jun_rn_model;
         !request.data_sent)
       return;
     if (request.need_cmo && !request.cmo_seen) return;
-    // Persist is owed to the persist writes and CopyBacks, never to the dataless CMOs here
-    if (info.cmo == CMO_PERSIST_SEP && !request.persist_seen && request.need_cmo) return;
+    if (request.need_persist && !request.persist_seen) return;
     request.done = 1;
     request.done_cycle = mesh.cycle;
     outstanding.delete(request.flit.txn_id);

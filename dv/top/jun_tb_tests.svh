@@ -570,6 +570,7 @@ class jun_tests;
     request(3, READ_SHARED, line_address(98));
     request(4, READ_SHARED, line_address(98));
     request(3, WRITE_EVICT_OR_EVICT, line_address(98));
+    coherence.copy_back_forms();
   endtask
 
   task automatic flow_cmo();
@@ -601,6 +602,7 @@ class jun_tests;
     foreach (write_maintenance[index])
       write_line(2, write_maintenance[index], line_address(110 + index), op_info(
                  write_maintenance[index]).full_line);
+    coherence.cmo_states();
   endtask
 
   // Every Home choice of the mode register, each over a mix of flows
@@ -617,6 +619,7 @@ class jun_tests;
       request(3, READ_SHARED, line_address(230 + value % 8));
       request(3, WRITE_EVICT_OR_EVICT, line_address(230 + value % 8), '0, 0, 0, 1);
       request(4, CLEAN_SHARED_PERSIST_SEP, line_address(200 + value % 8));
+      coherence.mode_sweep_forms(value);
     end
   endtask
 
@@ -770,7 +773,17 @@ class jun_tests;
             CLEAN_SHARED,
             CLEAN_INVALID,
             WRITE_UNIQUE_ZERO,
-            CLEAN_SHARED_PERSIST_SEP
+            CLEAN_SHARED_PERSIST_SEP,
+            READ_PREFER_UNIQUE,
+            CLEAN_SHARED_PERSIST,
+            CLEAN_INVALID_POPA,
+            MAKE_INVALID,
+            WRITE_UNIQUE_PTL_STASH,
+            WRITE_UNIQUE_FULL_STASH,
+            WRITE_UNIQUE_PTL_CLEAN_SH,
+            WRITE_UNIQUE_FULL_CLEAN_SH,
+            WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP,
+            WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP
         };
         return choices[$urandom%choices.size()];
       end
@@ -781,7 +794,14 @@ class jun_tests;
             EVICT,
             WRITE_EVICT_OR_EVICT,
             MAKE_READ_UNIQUE,
-            CLEAN_SHARED
+            CLEAN_SHARED,
+            READ_PREFER_UNIQUE,
+            CLEAN_SHARED_PERSIST,
+            CLEAN_SHARED_PERSIST_SEP,
+            WRITE_BACK_FULL,
+            WRITE_BACK_FULL_CLEAN_SH,
+            WRITE_BACK_FULL_CLEAN_INV,
+            WRITE_BACK_FULL_CLEAN_SH_PER_SEP
         };
         return choices[$urandom%choices.size()];
       end
@@ -791,7 +811,14 @@ class jun_tests;
             WRITE_CLEAN_FULL,
             WRITE_EVICT_FULL,
             EVICT,
-            WRITE_EVICT_OR_EVICT
+            WRITE_EVICT_OR_EVICT,
+            CLEAN_SHARED,
+            WRITE_BACK_FULL_CLEAN_SH,
+            WRITE_BACK_FULL_CLEAN_INV,
+            WRITE_BACK_FULL_CLEAN_INV_POPA,
+            WRITE_BACK_FULL_CLEAN_SH_PER_SEP,
+            WRITE_CLEAN_FULL_CLEAN_SH,
+            WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP
         };
         return choices[$urandom%choices.size()];
       end
@@ -800,10 +827,16 @@ class jun_tests;
             WRITE_BACK_FULL,
             WRITE_CLEAN_FULL,
             WRITE_BACK_FULL_CLEAN_SH,
-            WRITE_BACK_FULL_CLEAN_INV
+            WRITE_BACK_FULL_CLEAN_INV,
+            WRITE_BACK_FULL_CLEAN_INV_POPA,
+            WRITE_BACK_FULL_CLEAN_SH_PER_SEP,
+            WRITE_CLEAN_FULL_CLEAN_SH,
+            WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP
         };
         return choices[$urandom%choices.size()];
       end
+      RN_UCE: return tb_random::chance(50) ? EVICT : CLEAN_SHARED;
+      RN_UDP: return WRITE_BACK_PTL;
       default: return EVICT;
     endcase
   endfunction
@@ -844,6 +877,22 @@ class jun_tests;
           if (current == RN_UC && tb_random::chance(40)) begin
             env.rns[node].state[line] = RN_UD;
             env.rns[node].cache[line] = tb_random::line();
+          end
+          if (current == RN_UCE && tb_random::chance(50)) begin
+            env.rns[node].state[line] = RN_UDP;
+            env.rns[node].cache[line] = tb_random::line(0);
+            opcode = WRITE_BACK_PTL;
+          end
+          // Exclusive pairs on the shared lines, and non-snoopable lines beside them
+          if (tb_random::chance(12) && current inside {RN_I, RN_SC}) begin
+            coherence.exclusive_pair(node, line_address(pick), $urandom % 4);
+            env.traffic_active--;
+            continue;
+          end
+          if (tb_random::chance(15)) begin
+            coherence.non_snoopable(node, line_address(3000 + pick));
+            env.traffic_active--;
+            continue;
           end
           request(node, opcode, line_address(pick), tb_random::line(op_info(opcode).full_line),
                   tb_random::chance(env.settings.cancel_percent) && op_info(opcode

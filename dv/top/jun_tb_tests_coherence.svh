@@ -283,6 +283,242 @@ class jun_coherence_tests;
     end
   endtask
 
+  // RANDOM TRAFFIC PARTS
+
+  // An exclusive load unless the RN holds the line, then an exclusive store unless
+  // the line is already unique
+  task automatic exclusive_pair(int rn, logic [ADDR_W-1:0] addr, int lpid);
+    req_opcode_e loads[$] = '{READ_SHARED, READ_CLEAN, READ_NOT_SHARED_DIRTY, READ_PREFER_UNIQUE};
+    tb_rn_request done;
+    line_addr_t line;
+    line = line_of(addr);
+    if (env.rns[rn].line_state(line) == RN_I)
+      issue(rn, loads[$urandom%loads.size()], addr, 1, lpid, done);
+    if (env.rns[rn].line_state(line) inside {RN_UC, RN_UD}) begin
+      store_local(rn, addr);
+      return;
+    end
+    issue(rn, tb_random::chance(50) ? CLEAN_UNIQUE : MAKE_READ_UNIQUE, addr, 1, lpid, done);
+    if (done.resp_err == RESP_ERR_EXOKAY && env.rns[rn].line_state(line) != RN_I)
+      store_local(rn, addr);
+  endtask
+
+  // Non-snoopable requests, exclusive pairs among them
+  task automatic non_snoopable(int rn, logic [ADDR_W-1:0] addr);
+    req_opcode_e requests[$] = '{
+        READ_NO_SNP,
+        WRITE_NO_SNP_PTL,
+        WRITE_NO_SNP_FULL,
+        WRITE_NO_SNP_DEF,
+        WRITE_NO_SNP_ZERO,
+        WRITE_NO_SNP_PTL_CLEAN_INV,
+        WRITE_NO_SNP_PTL_CLEAN_SH,
+        WRITE_NO_SNP_FULL_CLEAN_INV,
+        WRITE_NO_SNP_FULL_CLEAN_SH,
+        WRITE_NO_SNP_PTL_CLEAN_INV_POPA,
+        WRITE_NO_SNP_FULL_CLEAN_INV_POPA,
+        WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP,
+        WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP
+    };
+    tb_rn_request done;
+    req_opcode_e opcode;
+    opcode = requests[$urandom%requests.size()];
+    if (tb_random::chance(25)) begin
+      issue(rn, READ_NO_SNP, addr, 1, $urandom % 4, done);
+      issue(rn, tb_random::chance(50) ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL, addr, 1,
+            done.flit.lpid, done);
+      return;
+    end
+    issue(rn, opcode, addr, 0, 0, done, '0,
+          op_info(opcode).flow == FLOW_IMMEDIATE && tb_random::chance(env.settings.cancel_percent));
+  endtask
+
+  // CMO AND PERSIST
+
+  // Dataless CMOs on each SF and SLC state, and writes with CMO on each state, with and
+  // without an observer
+  task automatic cmo_states();
+    req_opcode_e maintenance[$] = '{
+        CLEAN_SHARED,
+        CLEAN_SHARED_PERSIST,
+        CLEAN_SHARED_PERSIST_SEP,
+        CLEAN_INVALID,
+        CLEAN_INVALID_POPA
+    };
+    req_opcode_e unique_writes[$] = '{
+        WRITE_UNIQUE_PTL_CLEAN_SH,
+        WRITE_UNIQUE_FULL_CLEAN_SH,
+        WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP,
+        WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP
+    };
+    mode_t mode;
+    int index;
+    index = 600;
+    for (int observer = 0; observer < 2; observer++) begin
+      env.drain();
+      mode = MODE_RESET;
+      mode.observer = observer;
+      base.set_mode(mode);
+      foreach (maintenance[cmo])
+      for (int holders = 0; holders < 5; holders++) begin
+        logic [ADDR_W-1:0] addr;
+        addr = line_address(index++);
+        if (holders == 4 && op_info(maintenance[cmo]).cmo == CMO_CLEAN_INVALID)
+          cmo_holders(0, addr);
+        else cmo_holders(holders, addr);
+        plain(1, maintenance[cmo], addr);
+        plain(2, READ_ONCE, addr);
+      end
+      foreach (unique_writes[write])
+      for (int holders = 0; holders < 5; holders++) begin
+        logic [ADDR_W-1:0] addr;
+        tb_rn_request done;
+        addr = line_address(index++);
+        cmo_holders(holders, addr);
+        issue(4, unique_writes[write], addr, 0, 0, done, '0, holders == 4);
+        plain(2, READ_ONCE, addr);
+      end
+    end
+  endtask
+
+  // Empty, an owner with dirty data, a dirty SLC copy, two sharers, and RN1 in SC,
+  // which is the requester of the dataless CMOs
+  task automatic cmo_holders(int holders, logic [ADDR_W-1:0] addr);
+    case (holders)
+      1: base.make_dirty(3, addr);
+      2: base.write_line(3, WRITE_UNIQUE_FULL, addr);
+      4: plain(1, READ_SHARED, addr);
+      3: begin
+        plain(3, READ_SHARED, addr);
+        plain(5, READ_SHARED, addr);
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Every CopyBack form from each state it may be sent from, with and without CAH
+  task automatic copy_back_forms();
+    req_opcode_e with_cmo[$] = '{
+        WRITE_BACK_FULL_CLEAN_INV,
+        WRITE_BACK_FULL_CLEAN_SH,
+        WRITE_CLEAN_FULL_CLEAN_SH,
+        WRITE_BACK_FULL_CLEAN_INV_POPA,
+        WRITE_BACK_FULL_CLEAN_SH_PER_SEP,
+        WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP
+    };
+    mode_t mode;
+    int index;
+    index = 800;
+
+    // WriteBackPtl from UDP
+    for (int round = 0; round < 2; round++) begin
+      logic [ADDR_W-1:0] addr;
+      addr = line_address(index++);
+      hold_line(4, addr);
+      plain(1, WRITE_BACK_PTL, addr);
+      plain(2, READ_ONCE, addr);
+    end
+
+    for (int policy = 0; policy < 3; policy++)
+    for (int observer = 0; observer < 2; observer++) begin
+      env.drain();
+      mode = MODE_RESET;
+      mode.cah_policy = cah_policy_e'(policy);
+      mode.observer = observer;
+      base.set_mode(mode);
+      foreach (with_cmo[form])
+      for (int clean = 0; clean < 2; clean++) begin
+        logic [ADDR_W-1:0] addr;
+        addr = line_address(index++);
+        if (clean) plain(0, READ_UNIQUE, addr);
+        else base.make_dirty(0, addr);
+        base.request(0, with_cmo[form], addr, '0, 0, 0, clean);
+        plain(1, READ_ONCE, addr);
+      end
+      begin
+        logic [ADDR_W-1:0] addr;
+        addr = line_address(index++);
+        plain(2, READ_SHARED, addr);
+        plain(3, READ_SHARED, addr);
+        if (env.rns[2].line_state(line_of(addr)) != RN_I)
+          base.request(2, WRITE_EVICT_OR_EVICT, addr, '0, 0, 0, 1);
+        base.request(3, WRITE_BACK_FULL, addr, '0, 0, 0, 1);
+        plain(1, READ_ONCE, addr);
+      end
+    end
+  endtask
+
+  // One mode of the sweep: three writes with CMO, two CopyBacks with CMO and two
+  // dataless CMOs, rotating through the forms and the states before them
+  task automatic mode_sweep_forms(int value);
+    req_opcode_e write_forms[$] = '{
+        WRITE_NO_SNP_PTL_CLEAN_INV,
+        WRITE_NO_SNP_PTL_CLEAN_SH,
+        WRITE_NO_SNP_FULL_CLEAN_INV,
+        WRITE_NO_SNP_FULL_CLEAN_SH,
+        WRITE_UNIQUE_PTL_CLEAN_SH,
+        WRITE_UNIQUE_FULL_CLEAN_SH,
+        WRITE_NO_SNP_PTL_CLEAN_INV_POPA,
+        WRITE_NO_SNP_FULL_CLEAN_INV_POPA,
+        WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP,
+        WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP,
+        WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP,
+        WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP
+    };
+    req_opcode_e copy_back_forms[$] = '{
+        WRITE_BACK_FULL_CLEAN_INV,
+        WRITE_BACK_FULL_CLEAN_SH,
+        WRITE_CLEAN_FULL_CLEAN_SH,
+        WRITE_BACK_FULL_CLEAN_INV_POPA,
+        WRITE_BACK_FULL_CLEAN_SH_PER_SEP,
+        WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP
+    };
+    req_opcode_e dataless[$] = '{
+        CLEAN_SHARED,
+        CLEAN_SHARED_PERSIST,
+        CLEAN_SHARED_PERSIST_SEP,
+        CLEAN_INVALID,
+        CLEAN_INVALID_POPA
+    };
+    int first;
+    first = 1000 + value * 8;
+    for (int slot = 0; slot < 3; slot++) begin
+      logic [ADDR_W-1:0] addr;
+      req_opcode_e opcode;
+      tb_rn_request done;
+      opcode = write_forms[(value * 3 + slot) % write_forms.size()];
+      addr = line_address(first + slot);
+      if (op_info(opcode).snoopable)
+        case ((value + slot) % 3)
+          1: base.make_dirty(5, addr);
+          2: plain(5, READ_SHARED, addr);
+          default: ;
+        endcase
+      else if ((value + slot) % 3 != 0) base.write_line(5, WRITE_NO_SNP_FULL, addr);
+      issue(6, opcode, addr, 0, 0, done, '0, tb_random::chance(20));
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      logic [ADDR_W-1:0] addr;
+      bit clean;
+      addr = line_address(first + 3 + slot);
+      clean = (value + slot) % 2;
+      if (clean) plain(7, READ_UNIQUE, addr);
+      else base.make_dirty(7, addr);
+      base.request(7, copy_back_forms[(value * 2 + slot) % copy_back_forms.size()], addr, '0, 0,
+                   0, clean);
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      logic [ADDR_W-1:0] addr;
+      addr = line_address(first + 5 + slot);
+      case ((value + slot) % 3)
+        0: base.make_dirty(9, addr);
+        1: base.write_line(9, WRITE_UNIQUE_FULL, addr);
+        default: plain(9, READ_SHARED, addr);
+      endcase
+      plain(8, dataless[(value * 2 + slot) % dataless.size()], addr);
+    end
+  endtask
+
   // SHARED LINES
 
   // Every read and dataless request from RN0 on a line that others hold in each state
@@ -480,24 +716,40 @@ class jun_coherence_tests;
     end
   endtask
 
-  // RN0 holds D1 dirty while the SLC holds D0 dirty. The SF set and the SLC set fill
-  // at once, so the back-invalidation meets the SLC victim of the same line.
+  // RN0 holds D1 dirty while the SLC holds D0 dirty. Both sets are full with the line
+  // the oldest, then one read evicts it from the SF and one write from the SLC, at a
+  // gap that varies by round, so the back-invalidation meets the SLC victim.
   task automatic back_invalidation_evict_queue();
-    for (int round = 0; round < 2; round++) begin
+    alloc_policy_t alloc;
+    alloc = ALLOC_RESET;
+    alloc.read_fill = 0;
+    env.apb_write(REG_ALLOC, 32'(alloc));
+    for (int round = 0; round < 6; round++) begin
       logic [ADDR_W-1:0] addr;
+      int gap;
       addr = line_address(480 + round);
+      gap = round * 6 - 6;
       base.write_line(1, WRITE_UNIQUE_FULL, addr);
       plain(0, READ_UNIQUE, addr);
       store_local(0, addr);
+      for (int way = 1; way < 16; way++)
+      base.write_line(4, WRITE_UNIQUE_FULL, same_slc_set(480 + round, 8 * way + 1));
+      for (int way = 1; way < 16; way++) plain(2 + way % 2, READ_SHARED, same_sf_set(480 + round,
+                                                                                    way));
       fork
-        for (int way = 1; way <= 20; way++) plain(2 + way % 2, READ_SHARED, same_sf_set(480 + round,
-                                                                                        way));
-        for (int way = 1; way <= 20; way++)
-        base.write_line(4 + way % 2, WRITE_UNIQUE_FULL, same_slc_set(480 + round, 8 * way + 1));
+        begin
+          if (gap < 0) repeat (-gap) @(env.vif.cb);
+          plain(2, READ_SHARED, same_sf_set(480 + round, 16));
+        end
+        begin
+          if (gap > 0) repeat (gap) @(env.vif.cb);
+          base.write_line(5, WRITE_UNIQUE_FULL, same_slc_set(480 + round, 8 * 16 + 1));
+        end
       join
       env.drain();
       plain(6, READ_ONCE, addr);
     end
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
   endtask
 
   // RN1's WriteBackFullCleanShPerSep races RN0's ReadUnique. Whichever goes first,
