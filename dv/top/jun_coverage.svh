@@ -19,6 +19,13 @@ typedef enum int {
   LINE_SLC_POISONED
 } tb_slc_bin_e;
 
+typedef enum int {
+  SNOOP_RSP_NO_DATA,
+  SNOOP_RSP_CLEAN_DATA,
+  SNOOP_RSP_DIRTY_DATA,
+  SNOOP_RSP_PARTIAL
+} tb_snoop_rsp_bin_e;
+
 // Flows against Home choices and line states, sampled at each pass. Crosses are
 // plain, so bins that no flow can reach stay in the totals.
 class jun_coverage;
@@ -26,6 +33,11 @@ class jun_coverage;
   int sf_class;
   int slc_state;
   int choice;
+  int excl_opcode;
+  int excl_outcome;
+  int snoop_opcode;
+  int snoop_kind;
+  int snoop_resp;
 
   covergroup cg_pass;
     cp_flow: coverpoint flow {
@@ -67,8 +79,75 @@ class jun_coverage;
     x_flow_choice_slc: cross cp_flow, cp_choice, cp_slc;
   endgroup
 
+  // Exclusive loads and stores by opcode and outcome
+  covergroup cg_exclusive;
+    cp_opcode: coverpoint excl_opcode {
+      bins read_no_snp = {READ_NO_SNP};
+      bins read_clean = {READ_CLEAN};
+      bins read_not_shared_dirty = {READ_NOT_SHARED_DIRTY};
+      bins read_shared = {READ_SHARED};
+      bins read_prefer_unique = {READ_PREFER_UNIQUE};
+      bins clean_unique = {CLEAN_UNIQUE};
+      bins make_read_unique = {MAKE_READ_UNIQUE};
+      bins write_no_snp = {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL, WRITE_NO_SNP_DEF};
+    }
+    cp_outcome: coverpoint excl_outcome {
+      bins load = {EXCL_LOAD};
+      bins pass = {EXCL_STORE_PASS};
+      bins fail = {EXCL_STORE_FAIL};
+    }
+    x_opcode_outcome: cross cp_opcode, cp_outcome;
+  endgroup
+
+  // Snoop responses by snoop type, data carried and Resp
+  covergroup cg_snoop;
+    cp_snoop: coverpoint snoop_opcode {
+      bins once = {SNP_ONCE};
+      bins clean = {SNP_CLEAN};
+      bins not_shared_dirty = {SNP_NOT_SHARED_DIRTY};
+      bins shared = {SNP_SHARED};
+      bins unique_ = {SNP_UNIQUE};
+      bins clean_shared = {SNP_CLEAN_SHARED};
+      bins clean_invalid = {SNP_CLEAN_INVALID};
+      bins make_invalid = {SNP_MAKE_INVALID};
+    }
+    cp_kind: coverpoint snoop_kind {
+      bins no_data = {SNOOP_RSP_NO_DATA};
+      bins clean_data = {SNOOP_RSP_CLEAN_DATA};
+      bins dirty_data = {SNOOP_RSP_DIRTY_DATA};
+      bins partial = {SNOOP_RSP_PARTIAL};
+    }
+    cp_resp: coverpoint snoop_resp {
+      bins i = {RESP_I};
+      bins sc = {RESP_SC};
+      bins uc = {RESP_UC};
+      bins i_pd = {RESP_I_PD};
+      bins sc_pd = {RESP_SC_PD};
+    }
+    x_snoop_kind: cross cp_snoop, cp_kind;
+    x_snoop_resp: cross cp_snoop, cp_resp;
+  endgroup
+
   function new();
     cg_pass = new();
+    cg_exclusive = new();
+    cg_snoop = new();
+  endfunction
+
+  function void sample_exclusive(int opcode, int outcome);
+    excl_opcode = opcode;
+    excl_outcome = outcome;
+    cg_exclusive.sample();
+  endfunction
+
+  function void sample_snoop(int opcode, logic [2:0] resp, bit with_data, bit partial);
+    snoop_opcode = opcode;
+    snoop_resp = int'(resp);
+    if (partial) snoop_kind = SNOOP_RSP_PARTIAL;
+    else if (with_data && resp[2]) snoop_kind = SNOOP_RSP_DIRTY_DATA;
+    else if (with_data) snoop_kind = SNOOP_RSP_CLEAN_DATA;
+    else snoop_kind = SNOOP_RSP_NO_DATA;
+    cg_snoop.sample();
   endfunction
 
   function int choice_of(tb_txn txn);

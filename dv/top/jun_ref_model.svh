@@ -73,6 +73,12 @@ class tb_expect;
   endfunction
 endclass
 
+typedef enum int {
+  EXCL_LOAD,
+  EXCL_STORE_PASS,
+  EXCL_STORE_FAIL
+} tb_excl_bin_e;
+
 typedef class tb_txn;
 typedef class jun_coverage;
 
@@ -135,6 +141,7 @@ class tb_txn;
   bit exclusive_pass;
   bit exokay;  // an exclusive load or passing store, EXOKAY unless an error
   req_opcode_e served;  // a failing exclusive MakeReadUnique without a copy runs as ReadShared
+  int snoop_opcode = -1;
   bit write_through;
   bit allocates;
   bit alloc_if_miss;  // would allocate if a possibly dropped clean copy is gone
@@ -609,11 +616,21 @@ class jun_ref_model;
       default:         fail($sformatf("no flow for %s", txn.describe()));
     endcase
     if (txn.snoop_pending == '0) txn.events[EV_SNOOPS_DONE] = 1;
+    if (txn.info.flow == FLOW_COPY_BACK && txn.cmo_to_memory) copy_back_cmo_when_ready(txn, state);
     if (txn.info.flow == FLOW_IMMEDIATE) begin
       if (txn.own_cancelled) release_cancelled_responses(txn);
       place_when_ready(txn);
     end
-    if (coverage != null) coverage.sample_pass(txn, state);
+    if (coverage != null) begin
+      coverage.sample_pass(txn, state);
+      if (txn.req.excl && txn.exokay && !txn.exclusive_pass)
+        coverage.sample_exclusive(txn.req.opcode, EXCL_LOAD);
+      else if (txn.req.excl && txn.req.opcode inside {CLEAN_UNIQUE, MAKE_READ_UNIQUE,
+                                                      WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL,
+                                                      WRITE_NO_SNP_DEF})
+        coverage.sample_exclusive(txn.req.opcode, txn.exclusive_pass ? EXCL_STORE_PASS :
+                                  EXCL_STORE_FAIL);
+    end
     progress(txn);
   endfunction
 
@@ -621,6 +638,7 @@ class jun_ref_model;
     if (mask == '0) return;
     void'(expect_snoop(txn, opcode, mask, ret));
     txn.snoop_pending = mask;
+    txn.snoop_opcode = opcode;
   endfunction
 
   // A store clears the entries of other agents on its line
@@ -899,6 +917,7 @@ class jun_ref_model;
             ev(
                 EV_COMP_SENT)
         ));
+        txn.exclusive_pass = txn.req.excl;
         if (txn.req.excl) exclusive_clear_own(txn);
       end
       MAKE_UNIQUE: begin
@@ -1293,7 +1312,8 @@ class jun_ref_model;
   function void plan_cmo_after_write(tb_txn txn, tb_line_state state, bit have_data, tb_line_t line,
                                      bit cancelled);
     tb_down_kind_e cmo_kind;
-    if (!cancelled && combined_down(txn)) begin
+    // A CopyBack with nothing dirty to write sends its CMO alone
+    if (!cancelled && combined_down(txn) && (have_data || txn.info.flow != FLOW_COPY_BACK)) begin
       tb_expect item;
       item = expect_down(txn, combined_opcode(txn, line_full(line)), DOWN_WRITE_CMO, ev(EV_DATA));
       item.down_line = line;
@@ -1421,13 +1441,7 @@ class jun_ref_model;
     clean = resp inside {RESP_UC, RESP_SC};
     if (!(resp inside {RESP_I, RESP_SC, RESP_UC, RESP_UD_PD})) dirty = 0;
     if (txn.cmo_to_memory) begin
-      tb_line_t line;
-      bit have_dirty;
-      have_dirty = dirty || state.slc == SLC_ST_DIRTY || txn.snoop_any_pd;
-      line = home_data(state);
-      if (txn.snoop_any_pd) line = merge_line(line, txn.snoop_line);
-      if (dirty) line = merge_line(line, txn.own_line);
-      plan_cmo_after_write(txn, state, have_dirty, line, 0);
+      copy_back_cmo_when_ready(txn, state);
       return;
     end
     txn.events[EV_CMO_DOWN_DONE] = 1;
@@ -1472,6 +1486,23 @@ class jun_ref_model;
       state.slc_data = txn.own_line;
     end
     txn.events[EV_WRITE_DOWN_DONE] = 1;
+  endfunction
+
+  // A CopyBack whose CMO reaches memory sends its dirty data, merged over any dirty
+  // snoop data and SLC copy, once both the data and the snoop responses are in. After
+  // Comp alone there is no data, and the CMO may go alone.
+  function void copy_back_cmo_when_ready(tb_txn txn, tb_line_state state);
+    tb_line_t line;
+    bit dirty;
+    bit have_dirty;
+    if (txn.placed || !txn.passed || !txn.has(EV_DATA) || !txn.has(EV_SNOOPS_DONE)) return;
+    txn.placed = 1;
+    dirty = txn.copy_back_resp == RESP_UD_PD && txn.has(EV_DBID_SENT);
+    have_dirty = dirty || state.slc == SLC_ST_DIRTY || txn.snoop_any_pd;
+    line = home_data(state);
+    if (txn.snoop_any_pd) line = merge_line(line, txn.snoop_line);
+    if (dirty) line = merge_line(line, txn.own_line);
+    plan_cmo_after_write(txn, state, have_dirty, line, 0);
   endfunction
 
   // PROGRESS
@@ -1682,6 +1713,13 @@ class jun_ref_model;
   endfunction
 
   function void after_home_message(tb_txn txn, int opcode);
+    // After Comp alone a CopyBack's CompCMO also waits for the CompAck
+    if (txn.info.flow == FLOW_COPY_BACK && opcode == COMP && txn.info.cmo != CMO_NONE) begin
+      foreach (txn.expected[index])
+      if (!txn.expected[index].done && txn.expected[index].opcode inside {COMP_CMO, COMP_PERSIST})
+        txn.expected[index].needs |= ev(EV_COMP_ACK);
+      if (txn.cmo_to_memory) copy_back_cmo_when_ready(txn, line_state(txn.line));
+    end
     if (opcode inside {COMP, COMP_DBID_RESP}) begin
       foreach (live[index])
       if (live[index].stream_pred == txn) set_event(live[index], EV_PRED_COMP);
@@ -1921,6 +1959,7 @@ class jun_ref_model;
     txn = by_dbid.exists(snoop_id) ? by_dbid[snoop_id] : null;
     if (txn == null || !txn.snoop_pending[rn]) return;  // Home logs it
     txn.snoop_pending[rn] = 1'b0;
+    if (coverage != null) coverage.sample_snoop(txn.snoop_opcode, resp, with_data, partial);
     if (with_data) begin
       if (resp[2] || partial) begin
         txn.snoop_any_pd = 1;
@@ -1953,6 +1992,10 @@ class jun_ref_model;
         else keep_snoop_data(txn, state);
       end
       FLOW_IMMEDIATE: place_when_ready(txn);
+      FLOW_COPY_BACK: begin
+        if (txn.cmo_to_memory) copy_back_cmo_when_ready(txn, state);
+        else keep_snoop_data(txn, state);
+      end
       default: ;
     endcase
   endfunction

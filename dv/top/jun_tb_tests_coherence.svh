@@ -36,8 +36,10 @@ class jun_coherence_tests;
       "excl_monitor_full": excl_monitor_full();
       "excl_local_load_store": excl_local_load_store();
       "excl_race": excl_race();
-      "shared_line_flows": shared_line_flows();
-      "copy_back_snoop_race": copy_back_snoop_race();
+      "shared_line_flows": shared_line_flows(0);
+      "shared_line_cmo": shared_line_flows(1);
+      "copy_back_snoop_race": copy_back_snoop_race(0);
+      "copy_back_cmo_race": copy_back_snoop_race(1);
       "evict_snoop_race": evict_snoop_race();
       "read_unique_copy_back": read_unique_copy_back();
       "dmt_late_comp_ack": dmt_late_comp_ack();
@@ -521,9 +523,10 @@ class jun_coherence_tests;
 
   // SHARED LINES
 
-  // Every read and dataless request from RN0 on a line that others hold in each state
-  task automatic shared_line_flows();
-    req_opcode_e requests[$] = '{
+  // Every read and dataless request from RN0 on a line that others hold in each
+  // state, the CMOs apart
+  task automatic shared_line_flows(bit maintenance);
+    req_opcode_e flows[$] = '{
         READ_ONCE,
         READ_CLEAN,
         READ_NOT_SHARED_DIRTY,
@@ -533,16 +536,21 @@ class jun_coherence_tests;
         MAKE_READ_UNIQUE,
         CLEAN_UNIQUE,
         MAKE_UNIQUE,
+        MAKE_INVALID,
+        EVICT
+    };
+    req_opcode_e maintenance_ops[$] = '{
         CLEAN_SHARED,
         CLEAN_SHARED_PERSIST,
         CLEAN_SHARED_PERSIST_SEP,
         CLEAN_INVALID,
-        CLEAN_INVALID_POPA,
-        MAKE_INVALID,
-        EVICT
+        CLEAN_INVALID_POPA
     };
+    req_opcode_e requests[$];
     int index;
-    index = 100;
+    if (maintenance) requests = maintenance_ops;
+    else requests = flows;
+    index = maintenance ? 200 : 100;
     for (int holders = 0; holders < 7; holders++)
     foreach (requests[request]) begin
       logic [ADDR_W-1:0] addr;
@@ -588,12 +596,16 @@ class jun_coherence_tests;
 
   // RACES
 
-  // CopyBack from RN0 racing RN1's sharing or invalidating read, both orders
-  task automatic copy_back_snoop_race();
+  // CopyBack from RN0 racing RN1's sharing or invalidating read, or a CMO, both orders
+  task automatic copy_back_snoop_race(bit maintenance);
     req_opcode_e copy_backs[$] = '{WRITE_BACK_FULL, WRITE_CLEAN_FULL, WRITE_EVICT_FULL};
-    req_opcode_e snoopers[$] = '{READ_SHARED, READ_UNIQUE, CLEAN_INVALID, READ_ONCE};
+    req_opcode_e reads[$] = '{READ_SHARED, READ_UNIQUE, READ_ONCE, MAKE_INVALID};
+    req_opcode_e maintenance_ops[$] = '{CLEAN_INVALID, CLEAN_SHARED};
+    req_opcode_e snoopers[$];
     int index;
-    index = 300;
+    if (maintenance) snoopers = maintenance_ops;
+    else snoopers = reads;
+    index = maintenance ? 360 : 300;
     foreach (copy_backs[copy_back])
     foreach (snoopers[snooper])
     for (int gap = -2; gap <= 4; gap += 2) begin
