@@ -53,13 +53,14 @@ per_seed = $(foreach test,$(TESTS),$(foreach seed,$(SEEDS),$(1)/$(test)/seed$(se
 TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless \
   cancel_after_snoop write_back_race cancel_allocating_miss flow_reads \
   copy_back_resp_i_miss ordered_stream_set_fill retry_storm bandwidth \
-  evict_snoop_race read_unique_copy_back dmt_late_comp_ack back_invalidation_evict_queue
+  evict_snoop_race read_unique_copy_back dmt_late_comp_ack back_invalidation_evict_queue \
+  copy_back_snoop_race shared_line_flows
 TOP_KNOWN_FAIL ?= flow_writes flow_write_zero flow_copy_back flow_cmo parity_rxdat poison_snoop_data \
   dwt_persist_poison victim_write_fail silent_sn_after_dbid persist_cancel_dirty_owner \
   persist_cancel_dirty_slc mode_sweep random random_small reset_mid_traffic recovery \
   sf_double_bit dbuf_bit_flip \
   excl_clean_unique excl_make_read_unique excl_write_no_snp excl_monitor_full \
-  excl_local_load_store excl_race shared_line_flows copy_back_snoop_race \
+  excl_local_load_store excl_race shared_line_cmo copy_back_cmo_race \
   lost_write_after_comp persist_copy_back_lost_line observed_cmo_cancel
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
