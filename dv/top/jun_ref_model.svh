@@ -471,8 +471,9 @@ class jun_ref_model;
     item.needs = needs;
     item.group = group;
     item.do_dwt = kind inside {DOWN_DWT, DOWN_DWT_CMO};
+    // A combined write with a persist CMO names the requester for the SN's Persist
     item.direct_return = kind inside {DOWN_DWT, DOWN_DWT_CMO, DOWN_PERSIST_SEP, DOWN_READ_DMT} ||
-        txn.req.tag_op == TAG_OP_MATCH;
+        txn.req.tag_op == TAG_OP_MATCH || (kind == DOWN_WRITE_CMO && txn.info.cmo == CMO_PERSIST_SEP);
     item.sets = 1 << EV_WRITE_DOWN_SENT;
     return add(txn, item);
   endfunction
@@ -1511,6 +1512,8 @@ class jun_ref_model;
   function void progress(tb_txn txn);
     bit all_done;
     if (!txn.passed || txn.finished) return;
+    // Snoop responses still owed may carry data the flow has yet to plan for
+    if (txn.snoop_pending != '0) return;
     all_done = 1;
     foreach (txn.expected[index])
     if (!txn.expected[index].done && !txn.expected[index].optional) all_done = 0;
@@ -2125,6 +2128,7 @@ class jun_ref_model;
     retire(txn, item);
     if (item.miss_path) miss_path_taken(txn, item, line_state(line));
     touched.push_back(line);
+    progress(txn);
     return 1;
   endfunction
 
