@@ -1540,7 +1540,8 @@ class jun_ref_model;
   function void finish(tb_txn txn);
     tb_line_state state;
     txn.finished = 1;
-    if (txn.completions != 1)
+    // The SN's direct CompData may reach the requester after the notice releases the entry
+    if (txn.completions > 1 || (txn.completions == 0 && !direct_read(txn)))
       fail($sformatf("%s: released after %0d completions", txn.describe(), txn.completions));
     by_requester.delete(requester_key(txn.req.src_id, txn.req.txn_id));
     if (txn.dbid >= 0 && by_dbid.exists(txn.dbid) && by_dbid[txn.dbid] == txn)
@@ -1661,9 +1662,6 @@ class jun_ref_model;
         return 0;
       end
     end
-    if (flit.opcode inside {COMP, COMP_DBID_RESP} ||
-        (flit.opcode == COMP_PERSIST && txn.info.flow == FLOW_DATALESS))
-      count_completion(txn, flit.opcode.name());
     item = find_expect(txn, CH_TXRSP, flit.opcode, why);
     if (item == null) begin
       fail($sformatf(
@@ -1701,10 +1699,18 @@ class jun_ref_model;
     else if (flit.dbid != 0 && !(flit.opcode inside {COMP_CMO, PERSIST, COMP_PERSIST}))
       fail($sformatf("%s: %s DBID %0d, expected zero", txn.describe(), flit.opcode.name(), flit.dbid
            ));
+    if (flit.opcode inside {COMP, COMP_DBID_RESP} ||
+        (flit.opcode == COMP_PERSIST && txn.info.flow == FLOW_DATALESS))
+      count_completion(txn, flit.opcode.name());
     retire(txn, item);
     after_home_message(txn, flit.opcode);
     progress(txn);
     return 1;
+  endfunction
+
+  function bit direct_read(tb_txn txn);
+    foreach (txn.downs[index]) if (txn.downs[index].kind == DOWN_READ_DMT) return 1;
+    return 0;
   endfunction
 
   // Exactly one Comp, CompDBIDResp or CompData per accepted request
@@ -1747,12 +1753,12 @@ class jun_ref_model;
       fail($sformatf("%s: TXDAT opcode %s", txn.describe(), message.header.opcode.name()));
       return 0;
     end
-    count_completion(txn, "CompData");
     item = find_expect(txn, CH_TXDAT, COMP_DATA, why);
     if (item == null) begin
       fail($sformatf("%s: unexpected CompData%s%s", txn.describe(), why != "" ? ", " : "", why));
       return 0;
     end
+    count_completion(txn, "CompData");
     expected_line = txn.read_line;
     expected_line.valid = '1;
     if (!lines_match(expected_line, message.line, why))
