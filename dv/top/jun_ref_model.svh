@@ -2279,9 +2279,13 @@ class jun_ref_model;
           tb_expect item;
           if (txn == null) failed_victims[down.line] = down;
           if (txn != null) begin
-            item = expect_down(txn, req_opcode_e'(down.opcode), down.kind, 0);
+            // The reissue is the write alone, and no CMO follows it
+            item = expect_down(txn, down.opcode == WRITE_NO_SNP_DEF ? WRITE_NO_SNP_DEF :
+                               line_full(down.data) ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL,
+                               DOWN_WRITE, 0);
             item.down_line = down.data;
             item.prior_failures = down.failures;
+            drop_cmo_after_failure(txn, down.kind == DOWN_WRITE);
           end
         end else begin
           tb_line_state state;
@@ -2299,6 +2303,23 @@ class jun_ref_model;
       end
       default: apply_sn_comp(down);
     endcase
+  endfunction
+
+  // A failed write of Home's data sends no CMO after it. Persist that the SN would have
+  // sent for a CMO alone now comes from Home, with the error.
+  function void drop_cmo_after_failure(tb_txn txn, bit cmo_was_to_follow);
+    bit persist_from_sn;
+    persist_from_sn = 0;
+    foreach (txn.expected[index])
+    if (!txn.expected[index].done && txn.expected[index].channel == CH_SN_TXREQ &&
+        txn.expected[index].down_kind inside {DOWN_CMO, DOWN_PERSIST, DOWN_PERSIST_SEP}) begin
+      txn.expected[index].done = 1;
+      if (txn.expected[index].down_kind == DOWN_PERSIST_SEP) persist_from_sn = 1;
+    end
+    txn.events[EV_CMO_DOWN_DONE] = 1;
+    txn.events[EV_PERSIST_DONE]  = 1;
+    if (persist_from_sn && cmo_was_to_follow && txn.req.opcode != CLEAN_SHARED_PERSIST)
+      void'(expect_rsp(txn, PERSIST, -1, RE_CMO, 0));
   endfunction
 
   // Read data from the SN at Home
