@@ -73,6 +73,12 @@ class tb_expect;
   endfunction
 endclass
 
+typedef enum int {
+  EXCL_LOAD,
+  EXCL_STORE_PASS,
+  EXCL_STORE_FAIL
+} tb_excl_bin_e;
+
 typedef class tb_txn;
 typedef class jun_coverage;
 
@@ -93,6 +99,9 @@ class tb_down;
   bit dead;
   bit direct_data_seen;  // DWT data as the SN stored it
   tb_txn owner;  // null for a victim
+  bit has_alt;  // eviction that may carry the SLC data from before a back-invalidation
+  tb_line_t alt_data;
+  tb_line_t alt_victim;
 endclass
 
 class tb_txn;
@@ -130,6 +139,9 @@ class tb_txn;
   bit cmo_to_memory;
   bit dwt;
   bit exclusive_pass;
+  bit exokay;  // an exclusive load or passing store, EXOKAY unless an error
+  req_opcode_e served;  // a failing exclusive MakeReadUnique without a copy runs as ReadShared
+  int snoop_opcode = -1;
   bit write_through;
   bit allocates;
   bit alloc_if_miss;  // would allocate if a possibly dropped clean copy is gone
@@ -138,6 +150,7 @@ class tb_txn;
   slc_model_state_e slc_at_pass;
   int copy_back_resp = -1;
   bit owner_at_pass;  // CopyBack requester was the named owner
+  int completions;  // Comp, CompDBIDResp or CompData seen
   tb_txn stream_pred;
   int stream_src = -1;
 
@@ -178,6 +191,9 @@ class tb_line_state;
   tb_line_t victim_data;  // dirty data from a back-invalidation, not yet placed
   bit victim_write_due;
   bit victim_write_optional;
+  bit victim_hit_unsure;  // back-invalidation data merged, the SLC may have evicted first
+  tb_line_t victim_hit_old;
+  tb_line_t victim_hit_new;
 endclass
 
 // A back-invalidation in flight, by its snoop ID
@@ -221,7 +237,10 @@ class jun_ref_model;
   tb_txn stream_tail[int];  // last ordered write per source
   bit imprecise_set[int];
   line_addr_t slc_members[int][$];  // lines the model has seen, by SLC set
-  bit exclusive_monitor[string];
+  string exclusive_agents[$];  // "src:lpid", oldest set first
+  line_addr_t exclusive_lines[$];  // line of each entry, same order
+  int exclusive_entries = 32;
+  int accepted_count;  // requests that owe exactly one completion
   int errors;
   int checks;
   string last_error;
@@ -452,8 +471,9 @@ class jun_ref_model;
     item.needs = needs;
     item.group = group;
     item.do_dwt = kind inside {DOWN_DWT, DOWN_DWT_CMO};
+    // A combined write with a persist CMO names the requester for the SN's Persist
     item.direct_return = kind inside {DOWN_DWT, DOWN_DWT_CMO, DOWN_PERSIST_SEP, DOWN_READ_DMT} ||
-        txn.req.tag_op == TAG_OP_MATCH;
+        txn.req.tag_op == TAG_OP_MATCH || (kind == DOWN_WRITE_CMO && txn.info.cmo == CMO_PERSIST_SEP);
     item.sets = 1 << EV_WRITE_DOWN_SENT;
     return add(txn, item);
   endfunction
@@ -488,6 +508,7 @@ class jun_ref_model;
       // No tracker entry, one Comp with NDERR
       txn.accepted = 1;
       txn.passed   = 1;
+      accepted_count++;
       void'(expect_rsp(txn, COMP, -1, RE_NDERR, 0));
       by_requester[requester_key(req.src_id, req.txn_id)] = txn;
       live.push_back(txn);
@@ -518,6 +539,7 @@ class jun_ref_model;
       end
     end
     txn.accepted = 1;
+    accepted_count++;
     by_requester[requester_key(txn.req.src_id, txn.req.txn_id)] = txn;
     live.push_back(txn);
     state = line_state(txn.line);
@@ -573,6 +595,7 @@ class jun_ref_model;
     // MODE and ALLOC were taken when the request arrived. Tests change them only
     // while no transaction is live, so the value at arrival is the one at the pass.
     txn.passed = 1;
+    state.victim_hit_unsure = 0;
     refresh_slc_set(txn.line);
     txn.slc_hit_at_pass = slc_valid(state);
     txn.slc_maybe_at_pass = state.slc_maybe;
@@ -594,11 +617,21 @@ class jun_ref_model;
       default:         fail($sformatf("no flow for %s", txn.describe()));
     endcase
     if (txn.snoop_pending == '0) txn.events[EV_SNOOPS_DONE] = 1;
+    if (txn.info.flow == FLOW_COPY_BACK && txn.cmo_to_memory) copy_back_cmo_when_ready(txn, state);
     if (txn.info.flow == FLOW_IMMEDIATE) begin
       if (txn.own_cancelled) release_cancelled_responses(txn);
       place_when_ready(txn);
     end
-    if (coverage != null) coverage.sample_pass(txn, state);
+    if (coverage != null) begin
+      coverage.sample_pass(txn, state);
+      if (txn.req.excl && txn.exokay && !txn.exclusive_pass)
+        coverage.sample_exclusive(txn.req.opcode, EXCL_LOAD);
+      else if (txn.req.excl && txn.req.opcode inside {CLEAN_UNIQUE, MAKE_READ_UNIQUE,
+                                                      WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL,
+                                                      WRITE_NO_SNP_DEF})
+        coverage.sample_exclusive(txn.req.opcode, txn.exclusive_pass ? EXCL_STORE_PASS :
+                                  EXCL_STORE_FAIL);
+    end
     progress(txn);
   endfunction
 
@@ -606,62 +639,57 @@ class jun_ref_model;
     if (mask == '0) return;
     void'(expect_snoop(txn, opcode, mask, ret));
     txn.snoop_pending = mask;
+    txn.snoop_opcode = opcode;
   endfunction
 
+  // A store clears the entries of other agents on its line
   function void exclusive_store_clears(tb_txn txn);
-    string stale[$];
-    foreach (exclusive_monitor[agent])
-    if (exclusive_monitor[agent] && agent_line(
-            agent
-        ) == txn.line && agent_src(
-            agent
-        ) != txn.requester)
-      stale.push_back(agent);
-    foreach (stale[index]) exclusive_monitor.delete(stale[index]);
+    string own;
+    own = agent_key(txn);
+    for (int index = exclusive_agents.size() - 1; index >= 0; index--)
+    if (exclusive_lines[index] == txn.line && exclusive_agents[index] != own) begin
+      exclusive_agents.delete(index);
+      exclusive_lines.delete(index);
+    end
   endfunction
 
   function string agent_key(tb_txn txn);
-    return $sformatf("%0d:%0d:%h", txn.requester, txn.req.lpid, txn.line);
+    return $sformatf("%0d:%0d", txn.requester, txn.req.lpid);
   endfunction
 
-  function line_addr_t agent_line(string agent);
-    string parts[$];
-    int start;
-    line_addr_t line;
-    start = 0;
-    for (int position = 0; position < agent.len(); position++)
-    if (agent[position] == ":") begin
-      parts.push_back(agent.substr(start, position - 1));
-      start = position + 1;
-    end
-    parts.push_back(agent.substr(start, agent.len() - 1));
-    line = parts[2].atohex();
-    return line;
+  function int agent_index(string agent);
+    foreach (exclusive_agents[index]) if (exclusive_agents[index] == agent) return index;
+    return -1;
   endfunction
 
-  function int agent_src(string agent);
-    string head;
-    for (int position = 0; position < agent.len(); position++)
-    if (agent[position] == ":") begin
-      head = agent.substr(0, position - 1);
-      break;
-    end
-    return head.atoi();
-  endfunction
-
-  // An agent holds one entry, so setting it drops any other line of that agent
+  // An agent holds one entry. A new agent on a full monitor replaces the entry set
+  // longest ago.
   function void exclusive_set(tb_txn txn);
-    string stale  [$];
-    string prefix;
-    prefix = $sformatf("%0d:%0d:", txn.requester, txn.req.lpid);
-    foreach (exclusive_monitor[agent])
-    if (agent.substr(0, prefix.len() - 1) == prefix) stale.push_back(agent);
-    foreach (stale[index]) exclusive_monitor.delete(stale[index]);
-    exclusive_monitor[agent_key(txn)] = 1;
+    int index;
+    index = agent_index(agent_key(txn));
+    if (index >= 0) begin
+      exclusive_agents.delete(index);
+      exclusive_lines.delete(index);
+    end else if (exclusive_agents.size() >= exclusive_entries) begin
+      void'(exclusive_agents.pop_front());
+      void'(exclusive_lines.pop_front());
+    end
+    exclusive_agents.push_back(agent_key(txn));
+    exclusive_lines.push_back(txn.line);
   endfunction
 
   function bit exclusive_check(tb_txn txn);
-    return exclusive_monitor.exists(agent_key(txn));
+    int index;
+    index = agent_index(agent_key(txn));
+    return index >= 0 && exclusive_lines[index] == txn.line;
+  endfunction
+
+  function void exclusive_clear_own(tb_txn txn);
+    int index;
+    index = agent_index(agent_key(txn));
+    if (index < 0) return;
+    exclusive_agents.delete(index);
+    exclusive_lines.delete(index);
   endfunction
 
   // READS
@@ -672,10 +700,28 @@ class jun_ref_model;
     others = others_present(txn, state);
     owner_mask = '0;
     if (state.owner_valid) owner_mask[state.owner] = 1'b1;
-    if (txn.req.excl && txn.req.opcode != MAKE_READ_UNIQUE) exclusive_set(txn);
-    if (txn.req.opcode inside {READ_UNIQUE, READ_PREFER_UNIQUE, MAKE_READ_UNIQUE})
+    txn.served = txn.req.opcode;
+    if (txn.req.excl && txn.req.opcode inside {READ_NO_SNP, READ_CLEAN, READ_NOT_SHARED_DIRTY,
+                                               READ_SHARED, READ_PREFER_UNIQUE}) begin
+      exclusive_set(txn);
+      txn.exokay = 1;
+    end
+    if (txn.req.excl && txn.req.opcode == MAKE_READ_UNIQUE) begin
+      // An exclusive MakeReadUnique is a store, and a failing one changes nothing
+      if (exclusive_check(txn)) begin
+        txn.exclusive_pass = 1;
+        txn.exokay = 1;
+        exclusive_clear_own(txn);
+      end else begin
+        exclusive_set(txn);
+        if (!state.presence[txn.requester] || txn.sf_class == SF_IMPRECISE)
+          txn.served = READ_SHARED;
+      end
+    end
+    if (txn.served inside {READ_UNIQUE, READ_PREFER_UNIQUE} ||
+        (txn.served == MAKE_READ_UNIQUE && (!txn.req.excl || txn.exclusive_pass)))
       exclusive_store_clears(txn);
-    case (txn.req.opcode)
+    case (txn.served)
       READ_NO_SNP: ;
       READ_ONCE: begin
         if (txn.sf_class == SF_OWNED) send_snoop(txn, SNP_ONCE, owner_mask, 1);
@@ -684,8 +730,8 @@ class jun_ref_model;
       READ_CLEAN, READ_NOT_SHARED_DIRTY, READ_SHARED: begin
         if (txn.sf_class == SF_OWNED)
           send_snoop(txn,
-                     txn.req.opcode == READ_CLEAN ? SNP_CLEAN :
-                     txn.req.opcode == READ_SHARED ? SNP_SHARED : SNP_NOT_SHARED_DIRTY,
+                     txn.served == READ_CLEAN ? SNP_CLEAN :
+                     txn.served == READ_SHARED ? SNP_SHARED : SNP_NOT_SHARED_DIRTY,
                      owner_mask, 1);
         else if (txn.sf_class == SF_IMPRECISE) send_snoop(txn, SNP_CLEAN_INVALID, others, 0);
         case (txn.sf_class)
@@ -700,9 +746,8 @@ class jun_ref_model;
       READ_UNIQUE, READ_PREFER_UNIQUE, MAKE_READ_UNIQUE: begin
         if (txn.req.opcode == MAKE_READ_UNIQUE && state.presence[txn.requester] &&
             txn.sf_class != SF_IMPRECISE) begin
-          if (txn.req.excl && !exclusive_check(txn)) begin
-            exclusive_set(txn);
-            void'(expect_rsp(txn, COMP, RESP_SC, RE_OK, ev(EV_SNOOPS_DONE), ev(EV_COMP_SENT)));
+          if (txn.req.excl && !txn.exclusive_pass) begin
+            void'(expect_rsp(txn, COMP, RESP_SC, RE_OK, 0, ev(EV_COMP_SENT)));
             return;
           end
           send_snoop(txn, SNP_CLEAN_INVALID, others, 0);
@@ -718,7 +763,6 @@ class jun_ref_model;
               ev(
                   EV_COMP_SENT)
           ));
-          if (txn.req.excl) exclusive_monitor.delete(agent_key(txn));
           return;
         end
         case (txn.sf_class)
@@ -745,7 +789,7 @@ class jun_ref_model;
   endfunction
 
   function int granted_state(tb_txn txn);
-    case (txn.req.opcode)
+    case (txn.served)
       READ_NO_SNP, READ_ONCE: return RESP_I;
       READ_CLEAN, READ_NOT_SHARED_DIRTY, READ_SHARED:
       return txn.sf_class inside {SF_SHARED, SF_OWNED} ? RESP_SC : RESP_UC;
@@ -767,8 +811,10 @@ class jun_ref_model;
       return;
     end
     need_home = slc_valid(state) && !state.slc_maybe;
+    // An exclusive read needs Home's own CompData for EXOKAY
     dmt_allowed = resp inside {RESP_I, RESP_UC} &&
-        !(slc_valid(state) ? txn.alloc_if_miss : txn.allocates) && !txn.snoop_partial;
+        !(slc_valid(state) ? txn.alloc_if_miss : txn.allocates) && !txn.snoop_partial &&
+        !txn.req.excl;
     txn.read_line = txn.snoop_partial ? merge_line(home_data(state), txn.snoop_line) :
         home_data(state);
     if (txn.snoop_partial) keep_snoop_data(txn, state);
@@ -872,7 +918,8 @@ class jun_ref_model;
             ev(
                 EV_COMP_SENT)
         ));
-        if (txn.req.excl) exclusive_monitor.delete(agent_key(txn));
+        txn.exclusive_pass = txn.req.excl;
+        if (txn.req.excl) exclusive_clear_own(txn);
       end
       MAKE_UNIQUE: begin
         exclusive_store_clears(txn);
@@ -929,6 +976,8 @@ class jun_ref_model;
   endfunction
 
   function req_opcode_e cmo_alone_opcode(tb_txn txn);
+    // A CleanSharedPersist request goes down as itself, with Persist owed to no one
+    if (txn.req.opcode == CLEAN_SHARED_PERSIST) return CLEAN_SHARED_PERSIST;
     if (txn.info.cmo == CMO_PERSIST_SEP)
       return txn.regs.mode.persist_from_sn ? CLEAN_SHARED_PERSIST_SEP : CLEAN_SHARED_PERSIST;
     if (txn.info.cmo == CMO_CLEAN_INVALID)
@@ -1008,7 +1057,8 @@ class jun_ref_model;
   endfunction
 
   function void cmo_cmo_kind(tb_txn txn, output tb_down_kind_e kind);
-    if (txn.info.cmo == CMO_PERSIST_SEP)
+    if (txn.req.opcode == CLEAN_SHARED_PERSIST) kind = DOWN_PERSIST;
+    else if (txn.info.cmo == CMO_PERSIST_SEP)
       kind = txn.regs.mode.persist_from_sn ? DOWN_PERSIST_SEP : DOWN_PERSIST;
     else kind = DOWN_CMO;
   endfunction
@@ -1033,7 +1083,7 @@ class jun_ref_model;
     if (txn.req.excl && !write_unique(txn)) begin
       if (exclusive_check(txn)) begin
         txn.exclusive_pass = 1;
-        exclusive_monitor.delete(agent_key(txn));
+        exclusive_clear_own(txn);
       end else begin
         exclusive_fail = 1;
         exclusive_set(txn);
@@ -1066,7 +1116,8 @@ class jun_ref_model;
     comp_needs = ev(EV_SNOOPS_DONE, EV_PRED_COMP);
     if (txn.write_through) comp_needs |= ev(EV_WRITE_DOWN_DONE);
     if (combined) begin
-      void'(expect_rsp(txn, COMP_DBID_RESP, -1, RE_SN, comp_needs, ev(EV_DBID_SENT, EV_COMP_SENT)));
+      void'(expect_rsp(txn, COMP_DBID_RESP, -1, txn.exclusive_pass ? RE_EXOKAY : RE_SN, comp_needs,
+                       ev(EV_DBID_SENT, EV_COMP_SENT)));
     end else begin
       if (!ordered(txn)) void'(expect_rsp(txn, DBID_RESP, -1, RE_OK, 0, ev(EV_DBID_SENT)));
       void'(expect_rsp(
@@ -1091,7 +1142,11 @@ class jun_ref_model;
     bit [31:0] needs;
     needs = ev(EV_COMP_SENT, EV_SNOOPS_DONE, EV_DATA);
     if (txn.dwt) needs |= ev(EV_WRITE_DOWN_DONE);
-    if (txn.cmo_to_memory) needs |= ev(EV_CMO_DOWN_DONE, EV_WRITE_DOWN_DONE);
+    if (txn.cmo_to_memory) needs |= ev(EV_WRITE_DOWN_DONE);
+    // A persist CMO's CompCMO waits for the SN's answer to the CMO only under an observer
+    if (txn.regs.mode.observer || txn.info.cmo_popa ||
+        (txn.cmo_to_memory && txn.info.cmo != CMO_PERSIST_SEP))
+      needs |= ev(EV_CMO_DOWN_DONE);
     if (txn.info.cmo != CMO_PERSIST_SEP) begin
       void'(expect_rsp(txn, COMP_CMO, -1, RE_CMO, needs, ev(EV_CMO_COMP_SENT)));
       return;
@@ -1258,7 +1313,8 @@ class jun_ref_model;
   function void plan_cmo_after_write(tb_txn txn, tb_line_state state, bit have_data, tb_line_t line,
                                      bit cancelled);
     tb_down_kind_e cmo_kind;
-    if (!cancelled && combined_down(txn)) begin
+    // A CopyBack with nothing dirty to write sends its CMO alone
+    if (!cancelled && combined_down(txn) && (have_data || txn.info.flow != FLOW_COPY_BACK)) begin
       tb_expect item;
       item = expect_down(txn, combined_opcode(txn, line_full(line)), DOWN_WRITE_CMO, ev(EV_DATA));
       item.down_line = line;
@@ -1386,13 +1442,7 @@ class jun_ref_model;
     clean = resp inside {RESP_UC, RESP_SC};
     if (!(resp inside {RESP_I, RESP_SC, RESP_UC, RESP_UD_PD})) dirty = 0;
     if (txn.cmo_to_memory) begin
-      tb_line_t line;
-      bit have_dirty;
-      have_dirty = dirty || state.slc == SLC_ST_DIRTY || txn.snoop_any_pd;
-      line = home_data(state);
-      if (txn.snoop_any_pd) line = merge_line(line, txn.snoop_line);
-      if (dirty) line = merge_line(line, txn.own_line);
-      plan_cmo_after_write(txn, state, have_dirty, line, 0);
+      copy_back_cmo_when_ready(txn, state);
       return;
     end
     txn.events[EV_CMO_DOWN_DONE] = 1;
@@ -1439,12 +1489,31 @@ class jun_ref_model;
     txn.events[EV_WRITE_DOWN_DONE] = 1;
   endfunction
 
+  // A CopyBack whose CMO reaches memory sends its dirty data, merged over any dirty
+  // snoop data and SLC copy, once both the data and the snoop responses are in. After
+  // Comp alone there is no data, and the CMO may go alone.
+  function void copy_back_cmo_when_ready(tb_txn txn, tb_line_state state);
+    tb_line_t line;
+    bit dirty;
+    bit have_dirty;
+    if (txn.placed || !txn.passed || !txn.has(EV_DATA) || !txn.has(EV_SNOOPS_DONE)) return;
+    txn.placed = 1;
+    dirty = txn.copy_back_resp == RESP_UD_PD && txn.has(EV_DBID_SENT);
+    have_dirty = dirty || state.slc == SLC_ST_DIRTY || txn.snoop_any_pd;
+    line = home_data(state);
+    if (txn.snoop_any_pd) line = merge_line(line, txn.snoop_line);
+    if (dirty) line = merge_line(line, txn.own_line);
+    plan_cmo_after_write(txn, state, have_dirty, line, 0);
+  endfunction
+
   // PROGRESS
 
   // Applies what a new event makes known and retires a finished transaction
   function void progress(tb_txn txn);
     bit all_done;
     if (!txn.passed || txn.finished) return;
+    // Snoop responses still owed may carry data the flow has yet to plan for
+    if (txn.snoop_pending != '0) return;
     all_done = 1;
     foreach (txn.expected[index])
     if (!txn.expected[index].done && !txn.expected[index].optional) all_done = 0;
@@ -1471,6 +1540,9 @@ class jun_ref_model;
   function void finish(tb_txn txn);
     tb_line_state state;
     txn.finished = 1;
+    // The SN's direct CompData may reach the requester after the notice releases the entry
+    if (txn.completions > 1 || (txn.completions == 0 && !direct_read(txn)))
+      fail($sformatf("%s: released after %0d completions", txn.describe(), txn.completions));
     by_requester.delete(requester_key(txn.req.src_id, txn.req.txn_id));
     if (txn.dbid >= 0 && by_dbid.exists(txn.dbid) && by_dbid[txn.dbid] == txn)
       by_dbid.delete(txn.dbid);
@@ -1505,6 +1577,7 @@ class jun_ref_model;
       RE_DATA: begin
         value = txn.sn_err;
         if (data.poison != '0) value = worse_resp_err(value, mapped(ERR_POISON));
+        if (txn.exokay && value == RESP_ERR_OK) value = RESP_ERR_EXOKAY;
         return value;
       end
       RE_CMO: begin
@@ -1626,13 +1699,36 @@ class jun_ref_model;
     else if (flit.dbid != 0 && !(flit.opcode inside {COMP_CMO, PERSIST, COMP_PERSIST}))
       fail($sformatf("%s: %s DBID %0d, expected zero", txn.describe(), flit.opcode.name(), flit.dbid
            ));
+    if (flit.opcode inside {COMP, COMP_DBID_RESP} ||
+        (flit.opcode == COMP_PERSIST && txn.info.flow == FLOW_DATALESS))
+      count_completion(txn, flit.opcode.name());
     retire(txn, item);
     after_home_message(txn, flit.opcode);
     progress(txn);
     return 1;
   endfunction
 
+  function bit direct_read(tb_txn txn);
+    foreach (txn.downs[index]) if (txn.downs[index].kind == DOWN_READ_DMT) return 1;
+    return 0;
+  endfunction
+
+  // Exactly one Comp, CompDBIDResp or CompData per accepted request
+  function void count_completion(tb_txn txn, string what);
+    txn.completions++;
+    if (txn.completions > 1)
+      fail($sformatf("%s: %s is completion number %0d", txn.describe(), what, txn.completions));
+    else pass_check();
+  endfunction
+
   function void after_home_message(tb_txn txn, int opcode);
+    // After Comp alone a CopyBack's CompCMO also waits for the CompAck
+    if (txn.info.flow == FLOW_COPY_BACK && opcode == COMP && txn.info.cmo != CMO_NONE) begin
+      foreach (txn.expected[index])
+      if (!txn.expected[index].done && txn.expected[index].opcode inside {COMP_CMO, COMP_PERSIST})
+        txn.expected[index].needs |= ev(EV_COMP_ACK);
+      if (txn.cmo_to_memory) copy_back_cmo_when_ready(txn, line_state(txn.line));
+    end
     if (opcode inside {COMP, COMP_DBID_RESP}) begin
       foreach (live[index])
       if (live[index].stream_pred == txn) set_event(live[index], EV_PRED_COMP);
@@ -1662,6 +1758,7 @@ class jun_ref_model;
       fail($sformatf("%s: unexpected CompData%s%s", txn.describe(), why != "" ? ", " : "", why));
       return 0;
     end
+    count_completion(txn, "CompData");
     expected_line = txn.read_line;
     expected_line.valid = '1;
     if (!lines_match(expected_line, message.line, why))
@@ -1822,8 +1919,12 @@ class jun_ref_model;
   function void release_cancelled_responses(tb_txn txn);
     foreach (txn.expected[index])
     if (txn.expected[index].channel == CH_TXRSP) begin
-      if (txn.expected[index].opcode == COMP)
+      if (txn.expected[index].opcode == COMP) begin
         txn.expected[index].needs &= ~ev(EV_WRITE_DOWN_DONE, EV_SNOOPS_DONE, EV_PRED_COMP);
+        // The write did not happen, so a cancelled exclusive store gets OK
+        if (!txn.expected[index].done && txn.expected[index].rerr == RE_EXOKAY)
+          txn.expected[index].rerr = RE_OK;
+      end
       else if (txn.expected[index].opcode == COMP_CMO)
         txn.expected[index].needs &= ~ev(EV_WRITE_DOWN_DONE);
     end
@@ -1867,6 +1968,7 @@ class jun_ref_model;
     txn = by_dbid.exists(snoop_id) ? by_dbid[snoop_id] : null;
     if (txn == null || !txn.snoop_pending[rn]) return;  // Home logs it
     txn.snoop_pending[rn] = 1'b0;
+    if (coverage != null) coverage.sample_snoop(txn.snoop_opcode, resp, with_data, partial);
     if (with_data) begin
       if (resp[2] || partial) begin
         txn.snoop_any_pd = 1;
@@ -1899,6 +2001,10 @@ class jun_ref_model;
         else keep_snoop_data(txn, state);
       end
       FLOW_IMMEDIATE: place_when_ready(txn);
+      FLOW_COPY_BACK: begin
+        if (txn.cmo_to_memory) copy_back_cmo_when_ready(txn, state);
+        else keep_snoop_data(txn, state);
+      end
       default: ;
     endcase
   endfunction
@@ -1923,6 +2029,13 @@ class jun_ref_model;
     if (!victim.dirty) return;
     state = line_state(victim.line);
     if (slc_valid(state) && !state.slc_maybe) begin
+      // A dirty copy may already sit in the eviction queue, and then this data goes
+      // downstream after it
+      if (state.slc == SLC_ST_DIRTY) begin
+        state.victim_hit_unsure = 1;
+        state.victim_hit_old = state.slc_data;
+        state.victim_hit_new = victim.data;
+      end
       state.slc = (state.slc == SLC_ST_POISONED && !line_full(victim.data)) ? SLC_ST_POISONED :
           SLC_ST_DIRTY;
       state.slc_data = merge_line(home_data(state), victim.data);
@@ -2021,6 +2134,7 @@ class jun_ref_model;
     retire(txn, item);
     if (item.miss_path) miss_path_taken(txn, item, line_state(line));
     touched.push_back(line);
+    progress(txn);
     return 1;
   endfunction
 
@@ -2049,6 +2163,12 @@ class jun_ref_model;
       failed_victims.delete(down.line);
     end else if (state.slc == SLC_ST_DIRTY) begin
       down.data = state.slc_data;
+      if (state.victim_hit_unsure) begin
+        down.has_alt = 1;
+        down.alt_data = state.victim_hit_old;
+        down.alt_victim = state.victim_hit_new;
+        state.victim_hit_unsure = 0;
+      end
     end else begin
       return 0;
     end
@@ -2109,9 +2229,9 @@ class jun_ref_model;
     state = line_state(down.line);
     case (down.kind)
       DOWN_WRITE, DOWN_WRITE_CMO, DOWN_VICTIM: begin
-        // The Comp in a CompDBIDResp counts at once, and memory changes with the data
-        if (txn != null) set_event(txn, EV_WRITE_DOWN_DONE);
+        // A CompDBIDResp counts as the Comp only once both data beats have left
         if (down.data_due) return;
+        if (txn != null) set_event(txn, EV_WRITE_DOWN_DONE);
         state.memory = merge_line(state.memory, down.data);
         if (line_full(down.data)) state.memory_unknown = 0;
       end
@@ -2159,9 +2279,13 @@ class jun_ref_model;
           tb_expect item;
           if (txn == null) failed_victims[down.line] = down;
           if (txn != null) begin
-            item = expect_down(txn, req_opcode_e'(down.opcode), down.kind, 0);
+            // The reissue is the write alone, and no CMO follows it
+            item = expect_down(txn, down.opcode == WRITE_NO_SNP_DEF ? WRITE_NO_SNP_DEF :
+                               line_full(down.data) ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL,
+                               DOWN_WRITE, 0);
             item.down_line = down.data;
             item.prior_failures = down.failures;
+            drop_cmo_after_failure(txn, down.kind == DOWN_WRITE);
           end
         end else begin
           tb_line_state state;
@@ -2179,6 +2303,23 @@ class jun_ref_model;
       end
       default: apply_sn_comp(down);
     endcase
+  endfunction
+
+  // A failed write of Home's data sends no CMO after it. Persist that the SN would have
+  // sent for a CMO alone now comes from Home, with the error.
+  function void drop_cmo_after_failure(tb_txn txn, bit cmo_was_to_follow);
+    bit persist_from_sn;
+    persist_from_sn = 0;
+    foreach (txn.expected[index])
+    if (!txn.expected[index].done && txn.expected[index].channel == CH_SN_TXREQ &&
+        txn.expected[index].down_kind inside {DOWN_CMO, DOWN_PERSIST, DOWN_PERSIST_SEP}) begin
+      txn.expected[index].done = 1;
+      if (txn.expected[index].down_kind == DOWN_PERSIST_SEP) persist_from_sn = 1;
+    end
+    txn.events[EV_CMO_DOWN_DONE] = 1;
+    txn.events[EV_PERSIST_DONE]  = 1;
+    if (persist_from_sn && cmo_was_to_follow && txn.req.opcode != CLEAN_SHARED_PERSIST)
+      void'(expect_rsp(txn, PERSIST, -1, RE_CMO, 0));
   endfunction
 
   // Read data from the SN at Home
@@ -2222,6 +2363,16 @@ class jun_ref_model;
     end
     down = by_sn_dbid[message.header.txn_id];
     by_sn_dbid.delete(message.header.txn_id);
+    if (down.has_alt && !lines_match(down.data, message.line, why) &&
+        lines_match(down.alt_data, message.line, why)) begin
+      // The eviction came first, so the back-invalidation data follows it downstream
+      tb_line_state state;
+      state = line_state(down.line);
+      down.data = down.alt_data;
+      state.victim_write_due = 1;
+      state.victim_write_optional = 0;
+      state.victim_data = down.alt_victim;
+    end
     if (message.header.opcode != NON_COPY_BACK_WR_DATA) begin
       fail($sformatf("SN write data opcode %s", message.header.opcode.name()));
       return 0;
@@ -2250,6 +2401,7 @@ class jun_ref_model;
     down = by_sn_txn[message.header.dbid];
     txn  = down.owner;
     if (txn == null || down.kind != DOWN_READ_DMT) return;
+    count_completion(txn, "direct CompData");
     expected_line = txn.read_line;
     expected_line.valid = '1;
     if (message.header.resp_err == RESP_ERR_OK && !lines_match(expected_line, message.line, why))

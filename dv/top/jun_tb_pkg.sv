@@ -11,4 +11,5 @@ package jun_tb_pkg;
   typedef class jun_reach_tests;
   `include "jun_tb_tests.svh"
   `include "jun_tb_tests_reach.svh"
+  `include "jun_tb_tests_coherence.svh"
 endpackage
