@@ -964,7 +964,7 @@ class jun_tests;
             env.traffic_active--;
             continue;
           end
-          if (tb_random::chance(15)) begin
+          if (tb_random::chance(15) && !carried_only) begin
             coherence.non_snoopable(node, line_address(3000 + pick));
             env.traffic_active--;
             continue;
