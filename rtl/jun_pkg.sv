@@ -853,7 +853,48 @@ package jun_pkg;
     req_opcode_e            sn_opcode;
     logic                   sn_dwt;
     logic                   sn_direct;         // ReturnNID and ReturnTxnID are the requester's
+    // CMO part
+    logic                   cmo_down;          // the CMO reaches memory
+    logic                   cmo_gather;        // dirty data and the CMO go down once all is in
+    logic                   cmo_write_now;     // the DWT write sent at once is the write down
+    logic                   cmo_combined;      // write down in the combined form
+    req_opcode_e            cmo_opcode;        // CMO sent alone
+    logic                   cmo_slc_clean;     // merged line written into the SLC copy left clean
+    logic                   cmo_dirty_home;    // dirty SLC copy read at the pass goes down
+    logic                   cmo_skip;          // poisoned SLC copy, nothing goes down
+    logic                   cmo_poisoned;      // CMO responses carry the poison RespErr
+    logic                   comp_wait_write;   // Comp of a dataless CMO waits for the write down
+    logic                   comp_wait_cmo;     // and for the SN's answer to the CMO
+    logic                   comp_persist;      // Comp goes as CompPersist
+    logic                   cmo_persist;       // CompCMO goes as CompPersist
   } pass_result_t;
+
+  // Combined write and CMO, Full or Ptl
+  function automatic req_opcode_e write_with_cmo(input req_opcode_e cmo, input logic full);
+    unique case (cmo)
+      CLEAN_SHARED:             return full ? WRITE_NO_SNP_FULL_CLEAN_SH : WRITE_NO_SNP_PTL_CLEAN_SH;
+      CLEAN_INVALID:            return full ? WRITE_NO_SNP_FULL_CLEAN_INV : WRITE_NO_SNP_PTL_CLEAN_INV;
+      CLEAN_INVALID_POPA: begin
+        return full ? WRITE_NO_SNP_FULL_CLEAN_INV_POPA : WRITE_NO_SNP_PTL_CLEAN_INV_POPA;
+      end
+      CLEAN_SHARED_PERSIST_SEP: begin
+        return full ? WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP : WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP;
+      end
+      default:                  return full ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL;
+    endcase
+  endfunction
+
+  // Ptl form of a Full WriteNoSnp, plain or combined
+  function automatic req_opcode_e partial_form(input req_opcode_e opcode);
+    unique case (opcode)
+      WRITE_NO_SNP_FULL:                  return WRITE_NO_SNP_PTL;
+      WRITE_NO_SNP_FULL_CLEAN_SH:         return WRITE_NO_SNP_PTL_CLEAN_SH;
+      WRITE_NO_SNP_FULL_CLEAN_INV:        return WRITE_NO_SNP_PTL_CLEAN_INV;
+      WRITE_NO_SNP_FULL_CLEAN_INV_POPA:   return WRITE_NO_SNP_PTL_CLEAN_INV_POPA;
+      WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP: return WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP;
+      default:                            return opcode;
+    endcase
+  endfunction
 
   // Request to the subordinate requester
   typedef struct packed {

@@ -93,6 +93,7 @@ module jun_pass
     TAG_TOUCH,
     TAG_HIT_DIRTY,
     TAG_HIT_INVALID,
+    TAG_HIT_CLEAN,
     TAG_ALLOCATE      // victim way, state from alloc_state
   } tag_action_e;
 
@@ -105,8 +106,7 @@ module jun_pass
 
   // PIPELINE COPIES
   // The tracker entry is read in P2, so the P3 decision starts from registers only. Request
-  // fields, mode fields and allocation groups that only the CMO and persist flows read are
-  // carried but not decoded.
+  // fields that no flow reads and the write_zero group are carried but not decoded.
   logic          p1_valid_q;
   logic          p2_valid_q;
   logic          p3_valid_q;
@@ -115,9 +115,9 @@ module jun_pass
   pass_req_t     p3_q;
   // verilator lint_off UNUSEDSIGNAL
   req_info_t     p3_info_q;
-  mode_t         p3_mode_q;
   alloc_policy_t p3_alloc_q;
   // verilator lint_on UNUSEDSIGNAL
+  mode_t         p3_mode_q;
   logic          p3_full_q;
   logic          p3_snoop_full_q;
 
@@ -154,9 +154,7 @@ module jun_pass
 
   // REQUEST FIELDS
   req_opcode_e               opcode;
-  // verilator lint_off UNUSEDSIGNAL
-  op_info_t                  info;  // PoPA is a CMO property
-  // verilator lint_on UNUSEDSIGNAL
+  op_info_t                  info;
   logic        [RN_ID_W-1:0] requester;
   logic        [ RN_MAX-1:0] requester_bit;
   logic                      cacheable_alloc;
@@ -213,6 +211,7 @@ module jun_pass
   logic op_copy_back;
   logic op_write_unique;
   logic op_def;
+  logic op_cmo;
 
   logic op_make_read_unique;
   logic requester_present;
@@ -230,8 +229,9 @@ module jun_pass
   assign op_immediate = info.flow == FLOW_IMMEDIATE;
   assign op_write_zero = info.flow == FLOW_WRITE_ZERO;
   assign op_copy_back = info.flow == FLOW_COPY_BACK;
-  assign op_write_unique = opcode inside {WRITE_UNIQUE_FULL, WRITE_UNIQUE_FULL_STASH};
+  assign op_write_unique = op_immediate && info.snoopable;
   assign op_def = opcode == WRITE_NO_SNP_DEF;
+  assign op_cmo = info.flow == FLOW_DATALESS && info.cmo != CMO_NONE;
 
   assign op_read_unique = opcode inside {READ_UNIQUE, READ_PREFER_UNIQUE}
       || (op_make_read_unique && !requester_present);
@@ -247,7 +247,7 @@ module jun_pass
   logic        [RN_MAX-1:0] snoop_targets;
   logic                     snoop_ret_to_src;
 
-  assign op_write_unique_form = op_immediate && info.snoopable && info.cmo == CMO_NONE;
+  assign op_write_unique_form = op_immediate && info.snoopable;
 
   assign snoop_targets = sf_imprecise_miss ? (RnMask & ~requester_bit)
                                            : (sf_lookup.entry.presence & ~requester_bit);
@@ -276,13 +276,20 @@ module jun_pass
     end else if (op_make_unique || op_make_invalid || opcode == WRITE_UNIQUE_ZERO) begin
       snoop_send   = sf_others || sf_imprecise_miss;
       snoop_opcode = SNP_MAKE_INVALID;
+    end else if (op_cmo || (op_copy_back && info.cmo != CMO_NONE)) begin
+      if (info.cmo == CMO_CLEAN_INVALID || sf_imprecise_miss) begin
+        snoop_send = sf_others || sf_imprecise_miss;
+      end else begin
+        snoop_send   = sf_owner_other;
+        snoop_opcode = SNP_CLEAN_SHARED;
+      end
     end
     snoop_send = snoop_send && info.snoopable && snoop_targets != '0;
   end
 
   // BUILT SUBSET
-  // CMOs and the exclusive forms of the stores, CleanUnique and MakeReadUnique are outside it.
-  // Those complete without touching the SF or SLC.
+  // The exclusive forms of the stores, CleanUnique and MakeReadUnique are outside it. Those
+  // complete without touching the SF or SLC.
   logic unsupported;
   logic excl_store;
   logic copy_back_cmo;
@@ -293,14 +300,43 @@ module jun_pass
   assign unsupported   = info.flow == FLOW_ILLEGAL
       || (opcode == MAKE_READ_UNIQUE && p3_info_q.excl)
       || (info.flow == FLOW_DATALESS && !op_make_unique && !op_make_invalid && !op_clean_unique
-          && !op_evict)
-      || (op_immediate && info.cmo != CMO_NONE) || copy_back_cmo;
+          && !op_evict && !op_cmo);
   assign tag_match_ok = op_immediate && info.cmo == CMO_NONE;
 
   tag_op_e tag_op;
 
   assign tag_op = (p3_info_q.tag_op == TAG_OP_MATCH && !tag_match_ok) ? TAG_OP_INVALID
                                                                       : p3_info_q.tag_op;
+
+  // CMO CHOICE
+  // A CMO reaches memory with observer set, in its PoPA forms and as a persist CMO. Persist then
+  // comes from Home unless persist_from_sn is set.
+  logic        cmo_any;
+  logic        cmo_invalidating;
+  logic        cmo_persist;
+  logic        cmo_down;
+  logic        cmo_combined;
+  logic        persist_home;
+  req_opcode_e cmo_opcode;
+
+  assign cmo_any          = info.cmo != CMO_NONE;
+  assign cmo_invalidating = info.cmo == CMO_CLEAN_INVALID;
+  assign cmo_persist      = info.cmo == CMO_PERSIST_SEP;
+  assign cmo_down         = cmo_any && (p3_mode_q.observer || info.cmo_popa || cmo_persist);
+  assign cmo_combined     = cmo_down && (cmo_persist
+      ? (p3_mode_q.persist_from_sn && !p3_mode_q.pcmo_alone) : p3_mode_q.down_combined);
+  assign persist_home     = cmo_persist && !p3_mode_q.persist_from_sn;
+
+  always_comb begin
+    unique case (info.cmo)
+      CMO_CLEAN_INVALID: cmo_opcode = info.cmo_popa ? CLEAN_INVALID_POPA : CLEAN_INVALID;
+      CMO_PERSIST_SEP: begin
+        cmo_opcode = (p3_mode_q.persist_from_sn && opcode != CLEAN_SHARED_PERSIST)
+            ? CLEAN_SHARED_PERSIST_SEP : CLEAN_SHARED_PERSIST;
+      end
+      default: cmo_opcode = CLEAN_SHARED;
+    endcase
+  end
 
   // ALLOCATION WISH
   logic comp_alone;
@@ -309,7 +345,7 @@ module jun_pass
   logic want_alloc;
   slc_state_e alloc_state;
 
-  assign comp_alone = op_copy_back && !copy_back_cmo && !ordered
+  assign comp_alone = op_copy_back && !ordered
       && (opcode == WRITE_EVICT_OR_EVICT || p3_info_q.cah)
       && (p3_mode_q.cah_policy == CAH_ALWAYS_COMP
           || (p3_mode_q.cah_policy == CAH_COMP_IF_HELD && slc_valid_copy));
@@ -341,9 +377,11 @@ module jun_pass
       if (read_fill_ok) begin
         want_alloc  = p3_alloc_q.read_fill;
         alloc_state = SLC_CLEAN;
-      end else if (op_immediate && info.full_line && !dwt_path && !write_through) begin
+      end else if (op_immediate && info.full_line && !dwt_path && !write_through && !cmo_down)
+      begin
         want_alloc = op_write_unique ? p3_alloc_q.write_unique : p3_alloc_q.write_no_snp;
-      end else if (op_copy_back && info.full_line && sf_owner_self && !comp_alone) begin
+      end else if (op_copy_back && info.full_line && sf_owner_self && !comp_alone && !cmo_down)
+      begin
         want_alloc = p3_alloc_q.copy_back;
       end
     end
@@ -385,6 +423,7 @@ module jun_pass
     flow.snoop_opcode     = snoop_opcode;
     flow.snoop_targets    = snoop_targets;
     flow.snoop_ret_to_src = snoop_ret_to_src;
+    flow.cmo_opcode       = cmo_opcode;
     sf_action             = SF_KEEP;
     tag_action            = slc_hit ? TAG_TOUCH : TAG_KEEP;
 
@@ -452,6 +491,32 @@ module jun_pass
           flow.snoop    = snoop_send;
           sf_action     = SF_REMOVE_ENTRY;
           tag_action    = slc_hit ? TAG_HIT_INVALID : TAG_KEEP;
+        end else if (op_cmo) begin
+          // A CMO that reaches memory writes the dirty data at Home down first. The SLC copy is
+          // read under any partial snoop data and ends clean, or invalid for CleanInvalid.
+          flow.rsp_comp = 1'b1;
+          flow.snoop    = snoop_send;
+          sf_action     = cmo_invalidating ? SF_REMOVE_ENTRY : SF_KEEP;
+          if (cmo_down) begin
+            flow.cmo_down        = 1'b1;
+            flow.cmo_gather      = 1'b1;
+            flow.cmo_skip        = slc_poisoned;
+            flow.cmo_poisoned    = slc_poisoned;
+            flow.cmo_dirty_home  = slc_dirty && !slc_poisoned;
+            flow.resp_err        = slc_poisoned ? RESP_ERR_DERR : RESP_ERR_OK;
+            flow.comp_wait_write = 1'b1;
+            flow.comp_wait_cmo   = opcode != CLEAN_SHARED_PERSIST_SEP || p3_mode_q.observer
+                || (persist_home && p3_mode_q.rsp_combined);
+            flow.comp_persist    = opcode == CLEAN_SHARED_PERSIST_SEP && persist_home
+                && p3_mode_q.rsp_combined;
+            flow.rsp_persist     = opcode == CLEAN_SHARED_PERSIST_SEP && persist_home
+                && !p3_mode_q.rsp_combined;
+            if (slc_valid_copy) begin
+              flow.slc_read_now  = slc_dirty || snoop_send;
+              flow.cmo_slc_clean = !cmo_invalidating && snoop_send;
+              tag_action         = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
+            end
+          end
         end else if (op_evict) begin
           flow.rsp_comp = 1'b1;
           sf_action     = SF_REMOVE_SELF;
@@ -467,6 +532,12 @@ module jun_pass
                                       : (info.full_line ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL);
           sf_action = info.snoopable ? SF_REMOVE_ENTRY : SF_KEEP;
           tag_action = slc_hit ? TAG_HIT_INVALID : TAG_KEEP;
+          if (cmo_down) begin
+            flow.cmo_down      = 1'b1;
+            flow.cmo_write_now = 1'b1;
+            flow.cmo_combined  = cmo_combined;
+            if (cmo_combined) flow.sn_opcode = write_with_cmo(cmo_opcode, info.full_line);
+          end
         end else if (op_immediate || op_write_zero) begin
           // Separate responses whenever Comp has to wait for the SN
           flow.rsp_dbid      = !ordered && separate;
@@ -482,6 +553,14 @@ module jun_pass
             flow.sn_now    = 1'b1;
             flow.sn_opcode = WRITE_NO_SNP_ZERO;
             tag_action     = slc_hit ? TAG_HIT_INVALID : TAG_KEEP;
+          end else if (cmo_down) begin
+            flow.cmo_down       = 1'b1;
+            flow.cmo_gather     = 1'b1;
+            flow.cmo_combined   = cmo_combined;
+            flow.cmo_dirty_home = slc_dirty && !slc_poisoned;
+            flow.slc_read_now   = slc_hit;
+            flow.cmo_slc_clean  = slc_valid_copy && !cmo_invalidating;
+            if (slc_valid_copy) tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
           end else if (write_through) begin
             flow.place        = (slc_dirty && !info.full_line) ? PLACE_DOWN_MERGE : PLACE_DOWN;
             flow.slc_read_now = slc_dirty && !info.full_line;
@@ -498,10 +577,32 @@ module jun_pass
             flow.place = PLACE_DOWN;
           end
         end else if (op_copy_back) begin
-          sf_action = opcode == WRITE_CLEAN_FULL ? SF_KEEP : SF_REMOVE_SELF;
+          flow.snoop = snoop_send;
+          if (cmo_invalidating) begin
+            sf_action = SF_REMOVE_ENTRY;
+          end else if (opcode inside {WRITE_CLEAN_FULL, WRITE_CLEAN_FULL_CLEAN_SH,
+                                      WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP}) begin
+            sf_action = SF_KEEP;
+          end else begin
+            sf_action = SF_REMOVE_SELF;
+          end
+          if (cmo_down) begin
+            flow.cmo_down       = 1'b1;
+            flow.cmo_gather     = 1'b1;
+            flow.cmo_combined   = cmo_combined;
+            flow.cmo_dirty_home = slc_dirty && !slc_poisoned;
+            flow.slc_read_now   = slc_hit;
+            flow.cmo_slc_clean  = slc_valid_copy && !cmo_invalidating;
+            if (slc_valid_copy) tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
+          end
           if (comp_alone) begin
             flow.rsp_comp   = 1'b1;
             flow.expect_ack = 1'b1;
+          end else if (cmo_down) begin
+            flow.rsp_comp_dbid = !ordered;
+            flow.rsp_comp      = ordered;
+            flow.expect_data   = 1'b1;
+            flow.copy_back     = 1'b1;
           end else begin
             flow.rsp_comp_dbid = !ordered;
             flow.rsp_comp      = ordered;
@@ -523,6 +624,14 @@ module jun_pass
               flow.place = PLACE_DOWN;
             end
           end
+        end
+
+        // CompCMO of a write, with Persist from Home or both as one CompPersist
+        if (!unsupported && !excl_store && cmo_any && info.flow != FLOW_DATALESS) begin
+          flow.rsp_comp_cmo = 1'b1;
+          flow.cmo_poisoned = slc_poisoned;
+          flow.cmo_persist  = persist_home && p3_mode_q.rsp_combined;
+          flow.rsp_persist  = persist_home && !p3_mode_q.rsp_combined;
         end
       end
 
@@ -629,7 +738,7 @@ module jun_pass
   // COMMANDS
   logic tag_write;
 
-  assign tag_write = tag_action inside {TAG_HIT_DIRTY, TAG_HIT_INVALID, TAG_ALLOCATE};
+  assign tag_write = tag_action inside {TAG_HIT_DIRTY, TAG_HIT_INVALID, TAG_HIT_CLEAN, TAG_ALLOCATE};
 
   assign sf_cmd_write = p3_live && !replay && sf_write;
   assign sf_cmd_touch = p3_live && !replay && sf_write && sf_new.valid;
@@ -652,6 +761,7 @@ module jun_pass
     unique case (tag_action)
       TAG_HIT_DIRTY:   tag_cmd_state = SLC_DIRTY;
       TAG_HIT_INVALID: tag_cmd_state = SLC_INVALID;
+      TAG_HIT_CLEAN:   tag_cmd_state = SLC_CLEAN;
       TAG_ALLOCATE:    tag_cmd_state = alloc_state;
       default:         tag_cmd_state = tag_lookup.hit_state;
     endcase
@@ -660,7 +770,7 @@ module jun_pass
   // TRACKER OUTCOME
   logic slc_held;
 
-  assign slc_held = flow.slc_read_now || flow.allocated || flow.fill
+  assign slc_held = flow.slc_read_now || flow.allocated || flow.fill || flow.cmo_slc_clean
       || flow.place inside {PLACE_SLC, PLACE_SLC_MERGE, PLACE_DOWN_MERGE};
 
   assign pass_done_valid = p3_live;

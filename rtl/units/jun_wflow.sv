@@ -563,6 +563,7 @@ module jun_wflow
           .sn_read_done          (sn_read_hit[e]),
           .sn_read_resp_err      (sn_read_done_resp_err),
           .sn_write_read         (sn_write_read_hit[e]),
+          .sn_done_resp_err      (sn_read_done_resp_err),
           .snoop_request         (snoop_wants[e]),
           .snoop_opcode          (entry_snoop_opcode[e]),
           .snoop_targets         (entry_snoop_targets[e]),
@@ -747,7 +748,7 @@ module jun_wflow
         sn_req.return_nid |= entry_sn_direct[e] ? entry_info[e].src_id : HnNodeId;
         sn_req.return_txn_id |= entry_sn_direct[e] ? entry_info[e].txn_id : '0;
         tag_match |= entry_info[e].tag_op == TAG_OP_MATCH && entry_sn_direct[e]
-            && entry_sn_opcode[e] != READ_NO_SNP;
+            && entry_sn_opcode[e] inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL, WRITE_NO_SNP_DEF};
       end
     end
     for (int k = 0; k < SF_VICTIM_MAX; k++) begin

@@ -67,6 +67,7 @@ module jun_wflow_entry
     input  logic                       sn_read_done,
     input  resp_err_e                  sn_read_resp_err,
     input  logic                       sn_write_read,
+    input  resp_err_e                  sn_done_resp_err,
 
     // Transaction snoop and its completion summary
     output logic                     snoop_request,
@@ -161,6 +162,24 @@ module jun_wflow_entry
     logic                 slc_poisoned;
     logic                 second_placing;
     logic                 place_after_undo;
+    logic                 cmo_down;
+    logic                 cmo_gather;
+    logic                 cmo_combined;
+    req_opcode_e          cmo_opcode;
+    logic                 cmo_slc_clean;
+    logic                 cmo_dirty_home;
+    logic                 cmo_skip;
+    logic                 cmo_poisoned;
+    logic                 cmo_snoop_dirty;
+    logic                 cmo_write_wait;     // write down in flight
+    logic                 cmo_alone_pending;
+    logic                 cmo_alone_wait;
+    logic                 write_down_done;
+    logic                 cmo_down_done;
+    logic                 comp_wait_write;
+    logic                 comp_wait_cmo;
+    logic                 comp_persist;
+    logic                 cmo_persist;
   } state_t;
 
   state_t state_q;
@@ -187,22 +206,32 @@ module jun_wflow_entry
   logic      comp_ready;
   logic      cmo_ready;
   logic      persist_ready;
+  logic      down_done;
   offer_e    offer;
   logic      offer_valid;
   resp_err_e home_err;
+  resp_err_e cmo_err;
 
   // The tracker drops its DBIDRespOrd request a cycle after the grant reaches it.
   assign ord_pending = dbid_ord_pending && !state_q.dbid_sent;
   assign data_in = state_q.beat_seen == 2'b11;
   assign home_err = worst(state_q.resp_err, state_q.sn_err);
+  assign cmo_err = worst(home_err, state_q.cmo_poisoned ? RESP_ERR_DERR : RESP_ERR_OK);
+  assign down_done = !state_q.cmo_down || (state_q.write_down_done && state_q.cmo_down_done);
   // WriteDataCancel frees Comp from the snoop, whose responses are still collected.
   logic snoop_gate;
 
   assign snoop_gate = state_q.wait_snoop && !(data_in && state_q.beat_cancel != 2'b00);
   assign comp_ready    = !state_q.owe_dbid && !ord_pending && !state_q.comp_after_sn
-      && !snoop_gate && (!state_q.ordered || stream_pred_observed);
-  assign cmo_ready = state_q.comp_sent && (!state_q.expect_data || data_in);
-  assign persist_ready = state_q.comp_sent && !state_q.owe_cmo;
+      && !snoop_gate && (!state_q.ordered || stream_pred_observed)
+      && (!state_q.comp_wait_write || state_q.write_down_done)
+      && (!state_q.comp_wait_cmo || state_q.cmo_down_done);
+
+  // CompCMO follows Comp, the snoops and the write data (CompAck after Comp alone). Where the
+  // CMO reaches memory it also waits for the write down and the SN's answer to the CMO.
+  assign cmo_ready = state_q.comp_sent && !state_q.wait_snoop && down_done
+      && (state_q.expect_data ? data_in : (flow != FLOW_COPY_BACK || state_q.ack_seen));
+  assign persist_ready = state_q.comp_sent && !state_q.owe_cmo && down_done;
 
   always_comb begin
     offer_valid = 1'b1;
@@ -248,17 +277,16 @@ module jun_wflow_entry
       end
       OFFER_COMP_DBID: rsp_opcode = COMP_DBID_RESP;
       OFFER_COMP: begin
-        rsp_opcode = COMP;
+        rsp_opcode = state_q.comp_persist ? COMP_PERSIST : COMP;
         rsp_resp   = state_q.comp_resp;
       end
-      // CompCMO and Persist are only sent for CMOs outside the built flows.
       OFFER_CMO: begin
-        rsp_opcode   = COMP_CMO;
-        rsp_resp_err = RESP_ERR_NDERR;
+        rsp_opcode   = state_q.cmo_persist ? COMP_PERSIST : COMP_CMO;
+        rsp_resp_err = cmo_err;
       end
       OFFER_PERSIST: begin
         rsp_opcode   = PERSIST;
-        rsp_resp_err = RESP_ERR_NDERR;
+        rsp_resp_err = cmo_err;
       end
       default: rsp_opcode = COMP;
     endcase
@@ -287,10 +315,10 @@ module jun_wflow_entry
   // ACTION REQUESTS
   logic down_partial;
 
-  assign down_partial = state_q.sn_opcode == WRITE_NO_SNP_FULL && !state_q.sn_dwt && !line_full;
+  assign down_partial = !state_q.sn_dwt && !line_full;
 
   assign sn_request = state_q.act_sn;
-  assign sn_opcode = down_partial ? WRITE_NO_SNP_PTL : state_q.sn_opcode;
+  assign sn_opcode = down_partial ? partial_form(state_q.sn_opcode) : state_q.sn_opcode;
   assign sn_dwt = state_q.sn_dwt;
   assign sn_direct = state_q.sn_direct;
   assign sn_comp_expected = state_q.wait_sn_comp;
@@ -316,7 +344,8 @@ module jun_wflow_entry
       && !state_q.wait_sn_comp && !state_q.wait_sn_read && !state_q.wait_direct
       && !state_q.wait_sn_data && !state_q.wait_slc && !state_q.wait_dat
       && !state_q.act_snoop && !state_q.wait_snoop && !state_q.snoop_kept
-      && !state_q.place_after_undo;
+      && !state_q.place_after_undo && !state_q.cmo_gather && !state_q.cmo_write_wait
+      && !state_q.cmo_alone_pending && !state_q.cmo_alone_wait;
 
   // PLACEMENT
   // Write data is placed once both beats and the snoop responses are in and any SLC line it
@@ -378,6 +407,24 @@ module jun_wflow_entry
     end
   end
 
+  // CMO TO MEMORY
+  // Once the snoops, the write data and any SLC read are in, the merged line goes down if it
+  // holds the requester's data or dirty data of Home, and the CMO follows alone after the
+  // write's completion. A cancelled write never uses the combined form.
+  logic cmo_own_data;
+  logic cmo_write;
+  logic cmo_go;
+  logic cmo_combine_now;
+
+  assign cmo_own_data = state_q.expect_data && !cancelled
+      && (!state_q.copy_back || state_q.copy_back_resp == RESP_UD_PD);
+  assign cmo_write = !state_q.cmo_skip
+      && (cmo_own_data || state_q.cmo_snoop_dirty || state_q.cmo_dirty_home);
+  assign cmo_go = state_q.active && state_q.cmo_gather && !state_q.act_snoop
+      && !state_q.wait_snoop && !state_q.act_slc && !state_q.wait_slc
+      && (state_q.expect_data ? data_in : (flow != FLOW_COPY_BACK || state_q.ack_seen));
+  assign cmo_combine_now = state_q.cmo_combined && !cancelled;
+
   // NEXT STATE
   // CompData comes from Home unless the read goes straight to memory, and with a snoop that is
   // only known once the responses are in.
@@ -431,6 +478,19 @@ module jun_wflow_entry
           state_d.snoop_targets    = result.snoop_targets;
           state_d.snoop_ret_to_src = result.snoop_ret_to_src;
           state_d.snoop_pass_dirty = result.snoop_pass_dirty;
+          state_d.cmo_down         = result.cmo_down;
+          state_d.cmo_gather       = result.cmo_gather;
+          state_d.cmo_combined     = result.cmo_combined;
+          state_d.cmo_opcode       = result.cmo_opcode;
+          state_d.cmo_slc_clean    = result.cmo_slc_clean;
+          state_d.cmo_dirty_home   = result.cmo_dirty_home;
+          state_d.cmo_skip         = result.cmo_skip;
+          state_d.cmo_poisoned     = result.cmo_poisoned;
+          state_d.cmo_write_wait   = result.cmo_write_now;
+          state_d.comp_wait_write  = result.comp_wait_write;
+          state_d.comp_wait_cmo    = result.comp_wait_cmo;
+          state_d.comp_persist     = result.comp_persist;
+          state_d.cmo_persist      = result.cmo_persist;
         end
         PASS_PLACE: begin
           state_d.second_in_flight = 1'b0;
@@ -463,7 +523,8 @@ module jun_wflow_entry
     if (snoop_done) begin
       state_d.wait_snoop      = 1'b0;
       state_d.snoop_kept_full = snoop_data && snoop_dirty && !snoop_partial;
-      state_d.snoop_kept      = snoop_dirty && !state_q.snoop_pass_dirty;
+      state_d.snoop_kept      = snoop_dirty && !state_q.snoop_pass_dirty && !state_q.cmo_gather;
+      state_d.cmo_snoop_dirty = snoop_dirty;
       if (state_q.read_source != READ_NONE) begin
         if (snoop_dirty && state_q.snoop_pass_dirty) state_d.data_resp = RESP_UD_PD;
         if (snoop_poisoned) state_d.sn_err = worst(state_d.sn_err, RESP_ERR_DERR);
@@ -525,6 +586,36 @@ module jun_wflow_entry
       default: ;
     endcase
 
+    // CMO to memory
+    if (cmo_go) begin
+      state_d.cmo_gather = 1'b0;
+      if (cmo_write) begin
+        state_d.act_sn         = 1'b1;
+        state_d.sn_dwt         = 1'b0;
+        state_d.sn_direct      = cmo_combine_now && state_q.cmo_opcode == CLEAN_SHARED_PERSIST_SEP;
+        state_d.sn_opcode      = cmo_combine_now ? write_with_cmo(state_q.cmo_opcode, 1'b1)
+                                                 : WRITE_NO_SNP_FULL;
+        state_d.cmo_combined   = cmo_combine_now;
+        state_d.cmo_write_wait = 1'b1;
+        if (state_q.cmo_slc_clean && (cmo_own_data || state_q.cmo_snoop_dirty)) begin
+          state_d.act_slc       = 1'b1;
+          state_d.act_slc_write = 1'b1;
+        end
+      end else begin
+        state_d.write_down_done   = 1'b1;
+        state_d.cmo_down_done     = state_q.cmo_skip;
+        state_d.cmo_alone_pending = !state_q.cmo_skip;
+      end
+    end
+    if (state_q.cmo_alone_pending && !state_q.act_sn) begin
+      state_d.cmo_alone_pending = 1'b0;
+      state_d.cmo_alone_wait    = 1'b1;
+      state_d.act_sn            = 1'b1;
+      state_d.sn_dwt            = 1'b0;
+      state_d.sn_direct         = state_q.cmo_opcode == CLEAN_SHARED_PERSIST_SEP;
+      state_d.sn_opcode         = state_q.cmo_opcode;
+    end
+
     // Responses
     if (rsp_grant) begin
       unique case (offer)
@@ -576,9 +667,10 @@ module jun_wflow_entry
         state_d.wait_sn_data = !state_q.sn_dwt && state_q.sn_opcode != WRITE_NO_SNP_ZERO;
       end
     end
+    // A Comp that Home answers with data frees the requester's Comp only once the data has left.
     if (sn_comp_valid) begin
       state_d.wait_sn_comp  = 1'b0;
-      state_d.comp_after_sn = 1'b0;
+      if (!state_q.wait_sn_data) state_d.comp_after_sn = 1'b0;
       state_d.sn_err        = worst(state_d.sn_err, sn_resp_err);
     end
     if (sn_notice_valid) state_d.wait_direct = 1'b0;
@@ -587,7 +679,23 @@ module jun_wflow_entry
       state_d.read_in      = 1'b1;
       state_d.sn_err       = worst(state_d.sn_err, sn_read_resp_err);
     end
-    if (sn_write_read) state_d.wait_sn_data = 1'b0;
+    // The SN reports each request complete once all its messages are in and any write data has
+    // left, so a CompDBIDResp counts for the steps below only after the data.
+    if (sn_write_read) begin
+      state_d.wait_sn_data  = 1'b0;
+      state_d.comp_after_sn = 1'b0;
+      if (state_q.cmo_write_wait) begin
+        state_d.cmo_write_wait  = 1'b0;
+        state_d.write_down_done = 1'b1;
+        state_d.sn_err          = worst(state_d.sn_err, sn_done_resp_err);
+        if (state_q.cmo_combined) state_d.cmo_down_done = 1'b1;
+        else state_d.cmo_alone_pending = 1'b1;
+      end else if (state_q.cmo_alone_wait) begin
+        state_d.cmo_alone_wait = 1'b0;
+        state_d.cmo_down_done  = 1'b1;
+        state_d.sn_err         = worst(state_d.sn_err, sn_done_resp_err);
+      end
+    end
 
     // SLC data
     if (slc_accept) begin
