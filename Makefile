@@ -52,10 +52,10 @@ per_seed = $(foreach test,$(TESTS),$(foreach seed,$(SEEDS),$(1)/$(test)/seed$(se
 # and are reported, but do not decide the target.
 TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless \
   cancel_after_snoop write_back_race cancel_allocating_miss flow_reads flow_writes \
-  copy_back_resp_i_miss ordered_stream_set_fill retry_storm bandwidth flow_copy_back
+  copy_back_resp_i_miss ordered_stream_set_fill retry_storm bandwidth flow_copy_back \
+  persist_cancel_dirty_owner persist_cancel_dirty_slc
 TOP_KNOWN_FAIL ?= flow_write_zero flow_cmo parity_rxdat poison_snoop_data \
-  dwt_persist_poison victim_write_fail silent_sn_after_dbid persist_cancel_dirty_owner \
-  persist_cancel_dirty_slc mode_sweep random random_small reset_mid_traffic recovery \
+  dwt_persist_poison victim_write_fail silent_sn_after_dbid mode_sweep random random_small reset_mid_traffic recovery \
   sf_double_bit dbuf_bit_flip
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))

@@ -505,8 +505,9 @@ module jun_pass
             flow.cmo_dirty_home  = slc_dirty && !slc_poisoned;
             flow.resp_err        = slc_poisoned ? RESP_ERR_DERR : RESP_ERR_OK;
             flow.comp_wait_write = 1'b1;
-            flow.comp_wait_cmo   = opcode != CLEAN_SHARED_PERSIST_SEP || p3_mode_q.observer
-                || (persist_home && p3_mode_q.rsp_combined);
+            // Comp goes last, after Persist from Home or after the SN has finished the CMO and
+            // noticed its Persist, so that the requester has every message once it sees Comp.
+            flow.comp_wait_cmo   = 1'b1;
             flow.comp_persist    = opcode == CLEAN_SHARED_PERSIST_SEP && persist_home
                 && p3_mode_q.rsp_combined;
             flow.rsp_persist     = opcode == CLEAN_SHARED_PERSIST_SEP && persist_home

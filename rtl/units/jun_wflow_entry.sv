@@ -225,13 +225,14 @@ module jun_wflow_entry
   assign comp_ready    = !state_q.owe_dbid && !ord_pending && !state_q.comp_after_sn
       && !snoop_gate && (!state_q.ordered || stream_pred_observed)
       && (!state_q.comp_wait_write || state_q.write_down_done)
-      && (!state_q.comp_wait_cmo || state_q.cmo_down_done);
+      && (!state_q.comp_wait_cmo || (state_q.cmo_down_done && !state_q.owe_persist));
 
   // CompCMO follows Comp, the snoops and the write data (CompAck after Comp alone). Where the
   // CMO reaches memory it also waits for the write down and the SN's answer to the CMO.
   assign cmo_ready = state_q.comp_sent && !state_q.wait_snoop && down_done
       && (state_q.expect_data ? data_in : (flow != FLOW_COPY_BACK || state_q.ack_seen));
-  assign persist_ready = state_q.comp_sent && !state_q.owe_cmo && down_done;
+  assign persist_ready = (state_q.comp_sent || state_q.comp_wait_cmo) && !state_q.owe_cmo
+      && down_done;
 
   always_comb begin
     offer_valid = 1'b1;
@@ -246,12 +247,12 @@ module jun_wflow_entry
       offer = OFFER_DBID;
     end else if (state_q.owe_comp_dbid && !state_q.wait_snoop) begin
       offer = OFFER_COMP_DBID;
+    end else if (state_q.owe_persist && persist_ready) begin
+      offer = OFFER_PERSIST;
     end else if (state_q.owe_comp && comp_ready) begin
       offer = OFFER_COMP;
     end else if (state_q.owe_cmo && cmo_ready) begin
       offer = OFFER_CMO;
-    end else if (state_q.owe_persist && persist_ready) begin
-      offer = OFFER_PERSIST;
     end else begin
       offer_valid = 1'b0;
     end
