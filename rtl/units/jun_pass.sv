@@ -566,6 +566,10 @@ module jun_pass
             flow.place        = (slc_dirty && !info.full_line) ? PLACE_DOWN_MERGE : PLACE_DOWN;
             flow.slc_read_now = slc_dirty && !info.full_line;
             tag_action        = slc_hit ? TAG_HIT_INVALID : TAG_KEEP;
+          end else if (slc_valid_copy && !slc_dirty) begin
+            // A clean copy is marked dirty by a place pass once the data is in, so that a
+            // cancelled write leaves it clean.
+            flow.place = PLACE_SECOND;
           end else if (slc_hit) begin
             flow.place        = info.full_line ? PLACE_SLC : PLACE_SLC_MERGE;
             flow.slc_read_now = !info.full_line;
@@ -609,11 +613,12 @@ module jun_pass
             flow.rsp_comp      = ordered;
             flow.expect_data   = 1'b1;
             flow.copy_back     = 1'b1;
-            if (!sf_owner_self) begin
+            if (!sf_owner_self || (slc_valid_copy && !slc_dirty)) begin
+              // A clean copy stays clean unless the data comes dirty, so a place pass marks it.
               flow.place = PLACE_SECOND;
             end else if (slc_hit) begin
-              // The tag is marked dirty before the data arrives, so that a WriteBackFull hit
-              // needs one pass. Clean or cancelled data only costs a later write-back.
+              // A dirty or poisoned tag is marked before the data arrives, so that a
+              // WriteBackFull hit needs one pass.
               flow.place        = info.full_line ? PLACE_SLC : PLACE_SLC_MERGE;
               flow.slc_read_now = !info.full_line;
               tag_action        = slc_poisoned ? TAG_TOUCH : TAG_HIT_DIRTY;
