@@ -515,6 +515,9 @@ the combined writes.
   CleanInvalidPoPA. After the SN's Comp for that write (or at once if there was
   nothing to write), Home sends the CMO downstream alone. Dataless requests do not use
   the combined downstream forms.
+- Reaching memory with a poisoned SLC copy, nothing goes downstream for the line and
+  the SLC copy stays poisoned. Comp (or CompPersist, or Persist) follows the last snoop
+  response with the RespErr mapped for poison.
 
 .. list-table::
    :header-rows: 1
@@ -534,13 +537,17 @@ the combined writes.
      - Comp after the SN's Comp for the CMO
    * - CleanSharedPersistSep, Persist from Home
      - CleanSharedPersist
-     - Comp once the dirty data is written (after the SN's Comp for the CMO when
-       observer is set), Persist after the SN's Comp for the CMO. With
-       rsp_combined set, one CompPersist after the SN's Comp for the CMO.
+     - Persist after the SN's Comp for the CMO, then Comp. With rsp_combined set,
+       one CompPersist after the SN's Comp for the CMO.
    * - CleanSharedPersistSep, Persist from the SN
      - CleanSharedPersistSep, ReturnNID the requester
-     - Comp once the dirty data is written (after the SN's Comp for the CMO when
-       observer is set). The SN sends Persist to the requester.
+     - Comp after the SN's Comp for the CMO and its SnNotice (Persist). The SN sends
+       Persist to the requester.
+
+CleanSharedPersist is sent downstream as CleanSharedPersist whatever persist_from_sn
+says, because its requester expects no Persist. A dataless CleanSharedPersistSep gets
+its Comp last, so that the requester holds every message of the transaction once Comp
+arrives. The rows above give only the earliest times, and Comp may always come later.
 
 Exclusive accesses
 ------------------
@@ -639,7 +646,9 @@ The hit and miss handling is:
 
 Dirty data that the first pass could not plan for is put by a place pass. This covers
 dirty snoop data of a read or dataless request, dirty snoop data kept after a
-WriteDataCancel, and dirty CopyBack data from an RN that the SF did not name as owner.
+WriteDataCancel, dirty CopyBack data from an RN that the SF did not name as owner, and
+write or dirty CopyBack data that hits a clean SLC copy. The last keeps a cancelled
+write or clean CopyBack data from leaving a clean copy marked dirty.
 On an SLC hit it overwrites the copy, which becomes dirty. On a miss, dirty snoop data
 of a read or dataless request allocates under snoop_dirty, and all other data is
 written downstream.
@@ -775,6 +784,11 @@ can occur.
        reached memory.
    * - CompPersist
      - Everything that CompCMO and Persist each wait for.
+
+CompCMO, Persist and CompPersist carry the mapped SN errors of the flow, and the
+RespErr mapped for poison when the SLC copy was poisoned at the pass. Where a CMO reaches
+memory they also wait until the SN has finished each downstream request of the flow,
+including its SnNotice (Persist) where the SN sends Persist.
 
 Without DWT, Comp and CompDBIDResp do not wait for the write data, except where they
 wait for the SN's Comp. When CompAck is expected, Home releases the line only after
@@ -1117,7 +1131,9 @@ any dirty copy at Home go downstream without DWT, with the same downstream choic
 as Immediate Write with CMO (non-persist) or Immediate Write with Persist CMO
 (persist). If nothing dirty is to be written, the CMO goes downstream alone. It is
 CleanShared, CleanInvalid or CleanInvalidPoPA, CleanSharedPersist for Persist from
-Home, or CleanSharedPersistSep for Persist from the SN.
+Home, or CleanSharedPersistSep for Persist from the SN. A CopyBack answered with Comp
+alone brings no data, so its CMO goes downstream after the CompAck, behind any dirty
+SLC copy.
 
 WriteDataCancel
 ---------------
