@@ -869,18 +869,23 @@ package jun_pkg;
     logic                   cmo_persist;       // CompCMO goes as CompPersist
   } pass_result_t;
 
+  // More severe of two RespErr values (NDERR, DERR, then EXOKAY or OK)
+  function automatic resp_err_e worse_resp_err(input resp_err_e a, input resp_err_e b);
+    return (a > b) ? a : b;
+  endfunction
+
   // Combined write and CMO, Full or Ptl
   function automatic req_opcode_e write_with_cmo(input req_opcode_e cmo, input logic full);
     unique case (cmo)
-      CLEAN_SHARED:             return full ? WRITE_NO_SNP_FULL_CLEAN_SH : WRITE_NO_SNP_PTL_CLEAN_SH;
-      CLEAN_INVALID:            return full ? WRITE_NO_SNP_FULL_CLEAN_INV : WRITE_NO_SNP_PTL_CLEAN_INV;
+      CLEAN_SHARED:  return full ? WRITE_NO_SNP_FULL_CLEAN_SH : WRITE_NO_SNP_PTL_CLEAN_SH;
+      CLEAN_INVALID: return full ? WRITE_NO_SNP_FULL_CLEAN_INV : WRITE_NO_SNP_PTL_CLEAN_INV;
       CLEAN_INVALID_POPA: begin
         return full ? WRITE_NO_SNP_FULL_CLEAN_INV_POPA : WRITE_NO_SNP_PTL_CLEAN_INV_POPA;
       end
       CLEAN_SHARED_PERSIST_SEP: begin
         return full ? WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP : WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP;
       end
-      default:                  return full ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL;
+      default:       return full ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL;
     endcase
   endfunction
 
@@ -927,6 +932,99 @@ package jun_pkg;
     logic [SLC_WAY_W-1:0]   way;
     logic [DBUF_LINE_W-1:0] line;
   } slc_req_t;
+
+  // Responses a flow entry offers to TXRSP, one at a time
+  typedef enum logic [2:0] {
+    OFFER_DBID_ORD,
+    OFFER_RECEIPT,
+    OFFER_DBID,
+    OFFER_COMP_DBID,
+    OFFER_COMP,
+    OFFER_CMO,
+    OFFER_PERSIST
+  } offer_e;
+
+  // Flow state of one tracker entry
+  typedef struct packed {
+    logic                 active;
+    resp_err_e            resp_err;
+    resp_err_e            sn_err;
+    logic                 owe_receipt;
+    logic                 owe_dbid;
+    logic                 owe_comp_dbid;
+    logic                 owe_comp;
+    logic                 owe_cmo;
+    logic                 owe_persist;
+    logic                 owe_data;
+    logic [2:0]           comp_resp;
+    resp_e                data_resp;
+    logic                 comp_after_sn;
+    logic                 ordered;
+    logic                 dbid_sent;
+    logic                 comp_sent;
+    logic                 data_sent;
+    logic                 expect_data;
+    logic [1:0]           beat_seen;
+    logic [1:0]           beat_cancel;
+    logic                 copy_back;
+    resp_e                copy_back_resp;
+    logic                 expect_ack;
+    logic                 ack_seen;
+    read_source_e         read_source;
+    logic                 read_in;
+    logic                 fill;
+    place_e               place;
+    logic                 placed;
+    logic                 allocated;
+    logic [SLC_SET_W-1:0] slc_set;
+    logic [SLC_WAY_W-1:0] slc_way;
+    req_opcode_e          sn_opcode;
+    logic                 sn_dwt;
+    logic                 sn_direct;
+    logic                 sn_sent;
+    logic [TXN_ID_W-1:0]  sn_txn_id;
+    logic                 act_sn;
+    logic                 act_slc;
+    logic                 act_slc_write;
+    logic                 act_second;
+    logic                 second_place;
+    logic                 second_in_flight;
+    logic                 wait_sn_comp;
+    logic                 wait_sn_read;
+    logic                 wait_direct;
+    logic                 wait_sn_data;
+    logic                 wait_slc;
+    logic                 wait_dat;
+    logic                 act_snoop;
+    logic                 wait_snoop;
+    snp_opcode_e          snoop_opcode;
+    logic [RN_MAX-1:0]    snoop_targets;
+    logic                 snoop_ret_to_src;
+    logic                 snoop_pass_dirty;
+    logic                 snoop_kept_full;   // whole line of dirty snoop data in the buffer
+    logic                 snoop_kept;        // dirty snoop data not yet placed
+    logic                 slc_poisoned;
+    logic                 second_placing;
+    logic                 place_after_undo;
+    logic                 cmo_down;
+    logic                 cmo_gather;
+    logic                 cmo_combined;
+    req_opcode_e          cmo_opcode;
+    logic                 cmo_slc_clean;
+    logic                 cmo_dirty_home;
+    logic                 cmo_skip;
+    logic                 cmo_poisoned;
+    logic                 cmo_snoop_dirty;
+    logic                 cmo_write_wait;     // write down in flight
+    logic                 cmo_alone_pending;
+    logic                 cmo_alone_wait;
+    logic                 write_down_done;
+    logic                 cmo_down_done;
+    logic                 comp_wait_write;
+    logic                 comp_wait_cmo;
+    logic                 comp_persist;
+    logic                 cmo_persist;
+  } flow_state_t;
 
   // Messages a request waits for
   typedef struct packed {

@@ -744,7 +744,8 @@ module jun_pass
   // COMMANDS
   logic tag_write;
 
-  assign tag_write = tag_action inside {TAG_HIT_DIRTY, TAG_HIT_INVALID, TAG_HIT_CLEAN, TAG_ALLOCATE};
+  assign tag_write = tag_action inside {TAG_HIT_DIRTY, TAG_HIT_INVALID, TAG_HIT_CLEAN,
+                                        TAG_ALLOCATE};
 
   assign sf_cmd_write = p3_live && !replay && sf_write;
   assign sf_cmd_touch = p3_live && !replay && sf_write && sf_new.valid;

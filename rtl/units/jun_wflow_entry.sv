@@ -101,198 +101,33 @@ module jun_wflow_entry
 );
 
   // STATE
-  typedef struct packed {
-    logic                 active;
-    resp_err_e            resp_err;
-    resp_err_e            sn_err;
-    logic                 owe_receipt;
-    logic                 owe_dbid;
-    logic                 owe_comp_dbid;
-    logic                 owe_comp;
-    logic                 owe_cmo;
-    logic                 owe_persist;
-    logic                 owe_data;
-    logic [2:0]           comp_resp;
-    resp_e                data_resp;
-    logic                 comp_after_sn;
-    logic                 ordered;
-    logic                 dbid_sent;
-    logic                 comp_sent;
-    logic                 data_sent;
-    logic                 expect_data;
-    logic [1:0]           beat_seen;
-    logic [1:0]           beat_cancel;
-    logic                 copy_back;
-    resp_e                copy_back_resp;
-    logic                 expect_ack;
-    logic                 ack_seen;
-    read_source_e         read_source;
-    logic                 read_in;
-    logic                 fill;
-    place_e               place;
-    logic                 placed;
-    logic                 allocated;
-    logic [SLC_SET_W-1:0] slc_set;
-    logic [SLC_WAY_W-1:0] slc_way;
-    req_opcode_e          sn_opcode;
-    logic                 sn_dwt;
-    logic                 sn_direct;
-    logic                 sn_sent;
-    logic [TXN_ID_W-1:0]  sn_txn_id;
-    logic                 act_sn;
-    logic                 act_slc;
-    logic                 act_slc_write;
-    logic                 act_second;
-    logic                 second_place;
-    logic                 second_in_flight;
-    logic                 wait_sn_comp;
-    logic                 wait_sn_read;
-    logic                 wait_direct;
-    logic                 wait_sn_data;
-    logic                 wait_slc;
-    logic                 wait_dat;
-    logic                 act_snoop;
-    logic                 wait_snoop;
-    snp_opcode_e          snoop_opcode;
-    logic [RN_MAX-1:0]    snoop_targets;
-    logic                 snoop_ret_to_src;
-    logic                 snoop_pass_dirty;
-    logic                 snoop_kept_full;   // whole line of dirty snoop data in the buffer
-    logic                 snoop_kept;        // dirty snoop data not yet placed
-    logic                 slc_poisoned;
-    logic                 second_placing;
-    logic                 place_after_undo;
-    logic                 cmo_down;
-    logic                 cmo_gather;
-    logic                 cmo_combined;
-    req_opcode_e          cmo_opcode;
-    logic                 cmo_slc_clean;
-    logic                 cmo_dirty_home;
-    logic                 cmo_skip;
-    logic                 cmo_poisoned;
-    logic                 cmo_snoop_dirty;
-    logic                 cmo_write_wait;     // write down in flight
-    logic                 cmo_alone_pending;
-    logic                 cmo_alone_wait;
-    logic                 write_down_done;
-    logic                 cmo_down_done;
-    logic                 comp_wait_write;
-    logic                 comp_wait_cmo;
-    logic                 comp_persist;
-    logic                 cmo_persist;
-  } state_t;
-
-  state_t state_q;
-  state_t state_d;
-
-  function automatic resp_err_e worst(input resp_err_e a, input resp_err_e b);
-    return (a > b) ? a : b;
-  endfunction
+  flow_state_t state_q;
+  flow_state_t state_d;
 
   // RESPONSE CHOICE
-  // One response is offered at a time, the earliest the flow allows.
-  typedef enum logic [2:0] {
-    OFFER_DBID_ORD,
-    OFFER_RECEIPT,
-    OFFER_DBID,
-    OFFER_COMP_DBID,
-    OFFER_COMP,
-    OFFER_CMO,
-    OFFER_PERSIST
-  } offer_e;
-
-  logic      ord_pending;
   logic      data_in;
-  logic      comp_ready;
-  logic      cmo_ready;
-  logic      persist_ready;
-  logic      down_done;
   offer_e    offer;
   logic      offer_valid;
   resp_err_e home_err;
-  resp_err_e cmo_err;
 
-  // The tracker drops its DBIDRespOrd request a cycle after the grant reaches it.
-  assign ord_pending = dbid_ord_pending && !state_q.dbid_sent;
   assign data_in = state_q.beat_seen == 2'b11;
-  assign home_err = worst(state_q.resp_err, state_q.sn_err);
-  assign cmo_err = worst(home_err, state_q.cmo_poisoned ? RESP_ERR_DERR : RESP_ERR_OK);
-  assign down_done = !state_q.cmo_down || (state_q.write_down_done && state_q.cmo_down_done);
-  // WriteDataCancel frees Comp from the snoop, whose responses are still collected.
-  logic snoop_gate;
 
-  assign snoop_gate = state_q.wait_snoop && !(data_in && state_q.beat_cancel != 2'b00);
-  assign comp_ready    = !state_q.owe_dbid && !ord_pending && !state_q.comp_after_sn
-      && !snoop_gate && (!state_q.ordered || stream_pred_observed)
-      && (!state_q.comp_wait_write || state_q.write_down_done)
-      && (!state_q.comp_wait_cmo || (state_q.cmo_down_done && !state_q.owe_persist));
-
-  // CompCMO follows Comp, the snoops and the write data (CompAck after Comp alone). Where the
-  // CMO reaches memory it also waits for the write down and the SN's answer to the CMO.
-  assign cmo_ready = state_q.comp_sent && !state_q.wait_snoop && down_done
-      && (state_q.expect_data ? data_in : (flow != FLOW_COPY_BACK || state_q.ack_seen));
-  assign persist_ready = (state_q.comp_sent || state_q.comp_wait_cmo) && !state_q.owe_cmo
-      && down_done;
-
-  always_comb begin
-    offer_valid = 1'b1;
-    offer       = OFFER_DBID_ORD;
-    if (ord_pending) begin
-      offer = OFFER_DBID_ORD;
-    end else if (!state_q.active) begin
-      offer_valid = 1'b0;
-    end else if (state_q.owe_receipt) begin
-      offer = OFFER_RECEIPT;
-    end else if (state_q.owe_dbid) begin
-      offer = OFFER_DBID;
-    end else if (state_q.owe_comp_dbid && !state_q.wait_snoop) begin
-      offer = OFFER_COMP_DBID;
-    end else if (state_q.owe_persist && persist_ready) begin
-      offer = OFFER_PERSIST;
-    end else if (state_q.owe_comp && comp_ready) begin
-      offer = OFFER_COMP;
-    end else if (state_q.owe_cmo && cmo_ready) begin
-      offer = OFFER_CMO;
-    end else begin
-      offer_valid = 1'b0;
-    end
-  end
+  jun_wflow_offer u_offer (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flow                (flow),
+      .state               (state_q),
+      .dbid_ord_pending    (dbid_ord_pending),
+      .stream_pred_observed(stream_pred_observed),
+      .offer_valid         (offer_valid),
+      .offer               (offer),
+      .home_err            (home_err),
+      .rsp_opcode          (rsp_opcode),
+      .rsp_resp_err        (rsp_resp_err),
+      .rsp_resp            (rsp_resp)
+  );
 
   assign rsp_request = offer_valid;
-
-  always_comb begin
-    rsp_resp     = RESP_I;
-    rsp_resp_err = home_err;
-    unique case (offer)
-      OFFER_DBID_ORD: begin
-        rsp_opcode   = DBID_RESP_ORD;
-        rsp_resp_err = RESP_ERR_OK;
-      end
-      OFFER_RECEIPT: begin
-        rsp_opcode   = READ_RECEIPT;
-        rsp_resp_err = RESP_ERR_OK;
-      end
-      OFFER_DBID: begin
-        rsp_opcode   = DBID_RESP;
-        rsp_resp_err = state_q.resp_err;
-      end
-      OFFER_COMP_DBID: rsp_opcode = COMP_DBID_RESP;
-      OFFER_COMP: begin
-        rsp_opcode = state_q.comp_persist ? COMP_PERSIST : COMP;
-        rsp_resp   = state_q.comp_resp;
-      end
-      OFFER_CMO: begin
-        rsp_opcode   = state_q.cmo_persist ? COMP_PERSIST : COMP_CMO;
-        rsp_resp_err = cmo_err;
-      end
-      OFFER_PERSIST: begin
-        rsp_opcode   = PERSIST;
-        rsp_resp_err = cmo_err;
-      end
-      default: rsp_opcode = COMP;
-    endcase
-  end
-
   assign dbid_ord_sent = rsp_grant && offer == OFFER_DBID_ORD;
   assign observed      = rsp_grant && offer == OFFER_COMP && state_q.ordered;
 
@@ -528,12 +363,12 @@ module jun_wflow_entry
       state_d.cmo_snoop_dirty = snoop_dirty;
       if (state_q.read_source != READ_NONE) begin
         if (snoop_dirty && state_q.snoop_pass_dirty) state_d.data_resp = RESP_UD_PD;
-        if (snoop_poisoned) state_d.sn_err = worst(state_d.sn_err, RESP_ERR_DERR);
+        if (snoop_poisoned) state_d.sn_err = worse_resp_err(state_d.sn_err, RESP_ERR_DERR);
         if (snoop_data && !snoop_partial) begin
           state_d.read_in = 1'b1;
         end else if (state_q.read_source == READ_SLC) begin
           state_d.act_slc = 1'b1;
-          if (state_q.slc_poisoned) state_d.sn_err = worst(state_d.sn_err, RESP_ERR_DERR);
+          if (state_q.slc_poisoned) state_d.sn_err = worse_resp_err(state_d.sn_err, RESP_ERR_DERR);
         end else if (snoop_data || state_q.read_source == READ_MEMORY) begin
           // Partial snoop data is merged over memory data, which then comes through Home.
           state_d.read_source = READ_MEMORY;
@@ -672,13 +507,13 @@ module jun_wflow_entry
     if (sn_comp_valid) begin
       state_d.wait_sn_comp  = 1'b0;
       if (!state_q.wait_sn_data) state_d.comp_after_sn = 1'b0;
-      state_d.sn_err        = worst(state_d.sn_err, sn_resp_err);
+      state_d.sn_err        = worse_resp_err(state_d.sn_err, sn_resp_err);
     end
     if (sn_notice_valid) state_d.wait_direct = 1'b0;
     if (sn_read_done) begin
       state_d.wait_sn_read = 1'b0;
       state_d.read_in      = 1'b1;
-      state_d.sn_err       = worst(state_d.sn_err, sn_read_resp_err);
+      state_d.sn_err       = worse_resp_err(state_d.sn_err, sn_read_resp_err);
     end
     // The SN reports each request complete once all its messages are in and any write data has
     // left, so a CompDBIDResp counts for the steps below only after the data.
@@ -688,13 +523,13 @@ module jun_wflow_entry
       if (state_q.cmo_write_wait) begin
         state_d.cmo_write_wait  = 1'b0;
         state_d.write_down_done = 1'b1;
-        state_d.sn_err          = worst(state_d.sn_err, sn_done_resp_err);
+        state_d.sn_err          = worse_resp_err(state_d.sn_err, sn_done_resp_err);
         if (state_q.cmo_combined) state_d.cmo_down_done = 1'b1;
         else state_d.cmo_alone_pending = 1'b1;
       end else if (state_q.cmo_alone_wait) begin
         state_d.cmo_alone_wait = 1'b0;
         state_d.cmo_down_done  = 1'b1;
-        state_d.sn_err         = worst(state_d.sn_err, sn_done_resp_err);
+        state_d.sn_err         = worse_resp_err(state_d.sn_err, sn_done_resp_err);
       end
     end
 
@@ -707,7 +542,7 @@ module jun_wflow_entry
       state_d.wait_slc = 1'b0;
       if (state_q.read_source == READ_SLC) state_d.read_in = 1'b1;
       if (slc_done_uncorrectable && state_q.read_source == READ_SLC) begin
-        state_d.sn_err = worst(state_d.sn_err, RESP_ERR_DERR);
+        state_d.sn_err = worse_resp_err(state_d.sn_err, RESP_ERR_DERR);
       end
     end
 
