@@ -19,6 +19,7 @@ rtl/units/jun_slc_tag_evict.sv
 rtl/units/jun_slc_tag.sv
 rtl/units/jun_pass.sv
 rtl/units/jun_wflow_offer.sv
+rtl/units/jun_wflow_victim.sv
 rtl/units/jun_wflow_entry.sv
 rtl/units/jun_wflow.sv
 rtl/units/jun_slc_data.sv

@@ -125,7 +125,6 @@ module jun_wflow
 );
 
   localparam int unsigned Depth = CFG.tracker_depth;
-  localparam int unsigned Victims = CFG.sf_victim_depth;
   localparam int unsigned Requesters = TRACKER_MAX + SF_VICTIM_MAX;
   localparam int unsigned RequesterWidth = $clog2(Requesters);
   localparam logic [NODE_ID_W-1:0] HnNodeId = NODE_ID_W'(CFG.hn_node_id);
@@ -625,105 +624,44 @@ module jun_wflow
   end
 
   // VICTIM LINE MOVES
-  // Dirty data of a back-invalidated line is written into the SLC hit or downstream, and the
-  // victim-buffer entry is freed once that move is done. Partial data on a hit reads the SLC
-  // line under it first.
-  logic [SF_VICTIM_MAX-1:0]                  victim_active_q;
-  logic [SF_VICTIM_MAX-1:0]                  victim_merge_q;
-  logic [SF_VICTIM_MAX-1:0]                  victim_act_sn_q;
-  logic [SF_VICTIM_MAX-1:0]                  victim_act_slc_q;
-  logic [SF_VICTIM_MAX-1:0]                  victim_wait_q;
-  logic [SF_VICTIM_MAX-1:0]                  victim_wait_data_q;
-  logic [SF_VICTIM_MAX-1:0][LINE_ADDR_W-1:0] victim_line_q;
-  logic [SF_VICTIM_MAX-1:0][  SLC_SET_W-1:0] victim_set_q;
-  logic [SF_VICTIM_MAX-1:0][  SLC_WAY_W-1:0] victim_way_q;
-  logic [SF_VICTIM_MAX-1:0]                  victim_done;
-  logic [SF_VICTIM_MAX-1:0]                  victim_pick;
-  logic [SF_VICTIM_MAX-1:0]                  victim_sn_comp;
-  logic [SF_VICTIM_MAX-1:0]                  victim_sn_read;
+  logic [SF_VICTIM_MAX-1:0]                  victim_sn_accept;
+  logic [SF_VICTIM_MAX-1:0]                  victim_slc_accept;
+  logic [SF_VICTIM_MAX-1:0]                  victim_slc_merge;
+  logic [SF_VICTIM_MAX-1:0][LINE_ADDR_W-1:0] victim_line;
+  logic [SF_VICTIM_MAX-1:0][  SLC_SET_W-1:0] victim_set;
+  logic [SF_VICTIM_MAX-1:0][  SLC_WAY_W-1:0] victim_way;
 
-  always_comb begin
-    for (int k = 0; k < SF_VICTIM_MAX; k++) begin
-      victim_done[k] = victim_active_q[k] && !victim_act_sn_q[k] && !victim_act_slc_q[k]
-          && !victim_wait_q[k] && !victim_wait_data_q[k];
-      victim_sn_comp[k] = sn_event_valid && sn_event_kind == SN_EVENT_COMP
-          && sn_event_owner == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
-      victim_sn_read[k] = sn_write_read_valid
-          && sn_write_read_owner == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
-    end
-    victim_pick = victim_done & (~victim_done + 1'b1);
-  end
+  assign victim_sn_accept  = sn_take ? sn_grant[Requesters-1:TRACKER_MAX] : '0;
+  assign victim_slc_accept = slc_take ? slc_grant[Requesters-1:TRACKER_MAX] : '0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      victim_active_q    <= '0;
-      victim_merge_q     <= '0;
-      victim_act_sn_q    <= '0;
-      victim_act_slc_q   <= '0;
-      victim_wait_q      <= '0;
-      victim_wait_data_q <= '0;
-    end else begin
-      for (int k = 0; k < SF_VICTIM_MAX; k++) begin
-        if (result_valid_q && result_q.kind == PASS_SF_VICTIM
-            && result_q.owner == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k)) begin
-          victim_active_q[k]  <= 1'b1;
-          victim_merge_q[k]   <= result_q.place == PLACE_SLC_MERGE;
-          victim_act_slc_q[k] <= result_q.place inside {PLACE_SLC, PLACE_SLC_MERGE};
-          victim_act_sn_q[k]  <= result_q.place == PLACE_DOWN;
-        end
-        if (sn_take && sn_grant[TRACKER_MAX+k]) begin
-          victim_act_sn_q[k]    <= 1'b0;
-          victim_wait_q[k]      <= 1'b1;
-          victim_wait_data_q[k] <= 1'b1;
-        end
-        if (slc_take && slc_grant[TRACKER_MAX+k]) begin
-          victim_act_slc_q[k] <= 1'b0;
-          victim_wait_q[k]    <= 1'b1;
-        end
-        if (victim_sn_comp[k] || slc_done_hit[TRACKER_MAX+k]) victim_wait_q[k] <= 1'b0;
-        if (slc_done_hit[TRACKER_MAX+k] && victim_merge_q[k]) begin
-          victim_merge_q[k]   <= 1'b0;
-          victim_act_slc_q[k] <= 1'b1;
-        end
-        if (victim_sn_read[k]) victim_wait_data_q[k] <= 1'b0;
-        if (victim_pick[k]) victim_active_q[k] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < SF_VICTIM_MAX; k++) begin
-      if (result_valid_q && result_q.kind == PASS_SF_VICTIM
-          && result_q.owner == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k)) begin
-        victim_line_q[k] <= result_q.line_addr;
-        victim_set_q[k]  <= result_q.slc_set;
-        victim_way_q[k]  <= result_q.slc_way;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < SF_VICTIM_MAX; k++) begin
-      victim_sn_wants[k]  = victim_act_sn_q[k] && k < Victims;
-      victim_slc_wants[k] = victim_act_slc_q[k] && k < Victims;
-    end
-  end
+  jun_wflow_victim #(
+      .CFG          (CFG),
+      .pass_result_t(pass_result_t)
+  ) u_victim (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .result_valid       (result_valid_q),
+      .result             (result_q),
+      .sn_wants           (victim_sn_wants),
+      .slc_wants          (victim_slc_wants),
+      .slc_merge          (victim_slc_merge),
+      .line               (victim_line),
+      .slc_set            (victim_set),
+      .slc_way            (victim_way),
+      .sn_accept          (victim_sn_accept),
+      .slc_accept         (victim_slc_accept),
+      .slc_done           (slc_done_hit[Requesters-1:TRACKER_MAX]),
+      .sn_event_valid     (sn_event_valid),
+      .sn_event_kind      (sn_event_kind),
+      .sn_event_owner     (sn_event_owner),
+      .sn_write_read_valid(sn_write_read_valid),
+      .sn_write_read_owner(sn_write_read_owner),
+      .release_valid      (victim_release_valid),
+      .release_index      (victim_release_index)
+  );
 
   assign sn_wants  = {victim_sn_wants, entry_sn_wants};
   assign slc_wants = {victim_slc_wants, entry_slc_wants};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      victim_release_valid <= 1'b0;
-      victim_release_index <= '0;
-    end else begin
-      victim_release_valid <= victim_pick != '0;
-      victim_release_index <= '0;
-      for (int k = 0; k < SF_VICTIM_MAX; k++) begin
-        if (victim_pick[k]) victim_release_index <= VictimIndexWidth'(k);
-      end
-    end
-  end
 
   // SN REQUEST
   // One-hot AND-OR select of the granted requester's fields
@@ -756,7 +694,7 @@ module jun_wflow
         sn_req.owner |= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
         opcode |= dbuf_full[DBUF_SF_VICTIM_BASE+k] ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL;
         sn_req.size |= LineSize;
-        sn_req.addr |= {victim_line_q[k], LINE_OFFSET_W'(0)};
+        sn_req.addr |= {victim_line[k], LINE_OFFSET_W'(0)};
         sn_req.mem_attr.cacheable |= 1'b1;
         sn_req.return_nid |= HnNodeId;
       end
@@ -781,9 +719,9 @@ module jun_wflow
     end
     for (int k = 0; k < SF_VICTIM_MAX; k++) begin
       if (slc_grant[TRACKER_MAX+k]) begin
-        slc_req_write |= !victim_merge_q[k];
-        slc_req_set |= victim_set_q[k];
-        slc_req_way |= victim_way_q[k];
+        slc_req_write |= !victim_slc_merge[k];
+        slc_req_set |= victim_set[k];
+        slc_req_way |= victim_way[k];
         slc_req_line |= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
       end
     end
@@ -935,13 +873,6 @@ module jun_wflow
   a_one_observed :
   assert property ($onehot0(entry_observed | entry_dbid_ord_sent))
   else $error("jun_wflow: several responses granted at once");
-
-  a_victim_result_known :
-  assert property (result_valid_q && result_q.kind == PASS_SF_VICTIM
-                   |-> result_q.owner >= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE)
-                   && result_q.owner < DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + Victims)
-                   && !victim_active_q[result_q.owner[VictimIndexWidth-1:0]])
-  else $error("jun_wflow: victim pass result for line %0d", result_q.owner);
 
   a_direct_ack_unique :
   assert property (rxrsp_valid && ack_is_direct |-> $onehot0(ack_direct_match))
