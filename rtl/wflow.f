@@ -2,5 +2,6 @@ rtl/jun_pkg.sv
 rtl/common/jun_rr_arb.sv
 rtl/units/jun_wflow_offer.sv
 rtl/units/jun_wflow_victim.sv
+rtl/units/jun_wflow_errors.sv
 rtl/units/jun_wflow_entry.sv
 rtl/units/jun_wflow.sv

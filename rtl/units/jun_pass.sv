@@ -319,13 +319,13 @@ module jun_pass
   logic        persist_home;
   req_opcode_e cmo_opcode;
 
-  assign cmo_any          = info.cmo != CMO_NONE;
+  assign cmo_any = info.cmo != CMO_NONE;
   assign cmo_invalidating = info.cmo == CMO_CLEAN_INVALID;
-  assign cmo_persist      = info.cmo == CMO_PERSIST_SEP;
-  assign cmo_down         = cmo_any && (p3_mode_q.observer || info.cmo_popa || cmo_persist);
+  assign cmo_persist = info.cmo == CMO_PERSIST_SEP;
+  assign cmo_down = cmo_any && (p3_mode_q.observer || info.cmo_popa || cmo_persist);
   assign cmo_combined     = cmo_down && (cmo_persist
       ? (p3_mode_q.persist_from_sn && !p3_mode_q.pcmo_alone) : p3_mode_q.down_combined);
-  assign persist_home     = cmo_persist && !p3_mode_q.persist_from_sn;
+  assign persist_home = cmo_persist && !p3_mode_q.persist_from_sn;
 
   always_comb begin
     unique case (info.cmo)
@@ -377,8 +377,7 @@ module jun_pass
       if (read_fill_ok) begin
         want_alloc  = p3_alloc_q.read_fill;
         alloc_state = SLC_CLEAN;
-      end else if (op_immediate && info.full_line && !dwt_path && !write_through && !cmo_down)
-      begin
+      end else if (op_immediate && info.full_line && !dwt_path && !write_through && !cmo_down) begin
         want_alloc = op_write_unique ? p3_alloc_q.write_unique : p3_alloc_q.write_no_snp;
       end else if (op_copy_back && info.full_line && sf_owner_self && !comp_alone && !cmo_down)
       begin
@@ -498,16 +497,16 @@ module jun_pass
           flow.snoop    = snoop_send;
           sf_action     = cmo_invalidating ? SF_REMOVE_ENTRY : SF_KEEP;
           if (cmo_down) begin
-            flow.cmo_down        = 1'b1;
-            flow.cmo_gather      = 1'b1;
-            flow.cmo_skip        = slc_poisoned;
-            flow.cmo_poisoned    = slc_poisoned;
-            flow.cmo_dirty_home  = slc_dirty && !slc_poisoned;
-            flow.resp_err        = slc_poisoned ? RESP_ERR_DERR : RESP_ERR_OK;
+            flow.cmo_down = 1'b1;
+            flow.cmo_gather = 1'b1;
+            flow.cmo_skip = slc_poisoned;
+            flow.cmo_poisoned = slc_poisoned;
+            flow.cmo_dirty_home = slc_dirty && !slc_poisoned;
+            flow.resp_err = slc_poisoned ? RESP_ERR_DERR : RESP_ERR_OK;
             flow.comp_wait_write = 1'b1;
             // Comp goes last, after Persist from Home or after the SN has finished the CMO and
             // noticed its Persist, so that the requester has every message once it sees Comp.
-            flow.comp_wait_cmo   = 1'b1;
+            flow.comp_wait_cmo = 1'b1;
             flow.comp_persist    = opcode == CLEAN_SHARED_PERSIST_SEP && persist_home
                 && p3_mode_q.rsp_combined;
             flow.rsp_persist     = opcode == CLEAN_SHARED_PERSIST_SEP && persist_home

@@ -128,35 +128,7 @@ module jun_wflow
   localparam int unsigned Requesters = TRACKER_MAX + SF_VICTIM_MAX;
   localparam int unsigned RequesterWidth = $clog2(Requesters);
   localparam logic [NODE_ID_W-1:0] HnNodeId = NODE_ID_W'(CFG.hn_node_id);
-  localparam logic [NODE_ID_W-1:0] SnNodeId = NODE_ID_W'(CFG.sn_node_id);
   localparam logic [SIZE_W-1:0] LineSize = SIZE_W'(LINE_OFFSET_W);
-
-  localparam int unsigned SlotRxrsp = 0;
-  localparam int unsigned SlotRxdat = 1;
-  localparam int unsigned SlotSn = 2;
-  localparam int unsigned SlotPass = 3;
-  localparam int unsigned SlotData = 4;
-
-  function automatic logic [ENTRY_W-1:0] encode_entry(input logic [TRACKER_MAX-1:0] onehot);
-    logic [ENTRY_W-1:0] index;
-    index = '0;
-    for (int e = 0; e < TRACKER_MAX; e++) begin
-      if (onehot[e]) index |= ENTRY_W'(e);
-    end
-    return index;
-  endfunction
-
-  function automatic err_report_t protocol_error(
-      input rx_channel_e channel, input proto_reason_e reason, input logic [TXN_ID_W-1:0] txn_id,
-      input logic [NODE_ID_W-1:0] source, input logic [LINE_ADDR_W-1:0] line);
-    err_report_t report;
-    report.err_type = ERR_PROTOCOL;
-    report.severity = SEV_INFO;
-    report.addr     = {line, LINE_OFFSET_W'(0)};
-    report.source   = source;
-    report.syndrome = {channel, reason, txn_id};
-    return report;
-  endfunction
 
   // PASS RESULT REGISTER
   logic                       result_valid_q;
@@ -291,10 +263,7 @@ module jun_wflow
   logic [TRACKER_MAX-1:0] sn_notice_hit;
   logic [TRACKER_MAX-1:0] sn_read_hit;
   logic [TRACKER_MAX-1:0] sn_write_read_hit;
-  logic                   sn_event_entry;
-  logic                   sn_event_expected;
 
-  assign sn_event_entry = sn_event_owner < DBUF_LINE_W'(TRACKER_MAX);
 
   always_comb begin
     for (int e = 0; e < TRACKER_MAX; e++) begin
@@ -747,98 +716,39 @@ module jun_wflow
   end
 
   // ERROR REPORTS
-  logic          [ErrorSlots-1:0] error_d;
-  err_report_t                    report_d     [ErrorSlots];
-  logic                           sn_misfit;
-  logic                           fault_any;
-  logic          [   ENTRY_W-1:0] fault_entry;
-  proto_reason_e                  fault_reason;
-
-  always_comb begin
-    sn_event_expected = 1'b1;
-    if (sn_event_valid && sn_event_entry) begin
-      unique case (sn_event_kind)
-        SN_EVENT_COMP: sn_event_expected = sn_comp_expected[sn_event_owner[ENTRY_W-1:0]];
-        SN_EVENT_COMP_DATA: begin
-          sn_event_expected = sn_notice_expected[sn_event_owner[ENTRY_W-1:0]];
-        end
-        default: sn_event_expected = 1'b1;
-      endcase
-    end
-  end
-
-  assign sn_misfit   = sn_event_valid && sn_event_entry && !sn_event_expected;
-  assign fault_any   = entry_fault != '0;
-  assign fault_entry = encode_entry(entry_fault);
-
-  always_comb begin
-    fault_reason = PROTO_UNEXPECTED;
-    for (int e = 0; e < TRACKER_MAX; e++) begin
-      if (entry_fault[e]) fault_reason = entry_fault_reason[e];
-    end
-  end
-
-  always_comb begin
-    error_d[SlotRxrsp] = rxrsp_valid && !ack_ok;
-    report_d[SlotRxrsp] = protocol_error(
-      CHAN_RXRSP,
-      (ack_is_direct || int'(rxrsp_flit.txn_id) < Depth) ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID,
-      rxrsp_flit.txn_id,
-      rxrsp_flit.src_id,
-      ack_is_direct ? '0 : entry_info[ack_entry].addr[ADDR_W-1:LINE_OFFSET_W]
-    );
-
-    error_d[SlotRxdat] = rxdat_valid && !rxdat_ok;
-    report_d[SlotRxdat] = protocol_error(
-      CHAN_RXDAT,
-      rxdat_in_range ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID,
-      rxdat_flit.txn_id,
-      rxdat_flit.src_id,
-      rxdat_in_range ? entry_info[rxdat_entry].addr[ADDR_W-1:LINE_OFFSET_W] : '0
-    );
-
-    error_d[SlotSn] = sn_misfit;
-    report_d[SlotSn] = protocol_error(
-      CHAN_SN_RXRSP,
-      PROTO_UNEXPECTED,
-      TXN_ID_W'(sn_event_owner),
-      SnNodeId,
-      entry_info[sn_event_owner[ENTRY_W-1:0]].addr[ADDR_W-1:LINE_OFFSET_W]
-    );
-
-    error_d[SlotPass] = result_valid_q && result_q.kind == PASS_REQUEST
-        && (result_q.unsupported || result_q.field_error);
-    report_d[SlotPass] = protocol_error(
-      CHAN_RXREQ,
-      result_q.unsupported ? PROTO_ILLEGAL_OPCODE : PROTO_BAD_FIELD,
-      entry_info[result_q.owner[ENTRY_W-1:0]].txn_id,
-      entry_info[result_q.owner[ENTRY_W-1:0]].src_id,
-      result_q.line_addr
-    );
-
-    error_d[SlotData] = fault_any;
-    report_d[SlotData] = protocol_error(
-      CHAN_RXDAT,
-      fault_reason,
-      TXN_ID_W'(fault_entry),
-      entry_info[fault_entry].src_id,
-      entry_info[fault_entry].addr[ADDR_W-1:LINE_OFFSET_W]
-    );
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      error_valid <= '0;
-    end else begin
-      error_valid <= error_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < ErrorSlots; s++) begin
-      if (error_d[s]) error_report[s] <= report_d[s];
-    end
-  end
+  jun_wflow_errors #(
+      .CFG          (CFG),
+      .req_info_t   (req_info_t),
+      .err_report_t (err_report_t),
+      .pass_result_t(pass_result_t)
+  ) u_errors (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .entry_info        (entry_info),
+      .rxrsp_valid       (rxrsp_valid),
+      .ack_ok            (ack_ok),
+      .ack_is_direct     (ack_is_direct),
+      .ack_entry         (ack_entry),
+      .rxrsp_txn_id      (rxrsp_flit.txn_id),
+      .rxrsp_src_id      (rxrsp_flit.src_id),
+      .rxdat_valid       (rxdat_valid),
+      .rxdat_ok          (rxdat_ok),
+      .rxdat_in_range    (rxdat_in_range),
+      .rxdat_entry       (rxdat_entry),
+      .rxdat_txn_id      (rxdat_flit.txn_id),
+      .rxdat_src_id      (rxdat_flit.src_id),
+      .sn_event_valid    (sn_event_valid),
+      .sn_event_kind     (sn_event_kind),
+      .sn_event_owner    (sn_event_owner),
+      .sn_comp_expected  (sn_comp_expected),
+      .sn_notice_expected(sn_notice_expected),
+      .result_valid      (result_valid_q),
+      .result            (result_q),
+      .entry_fault       (entry_fault),
+      .entry_fault_reason(entry_fault_reason),
+      .error_valid       (error_valid),
+      .error_report      (error_report)
+  );
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -865,10 +775,6 @@ module jun_wflow
       {slc_req_write, slc_req_set, slc_req_way, slc_req_line}
   ))
   else $error("jun_wflow: SLC request changed before it was taken");
-
-  a_one_data_fault :
-  assert property ($onehot0(entry_fault))
-  else $error("jun_wflow: data faults in several entries at once: %b", entry_fault);
 
   a_one_observed :
   assert property ($onehot0(entry_observed | entry_dbid_ord_sent))

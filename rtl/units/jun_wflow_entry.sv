@@ -105,10 +105,10 @@ module jun_wflow_entry
   flow_state_t state_d;
 
   // RESPONSE CHOICE
-  logic      data_in;
-  offer_e    offer;
-  logic      offer_valid;
-  resp_err_e home_err;
+  logic        data_in;
+  offer_e      offer;
+  logic        offer_valid;
+  resp_err_e   home_err;
 
   assign data_in = state_q.beat_seen == 2'b11;
 
@@ -127,7 +127,7 @@ module jun_wflow_entry
       .rsp_resp            (rsp_resp)
   );
 
-  assign rsp_request = offer_valid;
+  assign rsp_request   = offer_valid;
   assign dbid_ord_sent = rsp_grant && offer == OFFER_DBID_ORD;
   assign observed      = rsp_grant && offer == OFFER_COMP && state_q.ordered;
 
@@ -426,12 +426,12 @@ module jun_wflow_entry
     if (cmo_go) begin
       state_d.cmo_gather = 1'b0;
       if (cmo_write) begin
-        state_d.act_sn         = 1'b1;
-        state_d.sn_dwt         = 1'b0;
-        state_d.sn_direct      = cmo_combine_now && state_q.cmo_opcode == CLEAN_SHARED_PERSIST_SEP;
-        state_d.sn_opcode      = cmo_combine_now ? write_with_cmo(state_q.cmo_opcode, 1'b1)
-                                                 : WRITE_NO_SNP_FULL;
-        state_d.cmo_combined   = cmo_combine_now;
+        state_d.act_sn = 1'b1;
+        state_d.sn_dwt = 1'b0;
+        state_d.sn_direct = cmo_combine_now && state_q.cmo_opcode == CLEAN_SHARED_PERSIST_SEP;
+        state_d.sn_opcode = cmo_combine_now ? write_with_cmo(state_q.cmo_opcode, 1'b1) :
+            WRITE_NO_SNP_FULL;
+        state_d.cmo_combined = cmo_combine_now;
         state_d.cmo_write_wait = 1'b1;
         if (state_q.cmo_slc_clean && (cmo_own_data || state_q.cmo_snoop_dirty)) begin
           state_d.act_slc       = 1'b1;
@@ -505,9 +505,9 @@ module jun_wflow_entry
     end
     // A Comp that Home answers with data frees the requester's Comp only once the data has left.
     if (sn_comp_valid) begin
-      state_d.wait_sn_comp  = 1'b0;
+      state_d.wait_sn_comp = 1'b0;
       if (!state_q.wait_sn_data) state_d.comp_after_sn = 1'b0;
-      state_d.sn_err        = worse_resp_err(state_d.sn_err, sn_resp_err);
+      state_d.sn_err = worse_resp_err(state_d.sn_err, sn_resp_err);
     end
     if (sn_notice_valid) state_d.wait_direct = 1'b0;
     if (sn_read_done) begin
