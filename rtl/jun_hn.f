@@ -17,6 +17,7 @@ rtl/units/jun_sf_victim.sv
 rtl/units/jun_sf.sv
 rtl/units/jun_slc_tag_evict.sv
 rtl/units/jun_slc_tag.sv
+rtl/units/jun_pass_sf.sv
 rtl/units/jun_pass.sv
 rtl/units/jun_wflow_offer.sv
 rtl/units/jun_wflow_victim.sv

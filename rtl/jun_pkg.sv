@@ -933,6 +933,15 @@ package jun_pkg;
     logic [DBUF_LINE_W-1:0] line;
   } slc_req_t;
 
+  // SF change a pass makes
+  typedef enum logic [2:0] {
+    SF_KEEP,
+    SF_OWNER,        // requester becomes the only holder and owner
+    SF_ADD,          // requester added as a sharer
+    SF_REMOVE_SELF,
+    SF_REMOVE_ENTRY
+  } sf_action_e;
+
   // Responses a flow entry offers to TXRSP, one at a time
   typedef enum logic [2:0] {
     OFFER_DBID_ORD,

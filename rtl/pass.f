@@ -1,2 +1,3 @@
 rtl/jun_pkg.sv
+rtl/units/jun_pass_sf.sv
 rtl/units/jun_pass.sv

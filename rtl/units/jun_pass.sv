@@ -81,14 +81,6 @@ module jun_pass
 );
 
   typedef enum logic [2:0] {
-    SF_KEEP,
-    SF_OWNER,        // requester becomes the only holder and owner
-    SF_ADD,          // requester added as a sharer
-    SF_REMOVE_SELF,
-    SF_REMOVE_ENTRY
-  } sf_action_e;
-
-  typedef enum logic [2:0] {
     TAG_KEEP,
     TAG_TOUCH,
     TAG_HIT_DIRTY,
@@ -681,8 +673,6 @@ module jun_pass
   end
 
   // SF WRITE
-  // A new owner on a miss takes the victim way. An occupied victim moves to the victim
-  // buffer, and a pass that finds every way held or the buffer full replays.
   logic    sf_read;
   logic    sf_allocate;
   logic    sf_replay;
@@ -690,45 +680,24 @@ module jun_pass
   logic    sf_write;
 
   assign sf_read = kind == PASS_REQUEST && info.snoopable && sf_lookup_valid;
-  assign sf_allocate = sf_read && sf_action == SF_OWNER && !sf_hit;
-  assign sf_replay   = sf_allocate
-      && (!sf_lookup.victim_valid || (sf_lookup.victim.valid && sf_victim_full));
 
-  always_comb begin
-    sf_new           = sf_lookup.entry;
-    sf_write         = 1'b0;
-    sf_new.valid     = 1'b1;
-    sf_new.line_addr = p3_q.line_addr;
-    unique case (sf_action)
-      SF_OWNER: begin
-        sf_write           = 1'b1;
-        sf_new.presence    = requester_bit;
-        sf_new.owner_valid = 1'b1;
-        sf_new.owner       = requester;
-      end
-      SF_ADD: begin
-        sf_write           = sf_hit;
-        sf_new.presence    = sf_lookup.entry.presence | requester_bit;
-        sf_new.owner_valid = 1'b0;
-        sf_new.owner       = '0;
-      end
-      SF_REMOVE_SELF: begin
-        sf_write        = sf_hit && sf_lookup.entry.presence[requester];
-        sf_new.presence = sf_lookup.entry.presence & ~requester_bit;
-        if (sf_owner_self) begin
-          sf_new.owner_valid = 1'b0;
-          sf_new.owner       = '0;
-        end
-        if (sf_new.presence == '0) sf_new = '0;
-      end
-      SF_REMOVE_ENTRY: begin
-        sf_write = sf_hit;
-        sf_new   = '0;
-      end
-      default: sf_write = 1'b0;
-    endcase
-    sf_write = sf_write && sf_read;
-  end
+  jun_pass_sf #(
+      .sf_way_t   (sf_way_t),
+      .sf_lookup_t(sf_lookup_t)
+  ) u_sf (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read       (sf_read),
+      .lookup     (sf_lookup),
+      .victim_full(sf_victim_full),
+      .action     (sf_action),
+      .requester  (requester),
+      .line_addr  (p3_q.line_addr),
+      .write      (sf_write),
+      .allocate   (sf_allocate),
+      .replay     (sf_replay),
+      .entry      (sf_new)
+  );
 
   // REPLAY
   logic buffer_block;
@@ -825,14 +794,6 @@ module jun_pass
   assert property (!(sf_cmd_victim_push && sf_victim_full)
                    && !(tag_cmd_evict_push && tag_evict_full))
   else $error("jun_pass: push into a full victim buffer or eviction queue");
-
-  a_owner_alone :
-  assert property (sf_cmd_write && sf_cmd_entry.valid && sf_cmd_entry.owner_valid
-                   |-> sf_cmd_entry.presence == RN_MAX'(1) << sf_cmd_entry.owner)
-  else
-    $error(
-        "jun_pass: owner %0d written with presence %b", sf_cmd_entry.owner, sf_cmd_entry.presence
-    );
 
   a_one_response_form :
   assert property (result_valid |-> !(result.rsp_comp_dbid && (result.rsp_dbid || result.rsp_comp)))
