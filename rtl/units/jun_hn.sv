@@ -811,7 +811,8 @@ module jun_hn
 
   // SN EVENT KIND
   // The subordinate requester flags each event by message, and the flow sequencer takes one kind
-  // a cycle. A CompCMO event is not passed on, since no built flow sends a combined CMO.
+  // a cycle. A CompCMO event is not passed on, because the flows take it from the slot's
+  // completion.
   assign sn_event_owner_known = sn_event_comp || sn_event_dbid_notice || sn_event_data_notice
       || sn_event_persist_notice;
 
