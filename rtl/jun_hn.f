@@ -22,6 +22,7 @@ rtl/units/jun_pass.sv
 rtl/units/jun_wflow_offer.sv
 rtl/units/jun_wflow_victim.sv
 rtl/units/jun_wflow_errors.sv
+rtl/units/jun_wflow_rx.sv
 rtl/units/jun_wflow_entry.sv
 rtl/units/jun_wflow.sv
 rtl/units/jun_slc_data.sv

@@ -3,5 +3,6 @@ rtl/common/jun_rr_arb.sv
 rtl/units/jun_wflow_offer.sv
 rtl/units/jun_wflow_victim.sv
 rtl/units/jun_wflow_errors.sv
+rtl/units/jun_wflow_rx.sv
 rtl/units/jun_wflow_entry.sv
 rtl/units/jun_wflow.sv

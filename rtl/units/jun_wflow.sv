@@ -153,117 +153,68 @@ module jun_wflow
   end
 
   // ENTRY FLAGS
-  logic [TRACKER_MAX-1:0]               data_allowed;
-  logic [TRACKER_MAX-1:0]               ack_allowed;
-  logic [TRACKER_MAX-1:0]               direct_ack_allowed;
-  logic [TRACKER_MAX-1:0][TXN_ID_W-1:0] entry_sn_txn_id;
-  logic [TRACKER_MAX-1:0]               sn_comp_expected;
-  logic [TRACKER_MAX-1:0]               sn_notice_expected;
+  logic  [TRACKER_MAX-1:0]               data_allowed;
+  logic  [TRACKER_MAX-1:0]               ack_allowed;
+  logic  [TRACKER_MAX-1:0]               direct_ack_allowed;
+  logic  [TRACKER_MAX-1:0][TXN_ID_W-1:0] entry_sn_txn_id;
+  logic  [TRACKER_MAX-1:0]               sn_comp_expected;
+  logic  [TRACKER_MAX-1:0]               sn_notice_expected;
 
-  // RXDAT CHECK
-  // A write-data beat is taken only from the requester of a live entry that has sent its DBID
-  // response and still misses data. Anything else is logged and dropped.
-  logic                                 rxdat_data_opcode;
-  logic [    ENTRY_W-1:0]               rxdat_entry;
-  logic                                 rxdat_in_range;
-  logic                                 rxdat_ok;
-  logic                                 rxdat_cancel;
+  // REQUESTER MESSAGES
+  logic                                  rxdat_ok;
+  logic  [    ENTRY_W-1:0]               rxdat_entry;
+  logic                                  rxdat_in_range;
+  logic                                  beat_valid_q;
+  logic  [    ENTRY_W-1:0]               beat_entry_q;
+  logic                                  beat_index_q;
+  logic                                  beat_cancel_q;
+  logic                                  beat_ack_q;
+  resp_e                                 beat_resp_q;
+  logic                                  ack_ok;
+  logic                                  ack_is_direct;
+  logic  [    ENTRY_W-1:0]               ack_entry;
+  logic  [TRACKER_MAX-1:0]               ack_onehot_q;
 
-  assign rxdat_data_opcode = rxdat_flit.opcode inside {NON_COPY_BACK_WR_DATA, COPY_BACK_WR_DATA,
-                                                       WRITE_DATA_CANCEL, NCB_WR_DATA_COMP_ACK};
-  assign rxdat_entry = rxdat_flit.txn_id[ENTRY_W-1:0];
-  assign rxdat_in_range = int'(rxdat_flit.txn_id) < Depth;
-  assign rxdat_ok          = rxdat_valid && rxdat_data_opcode && rxdat_in_range
-      && data_allowed[rxdat_entry] && entry_info[rxdat_entry].src_id == rxdat_flit.src_id;
-  assign rxdat_cancel = rxdat_flit.opcode == WRITE_DATA_CANCEL;
-
-  logic                beat_valid_q;
-  logic  [ENTRY_W-1:0] beat_entry_q;
-  logic                beat_index_q;
-  logic                beat_cancel_q;
-  logic                beat_ack_q;
-  resp_e               beat_resp_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_valid_q <= 1'b0;
-    end else begin
-      beat_valid_q <= rxdat_ok;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rxdat_ok) begin
-      beat_entry_q <= rxdat_entry;
-      beat_index_q <= rxdat_flit.beat;
-      beat_cancel_q <= rxdat_cancel;
-      beat_ack_q <= rxdat_flit.opcode == NCB_WR_DATA_COMP_ACK;
-      beat_resp_q <= rxdat_flit.resp;
-    end
-  end
-
-  // The buffer write goes out in the cycle of the beat, because the snoop engine shares the
-  // buffer port and registers both writers in that one slot. Data that an RN sends with an error
-  // RespErr is poisoned in every word of the beat.
-  always_comb begin
-    dbuf_write_valid = rxdat_ok && !rxdat_cancel;
-    dbuf_write = '0;
-    dbuf_write.line = DBUF_LINE_W'(rxdat_entry);
-    dbuf_write.beat = rxdat_flit.beat;
-    dbuf_write.source = DBUF_SRC_OWN;
-    dbuf_write.check_parity = 1'b1;
-    dbuf_write.byte_enable = rxdat_flit.byte_enable;
-    dbuf_write.poison       = rxdat_flit.poison
-        | {WORDS_PER_BEAT{rxdat_flit.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}}};
-    dbuf_write.parity = rxdat_flit.parity;
-    dbuf_write.tag = rxdat_flit.tag;
-    dbuf_write.data = rxdat_flit.data;
-  end
-
-  // RXRSP CHECK
-  // A CompAck below TxnID 64 names the entry. One at 64 or above follows direct CompData and
-  // carries the SN TxnID, which is looked up among the entries waiting for such a CompAck.
-  logic                   ack_is_direct;
-  logic [    ENTRY_W-1:0] ack_entry;
-  logic [TRACKER_MAX-1:0] ack_direct_match;
-  logic [TRACKER_MAX-1:0] ack_onehot;
-  logic                   ack_ok;
-
-  assign ack_is_direct = rxrsp_flit.txn_id >= TXN_ID_W'(TRACKER_MAX);
-  assign ack_entry     = rxrsp_flit.txn_id[ENTRY_W-1:0];
-
-  always_comb begin
-    for (int e = 0; e < TRACKER_MAX; e++) begin
-      ack_direct_match[e] = direct_ack_allowed[e] && entry_sn_txn_id[e] == rxrsp_flit.txn_id
-          && entry_info[e].src_id == rxrsp_flit.src_id;
-    end
-    ack_onehot = '0;
-    if (ack_is_direct) begin
-      ack_onehot = ack_direct_match;
-    end else if (int'(rxrsp_flit.txn_id) < Depth && ack_allowed[ack_entry]
-                 && entry_info[ack_entry].src_id == rxrsp_flit.src_id) begin
-      ack_onehot[ack_entry] = 1'b1;
-    end
-  end
-
-  assign ack_ok = rxrsp_valid && rxrsp_flit.opcode == COMP_ACK && ack_onehot != '0;
-
-  logic [TRACKER_MAX-1:0] ack_onehot_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ack_onehot_q <= '0;
-    end else begin
-      ack_onehot_q <= ack_ok ? ack_onehot : '0;
-    end
-  end
+  jun_wflow_rx #(
+      .CFG         (CFG),
+      .req_info_t  (req_info_t),
+      .rsp_flit_t  (rsp_flit_t),
+      .dat_flit_t  (dat_flit_t),
+      .dbuf_write_t(dbuf_write_t)
+  ) u_rx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .entry_info        (entry_info),
+      .data_allowed      (data_allowed),
+      .ack_allowed       (ack_allowed),
+      .direct_ack_allowed(direct_ack_allowed),
+      .entry_sn_txn_id   (entry_sn_txn_id),
+      .rxdat_valid       (rxdat_valid),
+      .rxdat_flit        (rxdat_flit),
+      .rxdat_ok          (rxdat_ok),
+      .rxdat_entry       (rxdat_entry),
+      .rxdat_in_range    (rxdat_in_range),
+      .dbuf_write_valid  (dbuf_write_valid),
+      .dbuf_write        (dbuf_write),
+      .beat_valid        (beat_valid_q),
+      .beat_entry        (beat_entry_q),
+      .beat_index        (beat_index_q),
+      .beat_cancel       (beat_cancel_q),
+      .beat_with_ack     (beat_ack_q),
+      .beat_resp         (beat_resp_q),
+      .rxrsp_valid       (rxrsp_valid),
+      .rxrsp_flit        (rxrsp_flit),
+      .ack_ok            (ack_ok),
+      .ack_is_direct     (ack_is_direct),
+      .ack_entry         (ack_entry),
+      .ack_taken         (ack_onehot_q)
+  );
 
   // SN EVENTS
   logic [TRACKER_MAX-1:0] sn_comp_hit;
   logic [TRACKER_MAX-1:0] sn_notice_hit;
   logic [TRACKER_MAX-1:0] sn_read_hit;
   logic [TRACKER_MAX-1:0] sn_write_read_hit;
-
 
   always_comb begin
     for (int e = 0; e < TRACKER_MAX; e++) begin
@@ -779,10 +730,6 @@ module jun_wflow
   a_one_observed :
   assert property ($onehot0(entry_observed | entry_dbid_ord_sent))
   else $error("jun_wflow: several responses granted at once");
-
-  a_direct_ack_unique :
-  assert property (rxrsp_valid && ack_is_direct |-> $onehot0(ack_direct_match))
-  else $error("jun_wflow: direct CompAck TxnID %h matches several entries", rxrsp_flit.txn_id);
 
   a_release_one :
   assert property (release_valid |-> !$past(release_valid) || $past(release_entry) != release_entry)
