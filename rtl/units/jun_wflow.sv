@@ -140,39 +140,10 @@ module jun_wflow
 );
 
   localparam int unsigned Depth = CFG.tracker_depth;
-  localparam int unsigned Victims = CFG.sf_victim_depth;
   localparam int unsigned Requesters = TRACKER_MAX + SF_VICTIM_MAX;
   localparam int unsigned RequesterWidth = $clog2(Requesters);
   localparam logic [NODE_ID_W-1:0] HnNodeId = NODE_ID_W'(CFG.hn_node_id);
-  localparam logic [NODE_ID_W-1:0] SnNodeId = NODE_ID_W'(CFG.sn_node_id);
   localparam logic [SIZE_W-1:0] LineSize = SIZE_W'(LINE_OFFSET_W);
-
-  localparam int unsigned SlotRxrsp = 0;
-  localparam int unsigned SlotRxdat = 1;
-  localparam int unsigned SlotSn = 2;
-  localparam int unsigned SlotPass = 3;
-  localparam int unsigned SlotData = 4;
-
-  function automatic logic [ENTRY_W-1:0] encode_entry(input logic [TRACKER_MAX-1:0] onehot);
-    logic [ENTRY_W-1:0] index;
-    index = '0;
-    for (int e = 0; e < TRACKER_MAX; e++) begin
-      if (onehot[e]) index |= ENTRY_W'(e);
-    end
-    return index;
-  endfunction
-
-  function automatic err_report_t protocol_error(
-      input rx_channel_e channel, input proto_reason_e reason, input logic [TXN_ID_W-1:0] txn_id,
-      input logic [NODE_ID_W-1:0] source, input logic [LINE_ADDR_W-1:0] line);
-    err_report_t report;
-    report.err_type = ERR_PROTOCOL;
-    report.severity = SEV_INFO;
-    report.addr     = {line, LINE_OFFSET_W'(0)};
-    report.source   = source;
-    report.syndrome = {channel, reason, txn_id};
-    return report;
-  endfunction
 
   // PASS RESULT REGISTER
   logic                       result_valid_q;
@@ -197,122 +168,70 @@ module jun_wflow
   end
 
   // ENTRY FLAGS
-  logic [TRACKER_MAX-1:0]               data_allowed;
-  logic [TRACKER_MAX-1:0]               ack_allowed;
-  logic [TRACKER_MAX-1:0]               direct_ack_allowed;
-  logic [TRACKER_MAX-1:0][TXN_ID_W-1:0] entry_sn_txn_id;
-  logic [TRACKER_MAX-1:0]               sn_comp_expected;
-  logic [TRACKER_MAX-1:0]               sn_notice_expected;
-  logic [TRACKER_MAX-1:0]               sn_abort_hit;
-  logic [TRACKER_MAX-1:0]               entry_sn_read_wait;
+  logic  [TRACKER_MAX-1:0]               data_allowed;
+  logic  [TRACKER_MAX-1:0]               ack_allowed;
+  logic  [TRACKER_MAX-1:0]               direct_ack_allowed;
+  logic  [TRACKER_MAX-1:0][TXN_ID_W-1:0] entry_sn_txn_id;
+  logic  [TRACKER_MAX-1:0]               sn_comp_expected;
+  logic  [TRACKER_MAX-1:0]               sn_notice_expected;
+  logic  [TRACKER_MAX-1:0]               sn_abort_hit;
+  logic  [TRACKER_MAX-1:0]               entry_sn_read_wait;
 
-  // RXDAT CHECK
-  // A write-data beat is taken only from the requester of a live entry that has sent its DBID
-  // response and still misses data. Anything else is logged and dropped.
-  logic                                 rxdat_data_opcode;
-  logic [    ENTRY_W-1:0]               rxdat_entry;
-  logic                                 rxdat_in_range;
-  logic                                 rxdat_ok;
-  logic                                 rxdat_cancel;
+  // REQUESTER MESSAGES
+  logic                                  rxdat_ok;
+  logic  [    ENTRY_W-1:0]               rxdat_entry;
+  logic                                  rxdat_in_range;
+  logic                                  beat_valid_q;
+  logic  [    ENTRY_W-1:0]               beat_entry_q;
+  logic                                  beat_index_q;
+  logic                                  beat_cancel_q;
+  logic                                  beat_ack_q;
+  resp_e                                 beat_resp_q;
+  logic                                  ack_ok;
+  logic                                  ack_is_direct;
+  logic  [    ENTRY_W-1:0]               ack_entry;
+  logic  [TRACKER_MAX-1:0]               ack_onehot_q;
 
-  assign rxdat_data_opcode = rxdat_flit.opcode inside {NON_COPY_BACK_WR_DATA, COPY_BACK_WR_DATA,
-                                                       WRITE_DATA_CANCEL, NCB_WR_DATA_COMP_ACK};
-  assign rxdat_entry = rxdat_flit.txn_id[ENTRY_W-1:0];
-  assign rxdat_in_range = int'(rxdat_flit.txn_id) < Depth;
-  assign rxdat_ok          = rxdat_valid && rxdat_data_opcode && rxdat_in_range
-      && data_allowed[rxdat_entry] && entry_info[rxdat_entry].src_id == rxdat_flit.src_id;
-  assign rxdat_cancel = rxdat_flit.opcode == WRITE_DATA_CANCEL;
-
-  logic                beat_valid_q;
-  logic  [ENTRY_W-1:0] beat_entry_q;
-  logic                beat_index_q;
-  logic                beat_cancel_q;
-  logic                beat_ack_q;
-  resp_e               beat_resp_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_valid_q <= 1'b0;
-    end else begin
-      beat_valid_q <= rxdat_ok;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rxdat_ok) begin
-      beat_entry_q <= rxdat_entry;
-      beat_index_q <= rxdat_flit.beat;
-      beat_cancel_q <= rxdat_cancel;
-      beat_ack_q <= rxdat_flit.opcode == NCB_WR_DATA_COMP_ACK;
-      beat_resp_q <= rxdat_flit.resp;
-    end
-  end
-
-  // The buffer write goes out in the cycle of the beat, because the snoop engine shares the
-  // buffer port and registers both writers in that one slot. Data that an RN sends with an error
-  // RespErr is poisoned in every word of the beat.
-  always_comb begin
-    dbuf_write_valid = rxdat_ok && !rxdat_cancel;
-    dbuf_write = '0;
-    dbuf_write.line = DBUF_LINE_W'(rxdat_entry);
-    dbuf_write.beat = rxdat_flit.beat;
-    dbuf_write.source = DBUF_SRC_OWN;
-    dbuf_write.check_parity = 1'b1;
-    dbuf_write.byte_enable = rxdat_flit.byte_enable;
-    dbuf_write.poison       = rxdat_flit.poison
-        | {WORDS_PER_BEAT{rxdat_flit.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}}};
-    dbuf_write.parity = rxdat_flit.parity;
-    dbuf_write.tag = rxdat_flit.tag;
-    dbuf_write.data = rxdat_flit.data;
-  end
-
-  // RXRSP CHECK
-  // A CompAck below TxnID 64 names the entry. One at 64 or above follows direct CompData and
-  // carries the SN TxnID, which is looked up among the entries waiting for such a CompAck.
-  logic                   ack_is_direct;
-  logic [    ENTRY_W-1:0] ack_entry;
-  logic [TRACKER_MAX-1:0] ack_direct_match;
-  logic [TRACKER_MAX-1:0] ack_onehot;
-  logic                   ack_ok;
-
-  assign ack_is_direct = rxrsp_flit.txn_id >= TXN_ID_W'(TRACKER_MAX);
-  assign ack_entry     = rxrsp_flit.txn_id[ENTRY_W-1:0];
-
-  always_comb begin
-    for (int e = 0; e < TRACKER_MAX; e++) begin
-      ack_direct_match[e] = direct_ack_allowed[e] && entry_sn_txn_id[e] == rxrsp_flit.txn_id
-          && entry_info[e].src_id == rxrsp_flit.src_id;
-    end
-    ack_onehot = '0;
-    if (ack_is_direct) begin
-      ack_onehot = ack_direct_match;
-    end else if (int'(rxrsp_flit.txn_id) < Depth && ack_allowed[ack_entry]
-                 && entry_info[ack_entry].src_id == rxrsp_flit.src_id) begin
-      ack_onehot[ack_entry] = 1'b1;
-    end
-  end
-
-  assign ack_ok = rxrsp_valid && rxrsp_flit.opcode == COMP_ACK && ack_onehot != '0;
-
-  logic [TRACKER_MAX-1:0] ack_onehot_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ack_onehot_q <= '0;
-    end else begin
-      ack_onehot_q <= ack_ok ? ack_onehot : '0;
-    end
-  end
+  jun_wflow_rx #(
+      .CFG         (CFG),
+      .req_info_t  (req_info_t),
+      .rsp_flit_t  (rsp_flit_t),
+      .dat_flit_t  (dat_flit_t),
+      .dbuf_write_t(dbuf_write_t)
+  ) u_rx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .entry_info        (entry_info),
+      .data_allowed      (data_allowed),
+      .ack_allowed       (ack_allowed),
+      .direct_ack_allowed(direct_ack_allowed),
+      .entry_sn_txn_id   (entry_sn_txn_id),
+      .rxdat_valid       (rxdat_valid),
+      .rxdat_flit        (rxdat_flit),
+      .rxdat_ok          (rxdat_ok),
+      .rxdat_entry       (rxdat_entry),
+      .rxdat_in_range    (rxdat_in_range),
+      .dbuf_write_valid  (dbuf_write_valid),
+      .dbuf_write        (dbuf_write),
+      .beat_valid        (beat_valid_q),
+      .beat_entry        (beat_entry_q),
+      .beat_index        (beat_index_q),
+      .beat_cancel       (beat_cancel_q),
+      .beat_with_ack     (beat_ack_q),
+      .beat_resp         (beat_resp_q),
+      .rxrsp_valid       (rxrsp_valid),
+      .rxrsp_flit        (rxrsp_flit),
+      .ack_ok            (ack_ok),
+      .ack_is_direct     (ack_is_direct),
+      .ack_entry         (ack_entry),
+      .ack_taken         (ack_onehot_q)
+  );
 
   // SN EVENTS
   logic [TRACKER_MAX-1:0] sn_comp_hit;
   logic [TRACKER_MAX-1:0] sn_notice_hit;
   logic [TRACKER_MAX-1:0] sn_read_hit;
   logic [TRACKER_MAX-1:0] sn_write_read_hit;
-  logic                   sn_event_entry;
-  logic                   sn_event_expected;
-
-  assign sn_event_entry = sn_event_owner < DBUF_LINE_W'(TRACKER_MAX);
 
   always_comb begin
     for (int e = 0; e < TRACKER_MAX; e++) begin
@@ -595,6 +514,7 @@ module jun_wflow
           .sn_read_done          (sn_read_hit[e]),
           .sn_read_resp_err      (sn_read_done_resp_err),
           .sn_write_read         (sn_write_read_hit[e]),
+          .sn_done_resp_err      (sn_read_done_resp_err),
           .resperr_map           (resperr_map),
           .sn_abort              (sn_abort_hit[e]),
           .sn_abort_dbid_notice  (sn_abort_dbid_notice),
@@ -666,108 +586,46 @@ module jun_wflow
   end
 
   // VICTIM LINE MOVES
-  // Dirty data of a back-invalidated line is written into the SLC hit or downstream, and the
-  // victim-buffer entry is freed once that move is done. Partial data on a hit reads the SLC
-  // line under it first.
-  logic [SF_VICTIM_MAX-1:0]                  victim_active_q;
-  logic [SF_VICTIM_MAX-1:0]                  victim_merge_q;
-  logic [SF_VICTIM_MAX-1:0]                  victim_act_sn_q;
-  logic [SF_VICTIM_MAX-1:0]                  victim_act_slc_q;
-  logic [SF_VICTIM_MAX-1:0]                  victim_wait_q;
-  logic [SF_VICTIM_MAX-1:0]                  victim_wait_data_q;
-  logic [SF_VICTIM_MAX-1:0][LINE_ADDR_W-1:0] victim_line_q;
-  logic [SF_VICTIM_MAX-1:0][  SLC_SET_W-1:0] victim_set_q;
-  logic [SF_VICTIM_MAX-1:0][  SLC_WAY_W-1:0] victim_way_q;
-  logic [SF_VICTIM_MAX-1:0]                  victim_done;
-  logic [SF_VICTIM_MAX-1:0]                  victim_pick;
-  logic [SF_VICTIM_MAX-1:0]                  victim_sn_comp;
-  logic [SF_VICTIM_MAX-1:0]                  victim_sn_read;
+  logic [SF_VICTIM_MAX-1:0]                  victim_sn_accept;
+  logic [SF_VICTIM_MAX-1:0]                  victim_slc_accept;
+  logic [SF_VICTIM_MAX-1:0]                  victim_slc_merge;
+  logic [SF_VICTIM_MAX-1:0][LINE_ADDR_W-1:0] victim_line;
+  logic [SF_VICTIM_MAX-1:0][  SLC_SET_W-1:0] victim_set;
+  logic [SF_VICTIM_MAX-1:0][  SLC_WAY_W-1:0] victim_way;
 
-  always_comb begin
-    for (int k = 0; k < SF_VICTIM_MAX; k++) begin
-      victim_done[k] = victim_active_q[k] && !victim_act_sn_q[k] && !victim_act_slc_q[k]
-          && !victim_wait_q[k] && !victim_wait_data_q[k];
-      victim_sn_comp[k] = sn_event_valid && sn_event_kind == SN_EVENT_COMP
-          && sn_event_owner == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
-      victim_sn_read[k] = sn_write_read_valid
-          && sn_write_read_owner == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
-    end
-    victim_pick = victim_done & (~victim_done + 1'b1);
-  end
+  assign victim_sn_accept  = sn_take ? sn_grant[Requesters-1:TRACKER_MAX] : '0;
+  assign victim_slc_accept = slc_take ? slc_grant[Requesters-1:TRACKER_MAX] : '0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      victim_active_q    <= '0;
-      victim_merge_q     <= '0;
-      victim_act_sn_q    <= '0;
-      victim_act_slc_q   <= '0;
-      victim_wait_q      <= '0;
-      victim_wait_data_q <= '0;
-    end else begin
-      for (int k = 0; k < SF_VICTIM_MAX; k++) begin
-        if (result_valid_q && result_q.kind == PASS_SF_VICTIM
-            && result_q.owner == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k)) begin
-          victim_active_q[k]  <= 1'b1;
-          victim_merge_q[k]   <= result_q.place == PLACE_SLC_MERGE;
-          victim_act_slc_q[k] <= result_q.place inside {PLACE_SLC, PLACE_SLC_MERGE};
-          victim_act_sn_q[k]  <= result_q.place == PLACE_DOWN;
-        end
-        if (sn_take && sn_grant[TRACKER_MAX+k]) begin
-          victim_act_sn_q[k]    <= 1'b0;
-          victim_wait_q[k]      <= 1'b1;
-          victim_wait_data_q[k] <= 1'b1;
-        end
-        if (slc_take && slc_grant[TRACKER_MAX+k]) begin
-          victim_act_slc_q[k] <= 1'b0;
-          victim_wait_q[k]    <= 1'b1;
-        end
-        if (victim_sn_comp[k] || slc_done_hit[TRACKER_MAX+k]) victim_wait_q[k] <= 1'b0;
-        if (sn_abort_valid && sn_abort_owner == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k)) begin
-          victim_wait_q[k] <= 1'b0;
-        end
-        if (slc_done_hit[TRACKER_MAX+k] && victim_merge_q[k]) begin
-          victim_merge_q[k]   <= 1'b0;
-          victim_act_slc_q[k] <= 1'b1;
-        end
-        if (victim_sn_read[k]) victim_wait_data_q[k] <= 1'b0;
-        if (victim_pick[k]) victim_active_q[k] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < SF_VICTIM_MAX; k++) begin
-      if (result_valid_q && result_q.kind == PASS_SF_VICTIM
-          && result_q.owner == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k)) begin
-        victim_line_q[k] <= result_q.line_addr;
-        victim_set_q[k]  <= result_q.slc_set;
-        victim_way_q[k]  <= result_q.slc_way;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < SF_VICTIM_MAX; k++) begin
-      victim_sn_wants[k]  = victim_act_sn_q[k] && k < Victims;
-      victim_slc_wants[k] = victim_act_slc_q[k] && k < Victims;
-    end
-  end
+  jun_wflow_victim #(
+      .CFG          (CFG),
+      .pass_result_t(pass_result_t)
+  ) u_victim (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .result_valid       (result_valid_q),
+      .result             (result_q),
+      .sn_wants           (victim_sn_wants),
+      .slc_wants          (victim_slc_wants),
+      .slc_merge          (victim_slc_merge),
+      .line               (victim_line),
+      .slc_set            (victim_set),
+      .slc_way            (victim_way),
+      .sn_accept          (victim_sn_accept),
+      .slc_accept         (victim_slc_accept),
+      .slc_done           (slc_done_hit[Requesters-1:TRACKER_MAX]),
+      .sn_event_valid     (sn_event_valid),
+      .sn_event_kind      (sn_event_kind),
+      .sn_event_owner     (sn_event_owner),
+      .sn_write_read_valid(sn_write_read_valid),
+      .sn_write_read_owner(sn_write_read_owner),
+      .sn_abort_valid     (sn_abort_valid),
+      .sn_abort_owner     (sn_abort_owner),
+      .release_valid      (victim_release_valid),
+      .release_index      (victim_release_index)
+  );
 
   assign sn_wants  = {victim_sn_wants, entry_sn_wants};
   assign slc_wants = {victim_slc_wants, entry_slc_wants};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      victim_release_valid <= 1'b0;
-      victim_release_index <= '0;
-    end else begin
-      victim_release_valid <= victim_pick != '0;
-      victim_release_index <= '0;
-      for (int k = 0; k < SF_VICTIM_MAX; k++) begin
-        if (victim_pick[k]) victim_release_index <= VictimIndexWidth'(k);
-      end
-    end
-  end
 
   // SN REQUEST
   // One-hot AND-OR select of the granted requester's fields
@@ -792,7 +650,7 @@ module jun_wflow
         sn_req.return_nid |= entry_sn_direct[e] ? entry_info[e].src_id : HnNodeId;
         sn_req.return_txn_id |= entry_sn_direct[e] ? entry_info[e].txn_id : '0;
         tag_match |= entry_info[e].tag_op == TAG_OP_MATCH && entry_sn_direct[e]
-            && entry_sn_opcode[e] != READ_NO_SNP;
+            && entry_sn_opcode[e] inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL, WRITE_NO_SNP_DEF};
       end
     end
     for (int k = 0; k < SF_VICTIM_MAX; k++) begin
@@ -800,7 +658,7 @@ module jun_wflow
         sn_req.owner |= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
         opcode |= dbuf_full[DBUF_SF_VICTIM_BASE+k] ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL;
         sn_req.size |= LineSize;
-        sn_req.addr |= {victim_line_q[k], LINE_OFFSET_W'(0)};
+        sn_req.addr |= {victim_line[k], LINE_OFFSET_W'(0)};
         sn_req.mem_attr.cacheable |= 1'b1;
         sn_req.return_nid |= HnNodeId;
       end
@@ -825,9 +683,9 @@ module jun_wflow
     end
     for (int k = 0; k < SF_VICTIM_MAX; k++) begin
       if (slc_grant[TRACKER_MAX+k]) begin
-        slc_req_write |= !victim_merge_q[k];
-        slc_req_set |= victim_set_q[k];
-        slc_req_way |= victim_way_q[k];
+        slc_req_write |= !victim_slc_merge[k];
+        slc_req_set |= victim_set[k];
+        slc_req_way |= victim_way[k];
         slc_req_line |= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
       end
     end
@@ -853,98 +711,39 @@ module jun_wflow
   end
 
   // ERROR REPORTS
-  logic          [ErrorSlots-1:0] error_d;
-  err_report_t                    report_d     [ErrorSlots];
-  logic                           sn_misfit;
-  logic                           fault_any;
-  logic          [   ENTRY_W-1:0] fault_entry;
-  proto_reason_e                  fault_reason;
-
-  always_comb begin
-    sn_event_expected = 1'b1;
-    if (sn_event_valid && sn_event_entry) begin
-      unique case (sn_event_kind)
-        SN_EVENT_COMP: sn_event_expected = sn_comp_expected[sn_event_owner[ENTRY_W-1:0]];
-        SN_EVENT_COMP_DATA: begin
-          sn_event_expected = sn_notice_expected[sn_event_owner[ENTRY_W-1:0]];
-        end
-        default: sn_event_expected = 1'b1;
-      endcase
-    end
-  end
-
-  assign sn_misfit   = sn_event_valid && sn_event_entry && !sn_event_expected;
-  assign fault_any   = entry_fault != '0;
-  assign fault_entry = encode_entry(entry_fault);
-
-  always_comb begin
-    fault_reason = PROTO_UNEXPECTED;
-    for (int e = 0; e < TRACKER_MAX; e++) begin
-      if (entry_fault[e]) fault_reason = entry_fault_reason[e];
-    end
-  end
-
-  always_comb begin
-    error_d[SlotRxrsp] = rxrsp_valid && !ack_ok;
-    report_d[SlotRxrsp] = protocol_error(
-      CHAN_RXRSP,
-      (ack_is_direct || int'(rxrsp_flit.txn_id) < Depth) ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID,
-      rxrsp_flit.txn_id,
-      rxrsp_flit.src_id,
-      ack_is_direct ? '0 : entry_info[ack_entry].addr[ADDR_W-1:LINE_OFFSET_W]
-    );
-
-    error_d[SlotRxdat] = rxdat_valid && !rxdat_ok;
-    report_d[SlotRxdat] = protocol_error(
-      CHAN_RXDAT,
-      rxdat_in_range ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID,
-      rxdat_flit.txn_id,
-      rxdat_flit.src_id,
-      rxdat_in_range ? entry_info[rxdat_entry].addr[ADDR_W-1:LINE_OFFSET_W] : '0
-    );
-
-    error_d[SlotSn] = sn_misfit;
-    report_d[SlotSn] = protocol_error(
-      CHAN_SN_RXRSP,
-      PROTO_UNEXPECTED,
-      TXN_ID_W'(sn_event_owner),
-      SnNodeId,
-      entry_info[sn_event_owner[ENTRY_W-1:0]].addr[ADDR_W-1:LINE_OFFSET_W]
-    );
-
-    error_d[SlotPass] = result_valid_q && result_q.kind == PASS_REQUEST
-        && (result_q.unsupported || result_q.field_error);
-    report_d[SlotPass] = protocol_error(
-      CHAN_RXREQ,
-      result_q.unsupported ? PROTO_ILLEGAL_OPCODE : PROTO_BAD_FIELD,
-      entry_info[result_q.owner[ENTRY_W-1:0]].txn_id,
-      entry_info[result_q.owner[ENTRY_W-1:0]].src_id,
-      result_q.line_addr
-    );
-
-    error_d[SlotData] = fault_any;
-    report_d[SlotData] = protocol_error(
-      CHAN_RXDAT,
-      fault_reason,
-      TXN_ID_W'(fault_entry),
-      entry_info[fault_entry].src_id,
-      entry_info[fault_entry].addr[ADDR_W-1:LINE_OFFSET_W]
-    );
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      error_valid <= '0;
-    end else begin
-      error_valid <= error_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < ErrorSlots; s++) begin
-      if (error_d[s]) error_report[s] <= report_d[s];
-    end
-  end
+  jun_wflow_errors #(
+      .CFG          (CFG),
+      .req_info_t   (req_info_t),
+      .err_report_t (err_report_t),
+      .pass_result_t(pass_result_t)
+  ) u_errors (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .entry_info        (entry_info),
+      .rxrsp_valid       (rxrsp_valid),
+      .ack_ok            (ack_ok),
+      .ack_is_direct     (ack_is_direct),
+      .ack_entry         (ack_entry),
+      .rxrsp_txn_id      (rxrsp_flit.txn_id),
+      .rxrsp_src_id      (rxrsp_flit.src_id),
+      .rxdat_valid       (rxdat_valid),
+      .rxdat_ok          (rxdat_ok),
+      .rxdat_in_range    (rxdat_in_range),
+      .rxdat_entry       (rxdat_entry),
+      .rxdat_txn_id      (rxdat_flit.txn_id),
+      .rxdat_src_id      (rxdat_flit.src_id),
+      .sn_event_valid    (sn_event_valid),
+      .sn_event_kind     (sn_event_kind),
+      .sn_event_owner    (sn_event_owner),
+      .sn_comp_expected  (sn_comp_expected),
+      .sn_notice_expected(sn_notice_expected),
+      .result_valid      (result_valid_q),
+      .result            (result_q),
+      .entry_fault       (entry_fault),
+      .entry_fault_reason(entry_fault_reason),
+      .error_valid       (error_valid),
+      .error_report      (error_report)
+  );
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -972,24 +771,9 @@ module jun_wflow
   ))
   else $error("jun_wflow: SLC request changed before it was taken");
 
-  a_one_data_fault :
-  assert property ($onehot0(entry_fault))
-  else $error("jun_wflow: data faults in several entries at once: %b", entry_fault);
-
   a_one_observed :
   assert property ($onehot0(entry_observed | entry_dbid_ord_sent))
   else $error("jun_wflow: several responses granted at once");
-
-  a_victim_result_known :
-  assert property (result_valid_q && result_q.kind == PASS_SF_VICTIM
-                   |-> result_q.owner >= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE)
-                   && result_q.owner < DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + Victims)
-                   && !victim_active_q[result_q.owner[VictimIndexWidth-1:0]])
-  else $error("jun_wflow: victim pass result for line %0d", result_q.owner);
-
-  a_direct_ack_unique :
-  assert property (rxrsp_valid && ack_is_direct |-> $onehot0(ack_direct_match))
-  else $error("jun_wflow: direct CompAck TxnID %h matches several entries", rxrsp_flit.txn_id);
 
   a_release_one :
   assert property (release_valid |-> !$past(release_valid) || $past(release_entry) != release_entry)

@@ -68,6 +68,7 @@ module jun_wflow_entry
     input  logic                       sn_read_done,
     input  resp_err_e                  sn_read_resp_err,
     input  logic                       sn_write_read,
+    input  resp_err_e                  sn_done_resp_err,
 
     // Error mapping and aborted SN waits
     input  resperr_map_t resperr_map,
@@ -112,171 +113,34 @@ module jun_wflow_entry
 );
 
   // STATE
-  typedef struct packed {
-    logic                 active;
-    resp_err_e            resp_err;
-    resp_err_e            sn_err;
-    logic                 owe_receipt;
-    logic                 owe_dbid;
-    logic                 owe_comp_dbid;
-    logic                 owe_comp;
-    logic                 owe_cmo;
-    logic                 owe_persist;
-    logic                 owe_data;
-    logic [2:0]           comp_resp;
-    resp_e                data_resp;
-    logic                 comp_after_sn;
-    logic                 ordered;
-    logic                 dbid_sent;
-    logic                 comp_sent;
-    logic                 data_sent;
-    logic                 expect_data;
-    logic [1:0]           beat_seen;
-    logic [1:0]           beat_cancel;
-    logic                 copy_back;
-    resp_e                copy_back_resp;
-    logic                 expect_ack;
-    logic                 ack_seen;
-    read_source_e         read_source;
-    logic                 read_in;
-    logic                 fill;
-    place_e               place;
-    logic                 placed;
-    logic                 allocated;
-    logic [SLC_SET_W-1:0] slc_set;
-    logic [SLC_WAY_W-1:0] slc_way;
-    req_opcode_e          sn_opcode;
-    logic                 sn_dwt;
-    logic                 sn_direct;
-    logic                 sn_sent;
-    logic [TXN_ID_W-1:0]  sn_txn_id;
-    logic                 act_sn;
-    logic                 act_slc;
-    logic                 act_slc_write;
-    logic                 act_second;
-    logic                 second_place;
-    logic                 second_in_flight;
-    logic                 wait_sn_comp;
-    logic                 wait_sn_read;
-    logic                 wait_direct;
-    logic                 wait_sn_data;
-    logic                 wait_slc;
-    logic                 wait_dat;
-    logic                 act_snoop;
-    logic                 wait_snoop;
-    snp_opcode_e          snoop_opcode;
-    logic [RN_MAX-1:0]    snoop_targets;
-    logic                 snoop_ret_to_src;
-    logic                 snoop_pass_dirty;
-    logic                 snoop_kept_full;   // whole line of dirty snoop data in the buffer
-    logic                 snoop_kept;        // dirty snoop data not yet placed
-    logic                 slc_poisoned;
-    logic                 second_placing;
-    logic                 place_after_undo;
-    logic                 sn_failed;         // SN error or aborted wait, so nothing is filled
-  } state_t;
-
-  state_t state_q;
-  state_t state_d;
-
-  function automatic resp_err_e worst(input resp_err_e a, input resp_err_e b);
-    return (a > b) ? a : b;
-  endfunction
+  flow_state_t state_q;
+  flow_state_t state_d;
 
   // RESPONSE CHOICE
-  // One response is offered at a time, the earliest the flow allows.
-  typedef enum logic [2:0] {
-    OFFER_DBID_ORD,
-    OFFER_RECEIPT,
-    OFFER_DBID,
-    OFFER_COMP_DBID,
-    OFFER_COMP,
-    OFFER_CMO,
-    OFFER_PERSIST
-  } offer_e;
+  logic        data_in;
+  offer_e      offer;
+  logic        offer_valid;
+  resp_err_e   home_err;
 
-  logic      ord_pending;
-  logic      data_in;
-  logic      comp_ready;
-  logic      cmo_ready;
-  logic      persist_ready;
-  offer_e    offer;
-  logic      offer_valid;
-  resp_err_e home_err;
-
-  // The tracker drops its DBIDRespOrd request a cycle after the grant reaches it.
-  assign ord_pending = dbid_ord_pending && !state_q.dbid_sent;
   assign data_in = state_q.beat_seen == 2'b11;
-  assign home_err = worst(state_q.resp_err, state_q.sn_err);
-  // WriteDataCancel frees Comp from the snoop, whose responses are still collected.
-  logic snoop_gate;
 
-  assign snoop_gate = state_q.wait_snoop && !(data_in && state_q.beat_cancel != 2'b00);
-  assign comp_ready    = !state_q.owe_dbid && !ord_pending && !state_q.comp_after_sn
-      && !snoop_gate && (!state_q.ordered || stream_pred_observed);
-  assign cmo_ready = state_q.comp_sent && (!state_q.expect_data || data_in);
-  assign persist_ready = state_q.comp_sent && !state_q.owe_cmo;
+  jun_wflow_offer u_offer (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flow                (flow),
+      .state               (state_q),
+      .dbid_ord_pending    (dbid_ord_pending),
+      .stream_pred_observed(stream_pred_observed),
+      .offer_valid         (offer_valid),
+      .offer               (offer),
+      .home_err            (home_err),
+      .poison_err          (resperr_map.poison),
+      .rsp_opcode          (rsp_opcode),
+      .rsp_resp_err        (rsp_resp_err),
+      .rsp_resp            (rsp_resp)
+  );
 
-  always_comb begin
-    offer_valid = 1'b1;
-    offer       = OFFER_DBID_ORD;
-    if (ord_pending) begin
-      offer = OFFER_DBID_ORD;
-    end else if (!state_q.active) begin
-      offer_valid = 1'b0;
-    end else if (state_q.owe_receipt) begin
-      offer = OFFER_RECEIPT;
-    end else if (state_q.owe_dbid) begin
-      offer = OFFER_DBID;
-    end else if (state_q.owe_comp_dbid && !state_q.wait_snoop) begin
-      offer = OFFER_COMP_DBID;
-    end else if (state_q.owe_comp && comp_ready) begin
-      offer = OFFER_COMP;
-    end else if (state_q.owe_cmo && cmo_ready) begin
-      offer = OFFER_CMO;
-    end else if (state_q.owe_persist && persist_ready) begin
-      offer = OFFER_PERSIST;
-    end else begin
-      offer_valid = 1'b0;
-    end
-  end
-
-  assign rsp_request = offer_valid;
-
-  always_comb begin
-    rsp_resp     = RESP_I;
-    rsp_resp_err = home_err;
-    unique case (offer)
-      OFFER_DBID_ORD: begin
-        rsp_opcode   = DBID_RESP_ORD;
-        rsp_resp_err = RESP_ERR_OK;
-      end
-      OFFER_RECEIPT: begin
-        rsp_opcode   = READ_RECEIPT;
-        rsp_resp_err = RESP_ERR_OK;
-      end
-      OFFER_DBID: begin
-        rsp_opcode   = DBID_RESP;
-        rsp_resp_err = state_q.resp_err;
-      end
-      OFFER_COMP_DBID: rsp_opcode = COMP_DBID_RESP;
-      OFFER_COMP: begin
-        rsp_opcode = COMP;
-        rsp_resp   = state_q.comp_resp;
-      end
-      // CompCMO and Persist are only sent for CMOs outside the built flows.
-      OFFER_CMO: begin
-        rsp_opcode   = COMP_CMO;
-        rsp_resp_err = RESP_ERR_NDERR;
-      end
-      OFFER_PERSIST: begin
-        rsp_opcode   = PERSIST;
-        rsp_resp_err = RESP_ERR_NDERR;
-      end
-      default: rsp_opcode = COMP;
-    endcase
-  end
-
+  assign rsp_request   = offer_valid;
   assign dbid_ord_sent = rsp_grant && offer == OFFER_DBID_ORD;
   assign observed      = rsp_grant && offer == OFFER_COMP && state_q.ordered;
 
@@ -286,7 +150,7 @@ module jun_wflow_entry
   assign read_ready = state_q.read_source == READ_NONE || state_q.read_in;
   assign dat_request = state_q.active && state_q.owe_data && read_ready;
   assign dat_resp = state_q.data_resp;
-  assign dat_resp_err = worst(home_err, line_poisoned ? resperr_map.poison : RESP_ERR_OK);
+  assign dat_resp_err = worse_resp_err(home_err, line_poisoned ? resperr_map.poison : RESP_ERR_OK);
 
   // REQUESTER MESSAGE CHECKS
   assign data_allowed = state_q.dbid_sent && !data_in
@@ -311,8 +175,8 @@ module jun_wflow_entry
   // RN WAITS
   // Each wait starts as the message it answers is granted and stops when the answer is in or the
   // entry is released. A second start restarts the timer, which only reports.
-  logic data_started;
-  logic ack_started;
+  logic       data_started;
+  logic       ack_started;
   logic [1:0] beats_after;
 
   assign beats_after = state_q.beat_seen | (beat_valid ? (2'b01 << beat_index) : 2'b00);
@@ -337,10 +201,10 @@ module jun_wflow_entry
   // ACTION REQUESTS
   logic down_partial;
 
-  assign down_partial = state_q.sn_opcode == WRITE_NO_SNP_FULL && !state_q.sn_dwt && !line_full;
+  assign down_partial = !state_q.sn_dwt && !line_full;
 
   assign sn_request = state_q.act_sn;
-  assign sn_opcode = down_partial ? WRITE_NO_SNP_PTL : state_q.sn_opcode;
+  assign sn_opcode = down_partial ? partial_form(state_q.sn_opcode) : state_q.sn_opcode;
   assign sn_dwt = state_q.sn_dwt;
   assign sn_direct = state_q.sn_direct;
   assign sn_comp_expected = state_q.wait_sn_comp;
@@ -366,7 +230,8 @@ module jun_wflow_entry
       && !state_q.wait_sn_comp && !state_q.wait_sn_read && !state_q.wait_direct
       && !state_q.wait_sn_data && !state_q.wait_slc && !state_q.wait_dat
       && !state_q.act_snoop && !state_q.wait_snoop && !state_q.snoop_kept
-      && !state_q.place_after_undo;
+      && !state_q.place_after_undo && !state_q.cmo_gather && !state_q.cmo_write_wait
+      && !state_q.cmo_alone_pending && !state_q.cmo_alone_wait;
 
   // PLACEMENT
   // Write data is placed once both beats and the snoop responses are in and any SLC line it
@@ -428,6 +293,24 @@ module jun_wflow_entry
     end
   end
 
+  // CMO TO MEMORY
+  // Once the snoops, the write data and any SLC read are in, the merged line goes down if it
+  // holds the requester's data or dirty data of Home, and the CMO follows alone after the
+  // write's completion. A cancelled write never uses the combined form.
+  logic cmo_own_data;
+  logic cmo_write;
+  logic cmo_go;
+  logic cmo_combine_now;
+
+  assign cmo_own_data = state_q.expect_data && !cancelled
+      && (!state_q.copy_back || state_q.copy_back_resp == RESP_UD_PD);
+  assign cmo_write = !state_q.cmo_skip
+      && (cmo_own_data || state_q.cmo_snoop_dirty || state_q.cmo_dirty_home);
+  assign cmo_go = state_q.active && state_q.cmo_gather && !state_q.act_snoop
+      && !state_q.wait_snoop && !state_q.act_slc && !state_q.wait_slc
+      && (state_q.expect_data ? data_in : (flow != FLOW_COPY_BACK || state_q.ack_seen));
+  assign cmo_combine_now = state_q.cmo_combined && !cancelled;
+
   // NEXT STATE
   // CompData comes from Home unless the read goes straight to memory, and with a snoop that is
   // only known once the responses are in.
@@ -481,6 +364,19 @@ module jun_wflow_entry
           state_d.snoop_targets    = result.snoop_targets;
           state_d.snoop_ret_to_src = result.snoop_ret_to_src;
           state_d.snoop_pass_dirty = result.snoop_pass_dirty;
+          state_d.cmo_down         = result.cmo_down;
+          state_d.cmo_gather       = result.cmo_gather;
+          state_d.cmo_combined     = result.cmo_combined;
+          state_d.cmo_opcode       = result.cmo_opcode;
+          state_d.cmo_slc_clean    = result.cmo_slc_clean;
+          state_d.cmo_dirty_home   = result.cmo_dirty_home;
+          state_d.cmo_skip         = result.cmo_skip;
+          state_d.cmo_poisoned     = result.cmo_poisoned;
+          state_d.cmo_write_wait   = result.cmo_write_now;
+          state_d.comp_wait_write  = result.comp_wait_write;
+          state_d.comp_wait_cmo    = result.comp_wait_cmo;
+          state_d.comp_persist     = result.comp_persist;
+          state_d.cmo_persist      = result.cmo_persist;
         end
         PASS_PLACE: begin
           state_d.second_in_flight = 1'b0;
@@ -513,15 +409,18 @@ module jun_wflow_entry
     if (snoop_done) begin
       state_d.wait_snoop      = 1'b0;
       state_d.snoop_kept_full = snoop_data && snoop_dirty && !snoop_partial;
-      state_d.snoop_kept      = snoop_dirty && !state_q.snoop_pass_dirty;
+      state_d.snoop_kept      = snoop_dirty && !state_q.snoop_pass_dirty && !state_q.cmo_gather;
+      state_d.cmo_snoop_dirty = snoop_dirty;
       if (state_q.read_source != READ_NONE) begin
         if (snoop_dirty && state_q.snoop_pass_dirty) state_d.data_resp = RESP_UD_PD;
-        if (snoop_poisoned) state_d.sn_err = worst(state_d.sn_err, resperr_map.poison);
+        if (snoop_poisoned) state_d.sn_err = worse_resp_err(state_d.sn_err, resperr_map.poison);
         if (snoop_data && !snoop_partial) begin
           state_d.read_in = 1'b1;
         end else if (state_q.read_source == READ_SLC) begin
           state_d.act_slc = 1'b1;
-          if (state_q.slc_poisoned) state_d.sn_err = worst(state_d.sn_err, resperr_map.poison);
+          if (state_q.slc_poisoned) begin
+            state_d.sn_err = worse_resp_err(state_d.sn_err, resperr_map.poison);
+          end
         end else if (snoop_data || state_q.read_source == READ_MEMORY) begin
           // Partial snoop data is merged over memory data, which then comes through Home.
           state_d.read_source = READ_MEMORY;
@@ -575,6 +474,36 @@ module jun_wflow_entry
       default: ;
     endcase
 
+    // CMO to memory
+    if (cmo_go) begin
+      state_d.cmo_gather = 1'b0;
+      if (cmo_write) begin
+        state_d.act_sn = 1'b1;
+        state_d.sn_dwt = 1'b0;
+        state_d.sn_direct = cmo_combine_now && state_q.cmo_opcode == CLEAN_SHARED_PERSIST_SEP;
+        state_d.sn_opcode = cmo_combine_now ? write_with_cmo(state_q.cmo_opcode, 1'b1) :
+            WRITE_NO_SNP_FULL;
+        state_d.cmo_combined = cmo_combine_now;
+        state_d.cmo_write_wait = 1'b1;
+        if (state_q.cmo_slc_clean && (cmo_own_data || state_q.cmo_snoop_dirty)) begin
+          state_d.act_slc       = 1'b1;
+          state_d.act_slc_write = 1'b1;
+        end
+      end else begin
+        state_d.write_down_done   = 1'b1;
+        state_d.cmo_down_done     = state_q.cmo_skip;
+        state_d.cmo_alone_pending = !state_q.cmo_skip;
+      end
+    end
+    if (state_q.cmo_alone_pending && !state_q.act_sn) begin
+      state_d.cmo_alone_pending = 1'b0;
+      state_d.cmo_alone_wait    = 1'b1;
+      state_d.act_sn            = 1'b1;
+      state_d.sn_dwt            = 1'b0;
+      state_d.sn_direct         = state_q.cmo_opcode == CLEAN_SHARED_PERSIST_SEP;
+      state_d.sn_opcode         = state_q.cmo_opcode;
+    end
+
     // Responses
     if (rsp_grant) begin
       unique case (offer)
@@ -626,38 +555,63 @@ module jun_wflow_entry
         state_d.wait_sn_data = !state_q.sn_dwt && state_q.sn_opcode != WRITE_NO_SNP_ZERO;
       end
     end
+    // A Comp that Home answers with data frees the requester's Comp only once the data has left.
     if (sn_comp_valid) begin
-      state_d.wait_sn_comp  = 1'b0;
-      state_d.comp_after_sn = 1'b0;
-      state_d.sn_err        = worst(state_d.sn_err, sn_mapped(sn_resp_err));
+      state_d.wait_sn_comp = 1'b0;
+      if (!state_q.wait_sn_data) state_d.comp_after_sn = 1'b0;
+      state_d.sn_err = worse_resp_err(state_d.sn_err, sn_mapped(sn_resp_err));
     end
     if (sn_notice_valid) state_d.wait_direct = 1'b0;
     if (sn_read_done) begin
       state_d.wait_sn_read = 1'b0;
       state_d.read_in      = 1'b1;
-      state_d.sn_err       = worst(state_d.sn_err, sn_mapped(sn_read_resp_err));
+      state_d.sn_err       = worse_resp_err(state_d.sn_err, sn_mapped(sn_read_resp_err));
       state_d.sn_failed    = state_d.sn_failed
           || sn_read_resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR};
     end
-    if (sn_write_read) state_d.wait_sn_data = 1'b0;
+    // The SN reports each request complete once all its messages are in and any write data has
+    // left, so a CompDBIDResp counts for the steps below only after the data.
+    if (sn_write_read) begin
+      state_d.wait_sn_data  = 1'b0;
+      state_d.comp_after_sn = 1'b0;
+      if (state_q.cmo_write_wait) begin
+        state_d.cmo_write_wait  = 1'b0;
+        state_d.write_down_done = 1'b1;
+        state_d.sn_err          = worse_resp_err(state_d.sn_err, sn_mapped(sn_done_resp_err));
+        if (state_q.cmo_combined) state_d.cmo_down_done = 1'b1;
+        else state_d.cmo_alone_pending = 1'b1;
+      end else if (state_q.cmo_alone_wait) begin
+        state_d.cmo_alone_wait = 1'b0;
+        state_d.cmo_down_done  = 1'b1;
+        state_d.sn_err         = worse_resp_err(state_d.sn_err, sn_mapped(sn_done_resp_err));
+      end
+    end
 
     // Aborted SN wait
     // Home sends what the SN still owed. A direct read gets CompData from Home, whose buffer line
     // reads as poisoned. A DWT write without a DBIDResp notice gets DBIDResp from Home, and its
-    // data is taken and dropped before Comp.
+    // data is taken and dropped before Comp. A CMO that waited on the aborted request is not sent
+    // alone afterwards, and its responses go with the error.
     if (sn_abort) begin
-      state_d.sn_failed     = 1'b1;
-      state_d.sn_err        = worst(state_d.sn_err, resperr_map.sn_timeout);
-      state_d.wait_sn_comp  = 1'b0;
-      state_d.wait_sn_data  = 1'b0;
-      state_d.comp_after_sn = 1'b0;
+      state_d.sn_failed         = 1'b1;
+      state_d.sn_err            = worse_resp_err(state_d.sn_err, resperr_map.sn_timeout);
+      state_d.wait_sn_comp      = 1'b0;
+      state_d.wait_sn_data      = 1'b0;
+      state_d.comp_after_sn     = 1'b0;
+      state_d.cmo_write_wait    = 1'b0;
+      state_d.cmo_alone_wait    = 1'b0;
+      state_d.cmo_alone_pending = 1'b0;
+      if (state_q.cmo_write_wait || state_q.cmo_alone_wait) begin
+        state_d.write_down_done = 1'b1;
+        state_d.cmo_down_done   = 1'b1;
+      end
       if (state_q.wait_sn_read) begin
         state_d.wait_sn_read = 1'b0;
         state_d.read_in      = 1'b1;
-        state_d.sn_err       = worst(state_d.sn_err, resperr_map.poison);
+        state_d.sn_err       = worse_resp_err(state_d.sn_err, resperr_map.poison);
       end
       if (state_q.wait_direct && !sn_abort_data_notice) begin
-        state_d.sn_err      = worst(state_d.sn_err, resperr_map.poison);
+        state_d.sn_err      = worse_resp_err(state_d.sn_err, resperr_map.poison);
         state_d.wait_direct = 1'b0;
         state_d.read_source = READ_MEMORY;
         state_d.sn_direct   = 1'b0;
@@ -665,7 +619,7 @@ module jun_wflow_entry
         state_d.owe_data    = 1'b1;
       end
       if (state_q.wait_sn_comp && state_q.sn_dwt && !sn_abort_dbid_notice) begin
-        state_d.resp_err      = worst(state_q.resp_err, resperr_map.sn_timeout);
+        state_d.resp_err      = worse_resp_err(state_q.resp_err, resperr_map.sn_timeout);
         state_d.owe_dbid      = 1'b1;
         state_d.expect_data   = 1'b1;
         state_d.place         = PLACE_DROP;
@@ -683,7 +637,7 @@ module jun_wflow_entry
       state_d.wait_slc = 1'b0;
       if (state_q.read_source == READ_SLC) state_d.read_in = 1'b1;
       if (slc_done_uncorrectable && state_q.read_source == READ_SLC) begin
-        state_d.sn_err = worst(state_d.sn_err, resperr_map.poison);
+        state_d.sn_err = worse_resp_err(state_d.sn_err, resperr_map.poison);
       end
     end
 
