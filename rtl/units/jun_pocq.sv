@@ -256,7 +256,6 @@ module jun_pocq #(
       .victim_line       (sf_victim_line),
       .direct_valid      (direct_valid),
       .direct_entry      (alloc_entry),
-      .direct_onehot     (free_first),
       .direct_line       (alloc_line),
       .request_pick      (request_pick),
       .direct_taken      (direct_taken),
@@ -279,44 +278,49 @@ module jun_pocq #(
   );
 
   // ENTRY UPDATE
+  // The ready vector is computed from the entries before allocation, so the accept decision
+  // of rxreq does not reach it. A new entry that is not loaded directly becomes ready one
+  // cycle after allocation.
+  entry_t [TRACKER_MAX-1:0] entry_kept;
+
   always_comb begin
     for (int e = 0; e < TRACKER_MAX; e++) begin
-      entry_d[e] = entry_q[e];
+      entry_kept[e] = entry_q[e];
 
       // Predecessor events, compared by index
       if (release_valid && release_entry == entry_q[e].line_pred) begin
-        entry_d[e].line_pred_valid = 1'b0;
+        entry_kept[e].line_pred_valid = 1'b0;
       end
       if (release_valid && release_entry == entry_q[e].stream_pred) begin
-        entry_d[e].stream_pred_valid = 1'b0;
+        entry_kept[e].stream_pred_valid = 1'b0;
       end
       if (request_done && !pass_done_replay && pass_done_entry == entry_q[e].stream_pred) begin
-        entry_d[e].stream_pred_passed = 1'b1;
+        entry_kept[e].stream_pred_passed = 1'b1;
       end
       if (observed_valid && observed_entry == entry_q[e].stream_pred) begin
-        entry_d[e].stream_pred_observed = 1'b1;
+        entry_kept[e].stream_pred_observed = 1'b1;
       end
-      if (observed_valid && observed_entry == ENTRY_W'(e)) entry_d[e].observed = 1'b1;
+      if (observed_valid && observed_entry == ENTRY_W'(e)) entry_kept[e].observed = 1'b1;
       if (dbid_ord_sent_valid && dbid_ord_sent_entry == ENTRY_W'(e)) begin
-        entry_d[e].dbid_ord_pending = 1'b0;
+        entry_kept[e].dbid_ord_pending = 1'b0;
       end
 
       // Buffer entries leaving
-      entry_d[e].wait_victim = entry_q[e].wait_victim & ~sf_victim_free;
-      entry_d[e].wait_evict  = entry_q[e].wait_evict & ~evict_free;
+      entry_kept[e].wait_victim = entry_q[e].wait_victim & ~sf_victim_free;
+      entry_kept[e].wait_evict  = entry_q[e].wait_evict & ~evict_free;
 
       // First pass outcome
       if (request_done && pass_done_entry == ENTRY_W'(e)) begin
         if (!pass_done_replay) begin
-          entry_d[e].phase = ENTRY_PASSED;
+          entry_kept[e].phase = ENTRY_PASSED;
         end else begin
-          entry_d[e].phase = ENTRY_WAITING;
+          entry_kept[e].phase = ENTRY_WAITING;
           // A buffer entry that leaves in this cycle, or has already left, is not waited on.
           if (pass_done_blocked && !pass_done_blocked_evict) begin
             for (int k = 0; k < VICTIM_DEPTH; k++) begin
               if (pass_done_blocked_index == BUFFER_INDEX_W'(k) && sf_victim_valid[k]
                   && !sf_victim_free[k]) begin
-                entry_d[e].wait_victim[k] = 1'b1;
+                entry_kept[e].wait_victim[k] = 1'b1;
               end
             end
           end
@@ -324,19 +328,25 @@ module jun_pocq #(
             for (int k = 0; k < EVICT_DEPTH; k++) begin
               if (pass_done_blocked_index == BUFFER_INDEX_W'(k) && evict_valid[k]
                   && !evict_free[k]) begin
-                entry_d[e].wait_evict[k] = 1'b1;
+                entry_kept[e].wait_evict[k] = 1'b1;
               end
             end
           end
         end
       end
 
-      if (request_pick[e]) entry_d[e].phase = ENTRY_IN_PASS;
+      if (request_pick[e]) entry_kept[e].phase = ENTRY_IN_PASS;
+      if (releasing[e]) entry_kept[e] = '0;
 
+      ready_d[e] = entry_kept[e].valid && entry_kept[e].phase == ENTRY_WAITING
+          && !entry_kept[e].line_pred_valid && entry_kept[e].wait_victim == '0
+          && entry_kept[e].wait_evict == '0
+          && (!entry_kept[e].stream_pred_valid || entry_kept[e].stream_pred_passed);
+
+      // Tails and the new entry
+      entry_d[e] = entry_kept[e];
       if (alloc_valid && line_link[e]) entry_d[e].line_tail = 1'b0;
       if (alloc_valid && stream_link[e]) entry_d[e].stream_tail = 1'b0;
-
-      if (releasing[e]) entry_d[e] = '0;
 
       // New entry
       if (alloc_valid && free_first[e]) begin
@@ -356,11 +366,6 @@ module jun_pocq #(
         entry_d[e].wait_victim = victim_match & ~sf_victim_free;
         entry_d[e].wait_evict = evict_match & ~evict_free;
       end
-
-      ready_d[e] = entry_d[e].valid && entry_d[e].phase == ENTRY_WAITING
-          && !entry_d[e].line_pred_valid && entry_d[e].wait_victim == '0
-          && entry_d[e].wait_evict == '0
-          && (!entry_d[e].stream_pred_valid || entry_d[e].stream_pred_passed);
     end
   end
 
@@ -479,7 +484,10 @@ module jun_pocq #(
   assert property (pass_done_valid && pass_done_blocked |-> pass_done_replay);
 
   a_pick_ready :
-  assert property ($onehot0(request_pick) && (direct_taken || (request_pick & ~ready_q) == '0));
+  assert property ($onehot0(request_pick) && (request_pick & ~ready_q) == '0);
+
+  a_direct_pick_fresh :
+  assert property (direct_taken |-> alloc_valid && (free_first & ready_q) == '0);
 
   a_second_after_pass :
   assert property ((second_pass_request & ~(valid_vec & passed_vec)) == '0);

@@ -20,10 +20,9 @@ module jun_pocq_pick #(
     // Newly allocated entry
     input logic                            direct_valid,
     input logic [    jun_pkg::ENTRY_W-1:0] direct_entry,
-    input logic [jun_pkg::TRACKER_MAX-1:0] direct_onehot,
     input logic [jun_pkg::LINE_ADDR_W-1:0] direct_line,
 
-    // Grants, all in the pick cycle
+    // Grants, all in the pick cycle (request_pick leaves out the direct load)
     output logic [          jun_pkg::TRACKER_MAX-1:0] request_pick,
     output logic                                      direct_taken,
     output logic                                      second_grant_valid,
@@ -309,8 +308,7 @@ module jun_pocq_pick #(
     pick_req.slc_set = pick_line[SLC_SET_W-1:0] & SLC_SET_MASK;
   end
 
-  assign request_pick = (arb_grant[TRACKER_MAX-1:0] & entry_ready)
-      | (direct_taken ? direct_onehot : '0);
+  assign request_pick = arb_grant[TRACKER_MAX-1:0] & entry_ready;
   assign second_grant_valid = granted_entry && !granted_first;
   assign second_grant_entry = granted_index;
   assign victim_grant_valid = arb_grant_valid && !granted_entry;
@@ -362,19 +360,36 @@ module jun_pocq_pick #(
   assign init_done = init_done_q;
 
   // COUNTERS
+  // The pick cycle's events are registered before they are counted, so that the direct load
+  // does not run into the counter carry chains. The counts trail the picks by a cycle.
+  logic                 count_pass_q;
+  logic                 count_idle_q;
+  logic                 count_stall_q;
   logic [COUNTER_W-1:0] pass_count_q;
   logic [COUNTER_W-1:0] idle_count_q;
   logic [COUNTER_W-1:0] hazard_stall_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      count_pass_q <= 1'b0;
+      count_idle_q <= 1'b0;
+      count_stall_q <= 1'b0;
+    end else begin
+      count_pass_q <= init_done_q && pick_valid;
+      count_idle_q <= init_done_q && !pick_valid;
+      count_stall_q <= init_done_q && !pick_valid && held_back;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       pass_count_q <= '0;
       idle_count_q <= '0;
       hazard_stall_count_q <= '0;
-    end else if (init_done_q) begin
-      if (pick_valid) pass_count_q <= pass_count_q + 1'b1;
-      else idle_count_q <= idle_count_q + 1'b1;
-      if (!pick_valid && held_back) hazard_stall_count_q <= hazard_stall_count_q + 1'b1;
+    end else begin
+      if (count_pass_q) pass_count_q <= pass_count_q + 1'b1;
+      if (count_idle_q) idle_count_q <= idle_count_q + 1'b1;
+      if (count_stall_q) hazard_stall_count_q <= hazard_stall_count_q + 1'b1;
     end
   end
 

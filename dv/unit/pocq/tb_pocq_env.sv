@@ -193,6 +193,9 @@ module tb_pocq_env #(
   longint model_passes;
   longint model_idle;
   longint model_stalls;
+  longint counted_passes;  // counts a cycle behind the picks
+  longint counted_idle;
+  longint counted_stalls;
   int direct_checks;
   int starving[DBUF_LINES_MAX];
   bit requesting[DBUF_LINES_MAX];
@@ -644,10 +647,10 @@ module tb_pocq_env #(
           "%0b", init_last_cycle >= 0 && cycle >= init_last_cycle + 4), $sformatf("%0b", init_done
           ));
     check(
-        longint'(pass_count) == model_passes && longint'(idle_count) == model_idle
-          && longint'(hazard_stall_count) == model_stalls,
+        longint'(pass_count) == counted_passes && longint'(idle_count) == counted_idle
+          && longint'(hazard_stall_count) == counted_stalls,
         "event counters", "pick history", $sformatf(
-        "%0d %0d %0d", model_passes, model_idle, model_stalls), $sformatf(
+        "%0d %0d %0d", counted_passes, counted_idle, counted_stalls), $sformatf(
         "%0d %0d %0d", pass_count, idle_count, hazard_stall_count));
   endfunction
 
@@ -733,6 +736,7 @@ module tb_pocq_env #(
     end
 
     // Allocation
+    model.end_fresh();
     if (alloc_valid) begin
       line_addr = longint'(alloc_req.req.addr[ADDR_W-1:LINE_OFFSET_W]);
       foreach (victim_block[k]) victim_block[k] = 0;
@@ -771,6 +775,9 @@ module tb_pocq_env #(
     mask_expected = 0;
     init_last_cycle = -1;
     model_passes = 0;
+    counted_passes = 0;
+    counted_idle = 0;
+    counted_stalls = 0;
     model_idle = 0;
     model_stalls = 0;
   endfunction
@@ -902,6 +909,9 @@ module tb_pocq_env #(
     // Sampled outputs of this cycle
     now = sample_pass();
     if (!first_after_reset) check_pick(now);
+    counted_passes = model_passes;
+    counted_idle = model_idle;
+    counted_stalls = model_stalls;
     if (last_init_done && !first_after_reset) begin
       if (now.valid) model_passes++;
       else begin

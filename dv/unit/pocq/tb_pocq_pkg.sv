@@ -84,6 +84,7 @@ package tb_pocq_pkg;
     int           qos_class   [MAX_ENTRIES];
     bit           ordered     [MAX_ENTRIES];
     model_phase_e phase       [MAX_ENTRIES];
+    bit           fresh       [MAX_ENTRIES];
     longint       accepted    [MAX_ENTRIES];
     bit           observed    [MAX_ENTRIES];
     bit           dbid_pending[MAX_ENTRIES];
@@ -120,6 +121,7 @@ package tb_pocq_pkg;
     function void clear_entry(int e);
       live[e] = 0;
       phase[e] = MODEL_WAITING;
+      fresh[e] = 0;
       observed[e] = 0;
       dbid_pending[e] = 0;
       ordered[e] = 0;
@@ -178,9 +180,14 @@ package tb_pocq_pkg;
       return 1;
     endfunction
 
+    // A new entry joins the ready vector one cycle after allocation
     function bit first_pass_ready(int e);
-      return live[e] && phase[e] == MODEL_WAITING && !older_on_line(e) && !blocked(e) &&
-          stream_passed(e);
+      return live[e] && !fresh[e] && phase[e] == MODEL_WAITING && !older_on_line(e)
+          && !blocked(e) && stream_passed(e);
+    endfunction
+
+    function void end_fresh();
+      foreach (fresh[e]) fresh[e] = 0;
     endfunction
 
     // Pick hazard against the passes ahead: ahead[0] is P0, ahead[1] P1 and ahead[2] P2 in
@@ -202,6 +209,7 @@ package tb_pocq_pkg;
                            bit victim_block[SF_VICTIM_MAX], bit evict_block[EVICT_MAX]);
       clear_entry(e);
       live[e] = 1;
+      fresh[e] = 1;
       line[e] = line_addr;
       src[e] = src_id;
       this.qos_class[e] = qos_class;
