@@ -673,7 +673,7 @@ module jun_pass
   assign pass_done_sf_held_valid = sf_cmd_write;
   assign pass_done_sf_set = p3_q.sf_set;
   assign pass_done_sf_way = sf_cmd_way;
-  assign pass_done_slc_held_valid = p3_live && !replay && kind != PASS_SF_VICTIM && slc_held;
+  assign pass_done_slc_held_valid = p3_live && !replay && slc_held;
   assign pass_done_slc_set = p3_q.slc_set;
   assign pass_done_slc_way = flow.slc_way;
 

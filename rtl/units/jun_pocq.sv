@@ -403,26 +403,36 @@ module jun_pocq #(
   assign record_valid = pass_done_valid && !pass_done_replay
       && pass_done_kind inside {PASS_REQUEST, PASS_UNDO, PASS_PLACE};
 
+  // An SF victim pass that writes its line into the SLC keeps that way until the buffer entry
+  // leaves, so that no allocation takes the way before the victim data is written.
+  logic victim_record_valid;
+
+  assign victim_record_valid = pass_done_valid && !pass_done_replay
+      && pass_done_kind == PASS_SF_VICTIM && pass_done_slc_held_valid;
+
   jun_pocq_held #(
       .CFG(CFG)
   ) u_held (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .record_valid    (record_valid),
-      .record_entry    (pass_done_entry),
-      .record_sf_valid (pass_done_sf_held_valid),
-      .record_sf_set   (pass_done_sf_set),
-      .record_sf_way   (pass_done_sf_way),
-      .record_slc_valid(pass_done_slc_held_valid),
-      .record_slc_set  (pass_done_slc_set),
-      .record_slc_way  (pass_done_slc_way),
-      .release_valid   (release_valid),
-      .release_entry   (release_entry),
-      .lookup_valid    (stage1_valid),
-      .lookup_sf_set   (stage1_sf_set),
-      .lookup_slc_set  (stage1_slc_set),
-      .sf_held_ways    (sf_held_ways),
-      .slc_held_ways   (slc_held_ways)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .record_valid       (record_valid),
+      .record_entry       (pass_done_entry),
+      .record_sf_valid    (pass_done_sf_held_valid),
+      .record_sf_set      (pass_done_sf_set),
+      .record_sf_way      (pass_done_sf_way),
+      .record_slc_valid   (pass_done_slc_held_valid),
+      .record_slc_set     (pass_done_slc_set),
+      .record_slc_way     (pass_done_slc_way),
+      .release_valid      (release_valid),
+      .release_entry      (release_entry),
+      .victim_record_valid(victim_record_valid),
+      .victim_record_index(stage3_owner[$clog2(SF_VICTIM_MAX)-1:0]),
+      .victim_free        (sf_victim_free),
+      .lookup_valid       (stage1_valid),
+      .lookup_sf_set      (stage1_sf_set),
+      .lookup_slc_set     (stage1_slc_set),
+      .sf_held_ways       (sf_held_ways),
+      .slc_held_ways      (slc_held_ways)
   );
 
   // OUTPUTS
@@ -488,6 +498,11 @@ module jun_pocq #(
 
   a_direct_pick_fresh :
   assert property (direct_taken |-> alloc_valid && (free_first & ready_q) == '0);
+
+  a_victim_record_at_p3 :
+  assert property (victim_record_valid |-> stage3_valid && stage3_kind == PASS_SF_VICTIM
+                   && stage3_owner >= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE)
+                   && stage3_owner < DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + VICTIM_DEPTH));
 
   a_second_after_pass :
   assert property ((second_pass_request & ~(valid_vec & passed_vec)) == '0);

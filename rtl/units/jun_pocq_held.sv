@@ -1,4 +1,4 @@
-// Held SF and SLC way records of the tracker entries, and the way masks for victim choice.
+// Held SF and SLC way records of the tracker and victim-buffer entries, and the way masks for victim choice.
 module jun_pocq_held #(
     parameter jun_pkg::jun_cfg_t CFG = jun_pkg::JUN_CFG_DEFAULT
 ) (
@@ -19,6 +19,11 @@ module jun_pocq_held #(
     input logic                        release_valid,
     input logic [jun_pkg::ENTRY_W-1:0] release_entry,
 
+    // SLC way of an SF victim-buffer line, held until the buffer entry leaves
+    input logic                                      victim_record_valid,
+    input logic [$clog2(jun_pkg::SF_VICTIM_MAX)-1:0] victim_record_index,
+    input logic [           CFG.sf_victim_depth-1:0] victim_free,
+
     // Pass in P1
     input logic                          lookup_valid,
     input logic [ jun_pkg::SF_SET_W-1:0] lookup_sf_set,
@@ -33,6 +38,8 @@ module jun_pocq_held #(
 
   localparam int unsigned SF_WAYS = CFG.sf_ways;
   localparam int unsigned SLC_WAYS = CFG.slc_ways;
+  localparam int unsigned VICTIM_DEPTH = CFG.sf_victim_depth;
+  localparam int unsigned VICTIM_W = $clog2(SF_VICTIM_MAX);
 
   // RECORDS
   logic [TRACKER_MAX-1:0] sf_valid_q;
@@ -71,6 +78,29 @@ module jun_pocq_held #(
     end
   end
 
+  // VICTIM-BUFFER RECORDS
+  logic [VICTIM_DEPTH-1:0] victim_valid_q;
+  logic [VICTIM_DEPTH-1:0][SLC_SET_W-1:0] victim_set_q;
+  logic [VICTIM_DEPTH-1:0][SLC_WAY_W-1:0] victim_way_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_valid_q <= '0;
+      victim_set_q   <= '0;
+      victim_way_q   <= '0;
+    end else begin
+      for (int k = 0; k < VICTIM_DEPTH; k++) begin
+        if (victim_free[k]) begin
+          victim_valid_q[k] <= 1'b0;
+        end else if (victim_record_valid && victim_record_index == VICTIM_W'(k)) begin
+          victim_valid_q[k] <= 1'b1;
+          victim_set_q[k]   <= record_slc_set;
+          victim_way_q[k]   <= record_slc_way;
+        end
+      end
+    end
+  end
+
   // P1 COMPARE
   logic [ SF_WAYS-1:0] sf_mask;
   logic [SLC_WAYS-1:0] slc_mask;
@@ -86,6 +116,14 @@ module jun_pocq_held #(
       end
       for (int w = 0; w < SLC_WAYS; w++) begin
         if (slc_valid_q[e] && slc_set_q[e] == lookup_slc_set && slc_way_q[e] == SLC_WAY_W'(w)) begin
+          slc_mask[w] = 1'b1;
+        end
+      end
+    end
+    for (int k = 0; k < VICTIM_DEPTH; k++) begin
+      for (int w = 0; w < SLC_WAYS; w++) begin
+        if (victim_valid_q[k] && victim_set_q[k] == lookup_slc_set
+            && victim_way_q[k] == SLC_WAY_W'(w)) begin
           slc_mask[w] = 1'b1;
         end
       end
@@ -113,6 +151,15 @@ module jun_pocq_held #(
   a_slc_way_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       record_valid && record_slc_valid |-> int'(record_slc_way) < SLC_WAYS);
+
+  a_victim_way_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      victim_record_valid |-> int'(record_slc_way) < SLC_WAYS
+                              && int'(victim_record_index) < VICTIM_DEPTH);
+
+  a_victim_record_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      victim_record_valid |-> !victim_valid_q[victim_record_index]);
 
   a_record_entry_exists :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -371,12 +371,12 @@ module jun_pocq_pick #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_pass_q <= 1'b0;
-      count_idle_q <= 1'b0;
+      count_pass_q  <= 1'b0;
+      count_idle_q  <= 1'b0;
       count_stall_q <= 1'b0;
     end else begin
-      count_pass_q <= init_done_q && pick_valid;
-      count_idle_q <= init_done_q && !pick_valid;
+      count_pass_q  <= init_done_q && pick_valid;
+      count_idle_q  <= init_done_q && !pick_valid;
       count_stall_q <= init_done_q && !pick_valid && held_back;
     end
   end

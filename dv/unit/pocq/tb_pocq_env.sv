@@ -692,6 +692,9 @@ module tb_pocq_env #(
         end
         PASS_SF_VICTIM: begin
           victim_pass[e-DBUF_SF_VICTIM_BASE] = pass_done_replay ? 1 : 3;
+          if (!pass_done_replay && pass_done_slc_held_valid)
+            model.record_victim_held(e - DBUF_SF_VICTIM_BASE, int'(pass_done_slc_set),
+                                     int'(pass_done_slc_way));
         end
         default: ;
       endcase
@@ -701,6 +704,7 @@ module tb_pocq_env #(
     for (int k = 0; k < VICTIMS; k++) begin
       if (sf_victim_free[k]) begin
         victim_live[k] = 0;
+        model.victim_held[k] = 0;
         for (int x = 0; x < DEPTH; x++) model.wait_victim[x][k] = 0;
       end
       if (victim_live[k]) victim_age[k]++;
