@@ -449,6 +449,7 @@ class jun_tests;
       "ordered_stream_set_fill": ordered_stream_set_fill();
       "silent_sn_after_dbid": silent_sn_after_dbid();
       "victim_write_fail": victim_write_fail();
+      "sf_victim_slc_meet": sf_victim_slc_meet();
       "sf_double_bit": sf_double_bit();
       "dbuf_bit_flip": needs_backdoor("write buffer bit flips");
       "persist_cancel_dirty_owner": persist_cancel_dirty_owner();
@@ -739,6 +740,37 @@ class jun_tests;
     env.drain();
     env.settings.sn_nderr_percent = 0;
     for (int way = 0; way < 20; way++) request(1, READ_ONCE, same_slc_set(way));
+  endtask
+
+  // Sixteen owners fill one SF set, and their read fills one SLC set (lines 4,096 apart). Reads
+  // of the first eight make their SLC copies the newest while they stay the oldest in the SF.
+  // Sixteen new owners then evict them from the SF, with slow CompAcks and snoop answers, so the
+  // dirty victims hit the SLC while the new owners' read fills hold or take the other ways.
+  task automatic sf_victim_slc_meet();
+    for (int index = 0; index < 16; index++)
+      make_dirty(index % cfg.rn_count, same_slc_set(index * 8));
+    env.drain();
+    for (int index = 0; index < 8; index++)
+      request((index + 8) % cfg.rn_count, READ_ONCE, same_slc_set(index * 8));
+    env.drain();
+    env.settings.rn_delay_max = 300;
+    fork
+      begin
+        for (int rn = 0; rn < 8; rn++)
+        fork
+          automatic int node = rn;
+          begin
+            make_dirty(node, same_slc_set((16 + node) * 8));
+            make_dirty(node, same_slc_set((24 + node) * 8));
+          end
+        join_none
+        wait fork;
+      end
+    join
+    env.drain();
+    env.settings.rn_delay_max = 8;
+    for (int index = 0; index < 32; index++)
+      request((index + 3) % cfg.rn_count, READ_ONCE, same_slc_set(index * 8));
   endtask
 
   // RANDOM
