@@ -1,4 +1,5 @@
 rtl/jun_pkg.sv
++incdir+rtl/common
 rtl/common/jun_rr_arb.sv
 rtl/common/jun_secded_enc.sv
 rtl/common/jun_secded_dec.sv
