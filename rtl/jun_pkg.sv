@@ -563,7 +563,8 @@ package jun_pkg;
     PASS_UNDO      = 3'd1,  // invalidate a way allocated for data that never came
     PASS_PLACE     = 3'd2,  // place unplanned or cancelled-write data
     PASS_SF_VICTIM = 3'd3,  // back-invalidation write-back of a victim-buffer line
-    PASS_INIT      = 3'd4   // init sweep write of one set
+    PASS_INIT      = 3'd4,  // init sweep write of one set
+    PASS_PUTBACK   = 3'd5   // return of a twice-failed eviction line to the SLC, poisoned
   } pass_kind_e;
 
   localparam int unsigned SF_SET_W = 12;

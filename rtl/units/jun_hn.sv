@@ -274,10 +274,12 @@ module jun_hn
   logic evict_done_valid;
   logic [EvictIndexWidth-1:0] evict_done_index;
   logic evict_done_error;
-  // No unit writes a twice-failed line back yet, so the request has no reader.
-  // verilator lint_off UNUSEDSIGNAL
   logic [CFG.evict_depth-1:0] putback_request;
-  // verilator lint_on UNUSEDSIGNAL
+  logic putback_grant_valid;
+  logic [EvictIndexWidth-1:0] putback_grant_index;
+  logic victim_read_putback;
+  logic putback_store_done_valid;
+  logic [DBUF_LINE_W-1:0] putback_store_done_buffer_line;
 
   logic tag_error_valid;
   // The tag unit reports one type only.
@@ -529,6 +531,9 @@ module jun_hn
       .evict_valid               (evict_valid),
       .evict_line                (evict_line),
       .evict_free                (evict_free),
+      .putback_request           (putback_request),
+      .putback_grant_valid       (putback_grant_valid),
+      .putback_grant_index       (putback_grant_index),
       .second_pass_request       (second_pass_request),
       .second_pass_kind          (second_pass_kind),
       .second_pass_grant_valid   (second_pass_grant_valid),
@@ -660,8 +665,11 @@ module jun_hn
       .sn_write_done_index       (evict_done_index),
       .sn_write_done_error       (evict_done_error),
       .putback_request           (putback_request),
-      .putback_done_valid        (1'b0),
-      .putback_done_index        ('0)
+      .putback_grant_valid       (putback_grant_valid),
+      .putback_grant_index       (putback_grant_index),
+      .data_read_putback         (victim_read_putback),
+      .data_putback_done_valid   (putback_store_done_valid),
+      .data_putback_done_buffer_line(putback_store_done_buffer_line)
   );
 
   // P3 DECISION
@@ -842,7 +850,7 @@ module jun_hn
   end
 
   assign slc_req_valid      = select_victim ? victim_read_valid : flow_slc_req_valid;
-  assign slc_req_write      = select_victim ? 1'b0 : flow_slc_req_write;
+  assign slc_req_write      = select_victim ? victim_read_putback : flow_slc_req_write;
   assign slc_req_set        = select_victim ? victim_read_set : flow_slc_req_set;
   assign slc_req_way        = select_victim ? victim_read_way : flow_slc_req_way;
   assign slc_req_line       = select_victim ? victim_read_buffer_line : flow_slc_req_line;
@@ -850,15 +858,41 @@ module jun_hn
   assign flow_slc_req_ready = slc_req_ready && !select_victim;
 
   always_comb begin
-    victim_read_done_valid       = 1'b0;
-    victim_read_done_buffer_line = '0;
+    victim_read_done_valid         = 1'b0;
+    victim_read_done_buffer_line   = '0;
+    putback_store_done_valid       = 1'b0;
+    putback_store_done_buffer_line = '0;
     for (int slot = 0; slot < SlcDoneSlots; slot++) begin
       if (slc_done_valid[slot] && !slc_done_write[slot]
           && slc_done_line[slot] >= DBUF_LINE_W'(DBUF_EVICT_BASE)) begin
         victim_read_done_valid       = 1'b1;
         victim_read_done_buffer_line = slc_done_line[slot];
       end
+      if (slc_done_valid[slot] && slc_done_write[slot]
+          && slc_done_line[slot] >= DBUF_LINE_W'(DBUF_EVICT_BASE)) begin
+        putback_store_done_valid       = 1'b1;
+        putback_store_done_buffer_line = slc_done_line[slot];
+      end
     end
+  end
+
+  // Eviction lines are written into the cache only by a put-back, whose words are all stored
+  // poisoned. The buffer answers a fetch two cycles after it is taken.
+  logic [1:0] putback_fetch_q;
+  dbuf_beat_t slc_store_data;
+
+  always_ff @(posedge clk or negedge sync_rst_n) begin
+    if (!sync_rst_n) begin
+      putback_fetch_q <= '0;
+    end else begin
+      putback_fetch_q <= {putback_fetch_q[0], slc_store_req_valid && slc_store_req_ready
+          && slc_store_req_line >= DBUF_LINE_W'(DBUF_EVICT_BASE)};
+    end
+  end
+
+  always_comb begin
+    slc_store_data = slc_store_rsp;
+    if (putback_fetch_q[1]) slc_store_data.poison = '1;
   end
 
   jun_slc_data #(
@@ -880,7 +914,7 @@ module jun_hn
       .store_req_line    (slc_store_req_line),
       .store_req_beat    (slc_store_req_beat),
       .store_rsp_valid   (slc_store_rsp_valid),
-      .store_rsp         (slc_store_rsp),
+      .store_rsp         (slc_store_data),
       .done_valid        (slc_done_valid),
       .done_line         (slc_done_line),
       .done_write        (slc_done_write),

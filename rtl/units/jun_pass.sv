@@ -347,6 +347,10 @@ module jun_pass
         want_alloc = p3_alloc_q.copy_back;
       end
     end
+    if (kind == PASS_PUTBACK) begin
+      want_alloc  = 1'b1;
+      alloc_state = SLC_POISONED;
+    end
   end
 
   // SLC VICTIM
@@ -559,6 +563,17 @@ module jun_pass
         end
       end
 
+      // A twice-failed eviction line takes a way as poisoned, and the eviction queue writes it
+      PASS_PUTBACK: begin
+        flow.expect_ack = 1'b0;
+        tag_action      = TAG_KEEP;
+        if (allocate) begin
+          flow.place     = PLACE_SLC;
+          flow.allocated = 1'b1;
+          tag_action     = TAG_ALLOCATE;
+        end
+      end
+
       default: begin
         flow.expect_ack = 1'b0;
         tag_action      = TAG_KEEP;
@@ -623,7 +638,7 @@ module jun_pass
   assign buffer_block = kind == PASS_REQUEST && (sf_victim_match || tag_evict_match);
   assign replay       = p3_live && (
       buffer_block || (kind == PASS_REQUEST && sf_replay)
-      || (kind inside {PASS_REQUEST, PASS_PLACE} && slc_replay)
+      || (kind inside {PASS_REQUEST, PASS_PLACE, PASS_PUTBACK} && slc_replay)
       || (kind inside {PASS_PLACE, PASS_SF_VICTIM} && tag_evict_match));
 
   // COMMANDS
@@ -678,7 +693,7 @@ module jun_pass
   assign pass_done_slc_way = flow.slc_way;
 
   // FLOW RESULT
-  assign result_valid = p3_live && !replay;
+  assign result_valid = p3_live && !replay && kind != PASS_PUTBACK;
   assign result = flow;
 
 `ifndef SYNTHESIS
@@ -688,7 +703,8 @@ module jun_pass
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n); a_owner_in_tracker :
-  assert property (p3_live && kind != PASS_SF_VICTIM |-> int'(p3_q.owner) < CFG.tracker_depth)
+  assert property (p3_live && !(kind inside {PASS_SF_VICTIM, PASS_PUTBACK})
+                   |-> int'(p3_q.owner) < CFG.tracker_depth)
   else $error("jun_pass: %s pass for entry %0d beyond the tracker", kind.name(), p3_q.owner);
 
   a_lookups_in_step :

@@ -49,6 +49,11 @@ module jun_pocq #(
     input logic [CFG.evict_depth-1:0][jun_pkg::LINE_ADDR_W-1:0] evict_line,
     input logic [CFG.evict_depth-1:0]                           evict_free,
 
+    // Put-back passes of the eviction queue
+    input  logic [           CFG.evict_depth-1:0] putback_request,
+    output logic                                  putback_grant_valid,
+    output logic [$clog2(jun_pkg::EVICT_MAX)-1:0] putback_grant_index,
+
     // Second passes from wflow
     input  logic                [jun_pkg::TRACKER_MAX-1:0] second_pass_request,
     input  jun_pkg::pass_kind_e [jun_pkg::TRACKER_MAX-1:0] second_pass_kind,
@@ -246,35 +251,39 @@ module jun_pocq #(
       .pass_req_t(pass_req_t),
       .COUNTER_W (COUNTER_W)
   ) u_pick (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .entry_ready       (ready_q),
-      .second_request    (second_request),
-      .second_kind       (second_pass_kind),
-      .entry_line        (entry_line),
-      .victim_request    (sf_victim_pass_request),
-      .victim_line       (sf_victim_line),
-      .direct_valid      (direct_valid),
-      .direct_entry      (alloc_entry),
-      .direct_line       (alloc_line),
-      .request_pick      (request_pick),
-      .direct_taken      (direct_taken),
-      .second_grant_valid(second_pass_grant_valid),
-      .second_grant_entry(second_pass_grant_entry),
-      .victim_grant_valid(sf_victim_pass_grant_valid),
-      .victim_grant_index(sf_victim_pass_grant_index),
-      .pass_valid        (pass_valid),
-      .pass_req          (pass_req),
-      .stage1_valid      (stage1_valid),
-      .stage1_sf_set     (stage1_sf_set),
-      .stage1_slc_set    (stage1_slc_set),
-      .stage3_valid      (stage3_valid),
-      .stage3_kind       (stage3_kind),
-      .stage3_owner      (stage3_owner),
-      .init_done         (init_done),
-      .pass_count        (pass_count),
-      .idle_count        (idle_count),
-      .hazard_stall_count(hazard_stall_count)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .entry_ready        (ready_q),
+      .second_request     (second_request),
+      .second_kind        (second_pass_kind),
+      .entry_line         (entry_line),
+      .victim_request     (sf_victim_pass_request),
+      .victim_line        (sf_victim_line),
+      .putback_request    (putback_request),
+      .putback_line       (evict_line),
+      .direct_valid       (direct_valid),
+      .direct_entry       (alloc_entry),
+      .direct_line        (alloc_line),
+      .request_pick       (request_pick),
+      .direct_taken       (direct_taken),
+      .second_grant_valid (second_pass_grant_valid),
+      .second_grant_entry (second_pass_grant_entry),
+      .victim_grant_valid (sf_victim_pass_grant_valid),
+      .victim_grant_index (sf_victim_pass_grant_index),
+      .putback_grant_valid(putback_grant_valid),
+      .putback_grant_index(putback_grant_index),
+      .pass_valid         (pass_valid),
+      .pass_req           (pass_req),
+      .stage1_valid       (stage1_valid),
+      .stage1_sf_set      (stage1_sf_set),
+      .stage1_slc_set     (stage1_slc_set),
+      .stage3_valid       (stage3_valid),
+      .stage3_kind        (stage3_kind),
+      .stage3_owner       (stage3_owner),
+      .init_done          (init_done),
+      .pass_count         (pass_count),
+      .idle_count         (idle_count),
+      .hazard_stall_count (hazard_stall_count)
   );
 
   // ENTRY UPDATE
@@ -403,36 +412,42 @@ module jun_pocq #(
   assign record_valid = pass_done_valid && !pass_done_replay
       && pass_done_kind inside {PASS_REQUEST, PASS_UNDO, PASS_PLACE};
 
-  // An SF victim pass that writes its line into the SLC keeps that way until the buffer entry
-  // leaves, so that no allocation takes the way before the victim data is written.
+  // An SF victim pass or a put-back pass that writes its line into the SLC keeps that way until
+  // the buffer entry leaves, so that no allocation takes the way before the data is written.
   logic victim_record_valid;
+  logic putback_record_valid;
 
   assign victim_record_valid = pass_done_valid && !pass_done_replay
       && pass_done_kind == PASS_SF_VICTIM && pass_done_slc_held_valid;
+  assign putback_record_valid = pass_done_valid && !pass_done_replay
+      && pass_done_kind == PASS_PUTBACK && pass_done_slc_held_valid;
 
   jun_pocq_held #(
       .CFG(CFG)
   ) u_held (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .record_valid       (record_valid),
-      .record_entry       (pass_done_entry),
-      .record_sf_valid    (pass_done_sf_held_valid),
-      .record_sf_set      (pass_done_sf_set),
-      .record_sf_way      (pass_done_sf_way),
-      .record_slc_valid   (pass_done_slc_held_valid),
-      .record_slc_set     (pass_done_slc_set),
-      .record_slc_way     (pass_done_slc_way),
-      .release_valid      (release_valid),
-      .release_entry      (release_entry),
-      .victim_record_valid(victim_record_valid),
-      .victim_record_index(stage3_owner[$clog2(SF_VICTIM_MAX)-1:0]),
-      .victim_free        (sf_victim_free),
-      .lookup_valid       (stage1_valid),
-      .lookup_sf_set      (stage1_sf_set),
-      .lookup_slc_set     (stage1_slc_set),
-      .sf_held_ways       (sf_held_ways),
-      .slc_held_ways      (slc_held_ways)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .record_valid        (record_valid),
+      .record_entry        (pass_done_entry),
+      .record_sf_valid     (pass_done_sf_held_valid),
+      .record_sf_set       (pass_done_sf_set),
+      .record_sf_way       (pass_done_sf_way),
+      .record_slc_valid    (pass_done_slc_held_valid),
+      .record_slc_set      (pass_done_slc_set),
+      .record_slc_way      (pass_done_slc_way),
+      .release_valid       (release_valid),
+      .release_entry       (release_entry),
+      .victim_record_valid (victim_record_valid),
+      .victim_record_index (stage3_owner[$clog2(SF_VICTIM_MAX)-1:0]),
+      .victim_free         (sf_victim_free),
+      .putback_record_valid(putback_record_valid),
+      .putback_record_index(stage3_owner[$clog2(EVICT_MAX)-1:0]),
+      .putback_free        (evict_free),
+      .lookup_valid        (stage1_valid),
+      .lookup_sf_set       (stage1_sf_set),
+      .lookup_slc_set      (stage1_slc_set),
+      .sf_held_ways        (sf_held_ways),
+      .slc_held_ways       (slc_held_ways)
   );
 
   // OUTPUTS
@@ -503,6 +518,14 @@ module jun_pocq #(
   assert property (victim_record_valid |-> stage3_valid && stage3_kind == PASS_SF_VICTIM
                    && stage3_owner >= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE)
                    && stage3_owner < DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + VICTIM_DEPTH));
+
+  a_putback_record_at_p3 :
+  assert property (putback_record_valid |-> stage3_valid && stage3_kind == PASS_PUTBACK
+                   && stage3_owner >= DBUF_LINE_W'(DBUF_EVICT_BASE)
+                   && stage3_owner < DBUF_LINE_W'(DBUF_EVICT_BASE + EVICT_DEPTH));
+
+  a_putback_grant_requested :
+  assert property (putback_grant_valid |-> putback_request[putback_grant_index]);
 
   a_second_after_pass :
   assert property ((second_pass_request & ~(valid_vec & passed_vec)) == '0);

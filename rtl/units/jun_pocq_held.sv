@@ -1,4 +1,4 @@
-// Held SF and SLC way records of the tracker and victim-buffer entries, and the way masks for victim choice.
+// Held SF and SLC ways of the tracker and buffer entries, and the masks for victim choice.
 module jun_pocq_held #(
     parameter jun_pkg::jun_cfg_t CFG = jun_pkg::JUN_CFG_DEFAULT
 ) (
@@ -24,6 +24,11 @@ module jun_pocq_held #(
     input logic [$clog2(jun_pkg::SF_VICTIM_MAX)-1:0] victim_record_index,
     input logic [           CFG.sf_victim_depth-1:0] victim_free,
 
+    // SLC way of a twice-failed eviction line, held until its queue entry leaves
+    input logic                                  putback_record_valid,
+    input logic [$clog2(jun_pkg::EVICT_MAX)-1:0] putback_record_index,
+    input logic [           CFG.evict_depth-1:0] putback_free,
+
     // Pass in P1
     input logic                          lookup_valid,
     input logic [ jun_pkg::SF_SET_W-1:0] lookup_sf_set,
@@ -40,6 +45,9 @@ module jun_pocq_held #(
   localparam int unsigned SLC_WAYS = CFG.slc_ways;
   localparam int unsigned VICTIM_DEPTH = CFG.sf_victim_depth;
   localparam int unsigned VICTIM_W = $clog2(SF_VICTIM_MAX);
+  localparam int unsigned EVICT_DEPTH = CFG.evict_depth;
+  localparam int unsigned EVICT_W = $clog2(EVICT_MAX);
+  localparam int unsigned BUFFERS = VICTIM_DEPTH + EVICT_DEPTH;
 
   // RECORDS
   logic [TRACKER_MAX-1:0] sf_valid_q;
@@ -78,24 +86,38 @@ module jun_pocq_held #(
     end
   end
 
-  // VICTIM-BUFFER RECORDS
-  logic [VICTIM_DEPTH-1:0] victim_valid_q;
-  logic [VICTIM_DEPTH-1:0][SLC_SET_W-1:0] victim_set_q;
-  logic [VICTIM_DEPTH-1:0][SLC_WAY_W-1:0] victim_way_q;
+  // BUFFER RECORDS
+  // Victim-buffer entries first, then eviction-queue entries
+  logic [BUFFERS-1:0] buffer_record;
+  logic [BUFFERS-1:0] buffer_free;
+  logic [BUFFERS-1:0] buffer_valid_q;
+  logic [BUFFERS-1:0][SLC_SET_W-1:0] buffer_set_q;
+  logic [BUFFERS-1:0][SLC_WAY_W-1:0] buffer_way_q;
+
+  always_comb begin
+    for (int k = 0; k < VICTIM_DEPTH; k++) begin
+      buffer_record[k] = victim_record_valid && victim_record_index == VICTIM_W'(k);
+    end
+    for (int k = 0; k < EVICT_DEPTH; k++) begin
+      buffer_record[VICTIM_DEPTH+k] = putback_record_valid && putback_record_index == EVICT_W'(k);
+    end
+  end
+
+  assign buffer_free = {putback_free, victim_free};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      victim_valid_q <= '0;
-      victim_set_q   <= '0;
-      victim_way_q   <= '0;
+      buffer_valid_q <= '0;
+      buffer_set_q   <= '0;
+      buffer_way_q   <= '0;
     end else begin
-      for (int k = 0; k < VICTIM_DEPTH; k++) begin
-        if (victim_free[k]) begin
-          victim_valid_q[k] <= 1'b0;
-        end else if (victim_record_valid && victim_record_index == VICTIM_W'(k)) begin
-          victim_valid_q[k] <= 1'b1;
-          victim_set_q[k]   <= record_slc_set;
-          victim_way_q[k]   <= record_slc_way;
+      for (int k = 0; k < BUFFERS; k++) begin
+        if (buffer_free[k]) begin
+          buffer_valid_q[k] <= 1'b0;
+        end else if (buffer_record[k]) begin
+          buffer_valid_q[k] <= 1'b1;
+          buffer_set_q[k]   <= record_slc_set;
+          buffer_way_q[k]   <= record_slc_way;
         end
       end
     end
@@ -120,10 +142,10 @@ module jun_pocq_held #(
         end
       end
     end
-    for (int k = 0; k < VICTIM_DEPTH; k++) begin
+    for (int k = 0; k < BUFFERS; k++) begin
       for (int w = 0; w < SLC_WAYS; w++) begin
-        if (victim_valid_q[k] && victim_set_q[k] == lookup_slc_set
-            && victim_way_q[k] == SLC_WAY_W'(w)) begin
+        if (buffer_valid_q[k] && buffer_set_q[k] == lookup_slc_set
+            && buffer_way_q[k] == SLC_WAY_W'(w)) begin
           slc_mask[w] = 1'b1;
         end
       end
@@ -157,9 +179,16 @@ module jun_pocq_held #(
       victim_record_valid |-> int'(record_slc_way) < SLC_WAYS
                               && int'(victim_record_index) < VICTIM_DEPTH);
 
-  a_victim_record_once :
+  a_putback_way_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      victim_record_valid |-> !victim_valid_q[victim_record_index]);
+      putback_record_valid |-> int'(record_slc_way) < SLC_WAYS
+                               && int'(putback_record_index) < EVICT_DEPTH);
+
+  a_buffer_record_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (buffer_record & buffer_valid_q) == '0);
+
+  a_one_buffer_record :
+  assert property (@(posedge clk) disable iff (!rst_n) !(victim_record_valid && putback_record_valid));
 
   a_record_entry_exists :
   assert property (@(posedge clk) disable iff (!rst_n)

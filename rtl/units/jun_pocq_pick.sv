@@ -17,6 +17,10 @@ module jun_pocq_pick #(
     input logic [CFG.sf_victim_depth-1:0]                           victim_request,
     input logic [CFG.sf_victim_depth-1:0][jun_pkg::LINE_ADDR_W-1:0] victim_line,
 
+    // Put-back candidates of the eviction queue
+    input logic [CFG.evict_depth-1:0]                           putback_request,
+    input logic [CFG.evict_depth-1:0][jun_pkg::LINE_ADDR_W-1:0] putback_line,
+
     // Newly allocated entry
     input logic                            direct_valid,
     input logic [    jun_pkg::ENTRY_W-1:0] direct_entry,
@@ -29,6 +33,8 @@ module jun_pocq_pick #(
     output logic [              jun_pkg::ENTRY_W-1:0] second_grant_entry,
     output logic                                      victim_grant_valid,
     output logic [$clog2(jun_pkg::SF_VICTIM_MAX)-1:0] victim_grant_index,
+    output logic                                      putback_grant_valid,
+    output logic [    $clog2(jun_pkg::EVICT_MAX)-1:0] putback_grant_index,
 
     // Pick register (P0) and its copies down the pipeline
     output logic                                           pass_valid,
@@ -51,7 +57,10 @@ module jun_pocq_pick #(
 
   localparam int unsigned VICTIM_DEPTH = CFG.sf_victim_depth;
   localparam int unsigned VICTIM_W = $clog2(SF_VICTIM_MAX);
-  localparam int unsigned ARB_N = TRACKER_MAX + VICTIM_DEPTH;
+  localparam int unsigned EVICT_DEPTH = CFG.evict_depth;
+  localparam int unsigned EVICT_W = $clog2(EVICT_MAX);
+  localparam int unsigned PUTBACK_BASE = TRACKER_MAX + VICTIM_DEPTH;
+  localparam int unsigned ARB_N = PUTBACK_BASE + EVICT_DEPTH;
   localparam int unsigned ARB_INDEX_W = $clog2(ARB_N);
   localparam int unsigned GROUP_SIZE = 8;
   localparam int unsigned MEMBER_W = $clog2(GROUP_SIZE);
@@ -114,6 +123,7 @@ module jun_pocq_pick #(
 
   logic [TRACKER_MAX-1:0] entry_hazard;
   logic [VICTIM_DEPTH-1:0] victim_hazard;
+  logic [EVICT_DEPTH-1:0] putback_hazard;
   logic direct_hazard;
   logic init_hazard;
 
@@ -137,6 +147,15 @@ module jun_pocq_pick #(
       victim_hazard[k] = behind_pass(
         victim_line[k][SF_SET_W-1:0],
         victim_line[k][SLC_SET_W-1:0],
+        stage_valid_q[2:0],
+        ahead_sf_set,
+        ahead_slc_set
+      );
+    end
+    for (int k = 0; k < EVICT_DEPTH; k++) begin
+      putback_hazard[k] = behind_pass(
+        putback_line[k][SF_SET_W-1:0],
+        putback_line[k][SLC_SET_W-1:0],
         stage_valid_q[2:0],
         ahead_sf_set,
         ahead_slc_set
@@ -180,10 +199,10 @@ module jun_pocq_pick #(
 
   always_comb begin
     raw_request = '0;
-    if (init_issued_q) raw_request = {victim_request, entry_wants};
+    if (init_issued_q) raw_request = {putback_request, victim_request, entry_wants};
   end
 
-  assign arb_request = raw_request & ~{victim_hazard, entry_hazard};
+  assign arb_request = raw_request & ~{putback_hazard, victim_hazard, entry_hazard};
 
   // The turn is kept by two levels of round robin, over groups of eight requesters and
   // within the group holding the turn, so that no carry chain runs over all of them.
@@ -247,12 +266,24 @@ module jun_pocq_pick #(
 
   // WINNER
   logic granted_entry;
+  logic granted_victim;
+  logic granted_putback;
+  logic [EVICT_W-1:0] granted_putback_index;
   logic granted_first;
   logic [ENTRY_W-1:0] granted_index;
   logic [LINE_ADDR_W-1:0] granted_line;
   pass_kind_e granted_kind;
 
-  assign granted_entry = |arb_grant[TRACKER_MAX-1:0];
+  assign granted_entry   = |arb_grant[TRACKER_MAX-1:0];
+  assign granted_victim  = |arb_grant[TRACKER_MAX+:VICTIM_DEPTH];
+  assign granted_putback = |arb_grant[PUTBACK_BASE+:EVICT_DEPTH];
+
+  always_comb begin
+    granted_putback_index = '0;
+    for (int k = 0; k < EVICT_DEPTH; k++) begin
+      if (arb_grant[PUTBACK_BASE+k]) granted_putback_index = granted_putback_index | EVICT_W'(k);
+    end
+  end
   assign granted_index = arb_grant_index[ENTRY_W-1:0];
   assign granted_first = |(arb_grant[TRACKER_MAX-1:0] & entry_ready);
 
@@ -264,13 +295,17 @@ module jun_pocq_pick #(
     for (int k = 0; k < VICTIM_DEPTH; k++) begin
       if (arb_grant[TRACKER_MAX+k]) granted_line = granted_line | victim_line[k];
     end
+    for (int k = 0; k < EVICT_DEPTH; k++) begin
+      if (arb_grant[PUTBACK_BASE+k]) granted_line = granted_line | putback_line[k];
+    end
   end
 
   // Kinds are muxed by the one-hot grant, which settles before the encoded index
   logic [$bits(pass_kind_e)-1:0] granted_kind_bits;
 
   always_comb begin
-    granted_kind_bits = granted_entry ? PASS_REQUEST : PASS_SF_VICTIM;
+    granted_kind_bits = granted_putback ? PASS_PUTBACK
+        : (granted_entry ? PASS_REQUEST : PASS_SF_VICTIM);
     for (int e = 0; e < TRACKER_MAX; e++) begin
       if (arb_grant[e] && !entry_ready[e]) granted_kind_bits = granted_kind_bits | second_kind[e];
     end
@@ -296,7 +331,8 @@ module jun_pocq_pick #(
     end else if (arb_grant_valid) begin
       pick_req.kind = granted_kind;
       pick_req.owner = granted_entry ? DBUF_LINE_W'(granted_index)
-          : DBUF_LINE_W'(DBUF_SF_VICTIM_BASE) + DBUF_LINE_W'(victim_grant_index);
+          : (granted_putback ? DBUF_LINE_W'(DBUF_EVICT_BASE) + DBUF_LINE_W'(granted_putback_index)
+          : DBUF_LINE_W'(DBUF_SF_VICTIM_BASE) + DBUF_LINE_W'(victim_grant_index));
       pick_line = granted_line;
     end else begin
       pick_req.kind = PASS_REQUEST;
@@ -311,8 +347,10 @@ module jun_pocq_pick #(
   assign request_pick = arb_grant[TRACKER_MAX-1:0] & entry_ready;
   assign second_grant_valid = granted_entry && !granted_first;
   assign second_grant_entry = granted_index;
-  assign victim_grant_valid = arb_grant_valid && !granted_entry;
+  assign victim_grant_valid = granted_victim;
   assign victim_grant_index = arb_grant_index[VICTIM_W-1:0];
+  assign putback_grant_valid = granted_putback;
+  assign putback_grant_index = granted_putback_index;
 
   // PIPELINE REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin

@@ -74,9 +74,12 @@ module jun_slc_tag
     input  logic                       sn_write_done_error,
 
     // Return of a twice-failed line as poisoned
-    output logic [     EvictDepth-1:0] putback_request,
-    input  logic                       putback_done_valid,
-    input  logic [EvictIndexWidth-1:0] putback_done_index
+    output logic [EvictDepth-1:0] putback_request,
+    input logic putback_grant_valid,
+    input logic [EvictIndexWidth-1:0] putback_grant_index,
+    output logic data_read_putback,  // writes the line into the cache
+    input logic data_putback_done_valid,
+    input logic [DBUF_LINE_W-1:0] data_putback_done_buffer_line
 );
 
   localparam int unsigned Copies = 2;
@@ -101,43 +104,48 @@ module jun_slc_tag
 
   // PIPELINE REGISTERS
   typedef struct packed {
-    pass_kind_e             kind;
-    logic [LINE_ADDR_W-1:0] line_addr;
-    logic [SetWidth-1:0]    set;
+    pass_kind_e                 kind;
+    logic [EvictIndexWidth-1:0] evict_index;  // of a put-back pass
+    logic [LINE_ADDR_W-1:0]     line_addr;
+    logic [SetWidth-1:0]        set;
   } stage_t;
 
-  stage_t                    p0_stage;
-  logic                      p1_valid_q;
-  logic                      p2_valid_q;
-  logic                      p3_valid_q;
-  stage_t                    p1_q;
-  stage_t                    p2_q;
-  pass_kind_e                p3_kind_q;
-  logic       [SetWidth-1:0] p3_set_q;
+  stage_t                           p0_stage;
+  logic                             p1_valid_q;
+  logic                             p2_valid_q;
+  logic                             p3_valid_q;
+  stage_t                           p1_q;
+  stage_t                           p2_q;
+  pass_kind_e                       p3_kind_q;
+  logic       [       SetWidth-1:0] p3_set_q;
+  logic       [EvictIndexWidth-1:0] p3_evict_index_q;
 
   assign p0_stage = '{
           kind: pass_req.kind,
+          evict_index: EvictIndexWidth'(pass_req.owner - DBUF_LINE_W'(DBUF_EVICT_BASE)),
           line_addr: pass_req.line_addr,
           set: pass_req.slc_set[SetWidth-1:0]
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p1_valid_q <= 1'b0;
-      p2_valid_q <= 1'b0;
-      p3_valid_q <= 1'b0;
-      p1_q       <= '0;
-      p2_q       <= '0;
-      p3_kind_q  <= PASS_REQUEST;
-      p3_set_q   <= '0;
+      p1_valid_q       <= 1'b0;
+      p2_valid_q       <= 1'b0;
+      p3_valid_q       <= 1'b0;
+      p1_q             <= '0;
+      p2_q             <= '0;
+      p3_kind_q        <= PASS_REQUEST;
+      p3_set_q         <= '0;
+      p3_evict_index_q <= '0;
     end else begin
-      p1_valid_q <= pass_valid;
-      p2_valid_q <= p1_valid_q;
-      p3_valid_q <= p2_valid_q;
-      p1_q       <= p0_stage;
-      p2_q       <= p1_q;
-      p3_kind_q  <= p2_q.kind;
-      p3_set_q   <= p2_q.set;
+      p1_valid_q       <= pass_valid;
+      p2_valid_q       <= p1_valid_q;
+      p3_valid_q       <= p2_valid_q;
+      p1_q             <= p0_stage;
+      p2_q             <= p1_q;
+      p3_kind_q        <= p2_q.kind;
+      p3_set_q         <= p2_q.set;
+      p3_evict_index_q <= p2_q.evict_index;
     end
   end
 
@@ -497,46 +505,63 @@ module jun_slc_tag
       p3_tree_q, cmd_way
   ) : p3_tree_q;
 
+  // PUT-BACK OUTCOME
+  // A put-back pass that writes no tag replays, unless every way it could take is poisoned,
+  // in which case the line is dropped.
+  logic putback_done;
+  logic putback_dropped;
+
+  assign putback_done    = p3_live && p3_kind_q == PASS_PUTBACK;
+  assign putback_dropped = !write_command && !lookup_q.victim_valid && !lookup_q.all_held;
+
   // EVICTION QUEUE
   jun_slc_tag_evict #(
       .CFG(CFG)
   ) u_evict (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .push_valid           (p3_live && cmd_evict_push),
-      .push_line            (lookup_q.victim_line_addr),
-      .push_set             (p3_slc_set),
-      .push_way             (lookup_q.victim_way),
-      .count                (evict_count),
-      .full                 (evict_full),
-      .entry_valid          (evict_valid),
-      .entry_line           (evict_line),
-      .entry_set            (evict_set),
-      .entry_way            (evict_way),
-      .entry_unread         (evict_unread),
-      .free                 (evict_free),
-      .compare_valid        (p2_read),
-      .compare_line         (p2_q.line_addr),
-      .match                (queue_match),
-      .match_index          (queue_match_index),
-      .read_valid           (data_read_valid),
-      .read_ready           (data_read_ready),
-      .read_set             (data_read_set),
-      .read_way             (data_read_way),
-      .read_buffer_line     (data_read_buffer_line),
-      .read_done_valid      (data_read_done_valid),
-      .read_done_buffer_line(data_read_done_buffer_line),
-      .write_valid          (sn_write_valid),
-      .write_ready          (sn_write_ready),
-      .write_index          (sn_write_index),
-      .write_line           (sn_write_line),
-      .write_reissue        (sn_write_reissue),
-      .write_done_valid     (sn_write_done_valid),
-      .write_done_index     (sn_write_done_index),
-      .write_done_error     (sn_write_done_error),
-      .putback_request      (putback_request),
-      .putback_done_valid   (putback_done_valid),
-      .putback_done_index   (putback_done_index)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .push_valid                    (p3_live && cmd_evict_push),
+      .push_line                     (lookup_q.victim_line_addr),
+      .push_set                      (p3_slc_set),
+      .push_way                      (lookup_q.victim_way),
+      .count                         (evict_count),
+      .full                          (evict_full),
+      .entry_valid                   (evict_valid),
+      .entry_line                    (evict_line),
+      .entry_set                     (evict_set),
+      .entry_way                     (evict_way),
+      .entry_unread                  (evict_unread),
+      .free                          (evict_free),
+      .compare_valid                 (p2_read),
+      .compare_line                  (p2_q.line_addr),
+      .match                         (queue_match),
+      .match_index                   (queue_match_index),
+      .read_valid                    (data_read_valid),
+      .read_ready                    (data_read_ready),
+      .read_set                      (data_read_set),
+      .read_way                      (data_read_way),
+      .read_buffer_line              (data_read_buffer_line),
+      .read_done_valid               (data_read_done_valid),
+      .read_done_buffer_line         (data_read_done_buffer_line),
+      .write_valid                   (sn_write_valid),
+      .write_ready                   (sn_write_ready),
+      .write_index                   (sn_write_index),
+      .write_line                    (sn_write_line),
+      .write_reissue                 (sn_write_reissue),
+      .write_done_valid              (sn_write_done_valid),
+      .write_done_index              (sn_write_done_index),
+      .write_done_error              (sn_write_done_error),
+      .putback_request               (putback_request),
+      .putback_grant_valid           (putback_grant_valid),
+      .putback_grant_index           (putback_grant_index),
+      .putback_done_valid            (putback_done),
+      .putback_done_index            (p3_evict_index_q),
+      .putback_done_written          (write_command),
+      .putback_done_dropped          (putback_dropped),
+      .putback_done_way              (cmd_way),
+      .read_putback                  (data_read_putback),
+      .putback_write_done_valid      (data_putback_done_valid),
+      .putback_write_done_buffer_line(data_putback_done_buffer_line)
   );
 
   // ASSERTIONS
@@ -606,6 +631,11 @@ module jun_slc_tag
                    && lookup_q.victim_state == SLC_DIRTY && write_command
                    && cmd_way == lookup_q.victim_way)
   else $error("jun_slc_tag: eviction push without a write over dirty way %0d", lookup_q.victim_way);
+  // The eviction queue entry blocks its line, so the line cannot be back in the cache
+  a_putback_misses :
+  assert property (putback_done |-> !lookup_q.hit)
+  else $error("jun_slc_tag: put-back of line %h found it cached", lookup_q.victim_line_addr);
+
   // verilator lint_on SYNCASYNCNET
 `endif
 

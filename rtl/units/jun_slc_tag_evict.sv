@@ -53,18 +53,29 @@ module jun_slc_tag_evict
     input  logic                   write_done_error,
 
     // Return of a twice-failed line to the cache as poisoned
-    output logic [     Depth-1:0] putback_request,
-    input  logic                  putback_done_valid,
-    input  logic [IndexWidth-1:0] putback_done_index
+    output logic [Depth-1:0] putback_request,
+    input logic putback_grant_valid,
+    input logic [IndexWidth-1:0] putback_grant_index,
+    input logic putback_done_valid,  // put-back pass in P3
+    input logic [IndexWidth-1:0] putback_done_index,
+    input logic putback_done_written,  // the way was allocated
+    input logic putback_done_dropped,  // no way can take the line
+    input logic [SLC_WAY_W-1:0] putback_done_way,
+    output logic read_putback,  // the data request writes the cache
+    input logic putback_write_done_valid,
+    input logic [DBUF_LINE_W-1:0] putback_write_done_buffer_line
 );
 
-  typedef enum logic [2:0] {
-    EVICT_FREE       = 3'd0,
-    EVICT_READ       = 3'd1,  // read request not yet taken
-    EVICT_READ_WAIT  = 3'd2,
-    EVICT_WRITE      = 3'd3,  // write request not yet taken
-    EVICT_WRITE_WAIT = 3'd4,
-    EVICT_PUTBACK    = 3'd5
+  typedef enum logic [3:0] {
+    EVICT_FREE          = 4'd0,
+    EVICT_READ          = 4'd1,  // read request not yet taken
+    EVICT_READ_WAIT     = 4'd2,
+    EVICT_WRITE         = 4'd3,  // write request not yet taken
+    EVICT_WRITE_WAIT    = 4'd4,
+    EVICT_PUTBACK       = 4'd5,  // put-back pass not yet picked
+    EVICT_PUTBACK_PASS  = 4'd6,
+    EVICT_PUTBACK_STORE = 4'd7,  // cache write request not yet taken
+    EVICT_PUTBACK_WAIT  = 4'd8
   } evict_state_e;
 
   evict_state_e [Depth-1:0]                  state_q;
@@ -110,9 +121,22 @@ module jun_slc_tag_evict
 
   assign read_take = read_offer_q && read_ready;
 
+  // A put-back write waits for every eviction read still to be requested, because the way it
+  // writes may be one whose dirty line was just pushed and not yet read out. The cache banks
+  // serve requests in order, so a read requested first sees the old line.
+  logic reads_waiting;
+
+  always_comb begin
+    reads_waiting = 1'b0;
+    for (int k = 0; k < Depth; k++) begin
+      if (state_q[k] == EVICT_READ) reads_waiting = 1'b1;
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
-      read_candidates[k] = (state_q[k] == EVICT_READ)
+      read_candidates[k] = (state_q[k] == EVICT_READ
+                            || (state_q[k] == EVICT_PUTBACK_STORE && !reads_waiting))
           && !(read_offer_q && read_index_q == ArbIndexWidth'(k));
     end
   end
@@ -147,6 +171,7 @@ module jun_slc_tag_evict
   assign read_set         = set_q[read_index_q];
   assign read_way         = way_q[read_index_q];
   assign read_buffer_line = DBUF_LINE_W'(DBUF_EVICT_BASE) + DBUF_LINE_W'(read_index_q);
+  assign read_putback     = (state_q[read_index_q] == EVICT_PUTBACK_STORE);
 
   // WRITE ISSUE
   logic [        Depth-1:0] write_candidates;
@@ -207,7 +232,10 @@ module jun_slc_tag_evict
   // ENTRY STATE
   logic [DBUF_LINE_W-1:0] done_offset;
 
-  assign done_offset = read_done_buffer_line - DBUF_LINE_W'(DBUF_EVICT_BASE);
+  logic [DBUF_LINE_W-1:0] store_offset;
+
+  assign done_offset  = read_done_buffer_line - DBUF_LINE_W'(DBUF_EVICT_BASE);
+  assign store_offset = putback_write_done_buffer_line - DBUF_LINE_W'(DBUF_EVICT_BASE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,7 +289,33 @@ module jun_slc_tag_evict
             end
           end
           EVICT_PUTBACK: begin
+            if (putback_grant_valid && putback_grant_index == IndexWidth'(k)) begin
+              state_q[k] <= EVICT_PUTBACK_PASS;
+            end
+          end
+          // The pass writes the poisoned tag into a way, replays, or drops a line that no way
+          // can take. The way replaces the one the line was evicted from.
+          EVICT_PUTBACK_PASS: begin
             if (putback_done_valid && putback_done_index == IndexWidth'(k)) begin
+              if (putback_done_written) begin
+                state_q[k] <= EVICT_PUTBACK_STORE;
+                way_q[k]   <= putback_done_way;
+              end else if (putback_done_dropped) begin
+                state_q[k] <= EVICT_FREE;
+                free_q[k]  <= 1'b1;
+              end else begin
+                state_q[k] <= EVICT_PUTBACK;
+              end
+            end
+          end
+          EVICT_PUTBACK_STORE: begin
+            if (read_take && read_index_q == ArbIndexWidth'(k)) begin
+              state_q[k] <= EVICT_PUTBACK_WAIT;
+            end
+          end
+          // The buffer line is read by the cache write, so the entry is kept until it is done
+          EVICT_PUTBACK_WAIT: begin
+            if (putback_write_done_valid && store_offset == DBUF_LINE_W'(k)) begin
               state_q[k] <= EVICT_FREE;
               free_q[k]  <= 1'b1;
             end
@@ -330,7 +384,7 @@ module jun_slc_tag_evict
 
   a_read_stable :
   assert property (read_valid && !read_ready |=> read_valid && $stable(
-      {read_set, read_way, read_buffer_line}
+      {read_set, read_way, read_buffer_line, read_putback}
   ))
   else $error("jun_slc_tag_evict: read request dropped or changed while waiting");
 
@@ -349,9 +403,26 @@ module jun_slc_tag_evict
   assert property (write_done_valid |-> state_q[write_done_index] == EVICT_WRITE_WAIT)
   else $error("jun_slc_tag_evict: write completion for entry %0d not awaited", write_done_index);
 
-  a_putback_expected :
-  assert property (putback_done_valid |-> state_q[putback_done_index] == EVICT_PUTBACK)
-  else $error("jun_slc_tag_evict: put-back of entry %0d not requested", putback_done_index);
+  a_putback_grant_expected :
+  assert property (putback_grant_valid |-> state_q[putback_grant_index] == EVICT_PUTBACK)
+  else $error("jun_slc_tag_evict: put-back pass of entry %0d not requested", putback_grant_index);
+
+  a_putback_done_expected :
+  assert property (putback_done_valid |-> state_q[putback_done_index] == EVICT_PUTBACK_PASS)
+  else $error("jun_slc_tag_evict: put-back outcome for entry %0d with no pass", putback_done_index);
+
+  a_putback_outcome :
+  assert property (putback_done_valid |-> !(putback_done_written && putback_done_dropped))
+  else $error("jun_slc_tag_evict: put-back both written and dropped");
+
+  a_store_done_expected :
+  assert property (putback_write_done_valid |-> store_offset < DBUF_LINE_W'(Depth)
+                   && state_q[store_offset] == EVICT_PUTBACK_WAIT)
+  else
+    $error(
+        "jun_slc_tag_evict: cache write completion for line %0d not awaited",
+        putback_write_done_buffer_line
+    );
 
   a_one_match :
   assert property ($onehot0(line_hits))

@@ -53,6 +53,8 @@ module tb_pocq_env #(
   logic       [               EVICTS-1:0]                  evict_valid;
   logic       [               EVICTS-1:0][LINE_ADDR_W-1:0] evict_line;
   logic       [               EVICTS-1:0]                  evict_free;
+  logic                                                    putback_grant_valid;
+  logic       [        $clog2(EVICT_MAX)-1:0]              putback_grant_index;
   logic       [          TRACKER_MAX-1:0]                  second_pass_request;
   pass_kind_e [          TRACKER_MAX-1:0]                  second_pass_kind;
   logic                                                    second_pass_grant_valid;
@@ -109,6 +111,9 @@ module tb_pocq_env #(
       .evict_valid               (evict_valid),
       .evict_line                (evict_line),
       .evict_free                (evict_free),
+      .putback_request           ('0),
+      .putback_grant_valid       (putback_grant_valid),
+      .putback_grant_index       (putback_grant_index),
       .second_pass_request       (second_pass_request),
       .second_pass_kind          (second_pass_kind),
       .second_pass_grant_valid   (second_pass_grant_valid),
