@@ -13,6 +13,9 @@ rtl/units/jun_rxreq.sv
 rtl/units/jun_pocq_pick.sv
 rtl/units/jun_pocq_held.sv
 rtl/units/jun_pocq.sv
+rtl/units/jun_buffer_offer.sv
+rtl/units/jun_lookup_check.sv
+rtl/units/jun_buffer_queue.sv
 rtl/units/jun_sf_victim.sv
 rtl/units/jun_sf.sv
 rtl/units/jun_slc_tag_evict.sv

@@ -4,5 +4,8 @@ rtl/common/jun_rr_arb.sv
 rtl/common/jun_secded_enc.sv
 rtl/common/jun_secded_dec.sv
 rtl/common/jun_ram_sp.sv
+rtl/units/jun_buffer_offer.sv
+rtl/units/jun_lookup_check.sv
+rtl/units/jun_buffer_queue.sv
 rtl/units/jun_sf_victim.sv
 rtl/units/jun_sf.sv

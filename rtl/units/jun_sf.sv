@@ -202,80 +202,49 @@ module jun_sf
     );
   end
 
-  // P1 ROW CAPTURE AND SYNDROME
-  // The syndrome trees run in P1, which otherwise holds only the macro read, so P2 is left with
-  // the correction and the compare. The decoder in P2 sees zero data and the syndrome as check
-  // bits, which gives the same flags and the flip mask of the data bits.
+  // P1 AND P2 CHECK
+  // Everything read is zeroed for an init pass, which then writes the zeroed row back.
   localparam int unsigned SetBits = RowBits - TreeBase;  // tree and imprecise copies
 
   logic                                      p1_read;
-  logic        [RowBits-1:0]                 p1_row;
-  stored_way_t [   Ways-1:0]                 p1_data;
-  logic        [   Ways-1:0][CheckWidth-1:0] p1_syndrome;
-  stored_way_t [   Ways-1:0]                 p2_data_q;
-  logic        [   Ways-1:0][CheckWidth-1:0] p2_syndrome_q;
+  logic                                      p2_read;
+  stored_way_t [   Ways-1:0]                 raw_data;
+  stored_way_t [   Ways-1:0]                 corrected_data;
+  stored_way_t [   Ways-1:0]                 clean_data;
+  logic        [   Ways-1:0][CheckWidth-1:0] syndrome;
+  logic        [   Ways-1:0]                 single_error;
+  logic        [   Ways-1:0]                 double_error;
+  logic        [   Ways-1:0]                 way_corrected;
+  logic        [   Ways-1:0]                 way_lost;
   logic        [SetBits-1:0]                 p2_set_bits_q;
 
   assign p1_read = p1_valid_q && p1_q.kind != PASS_INIT;
-  assign p1_row  = bank_read_data[p1_q.set[BankWidth-1:0]];
-
-  for (genvar way = 0; way < Ways; way++) begin : gen_syndrome
-    logic [CheckWidth-1:0] read_check;
-    logic [CheckWidth-1:0] expected_check;
-
-    assign {read_check, p1_data[way]} = p1_row[way*CodeWidth+:CodeWidth];
-
-    jun_secded_enc #(
-        .DATA_WIDTH(DataWidth)
-    ) u_expected (
-        .data (p1_data[way]),
-        .check(expected_check)
-    );
-
-    assign p1_syndrome[way] = expected_check ^ read_check;
-  end
-
-  always_ff @(posedge clk) begin
-    if (p1_read) begin
-      p2_data_q     <= p1_data;
-      p2_syndrome_q <= p1_syndrome;
-      p2_set_bits_q <= p1_row[TreeBase+:SetBits];
-    end
-  end
-
-  // P2 CHECK AND CORRECT
-  // Everything read is zeroed for an init pass, which then writes the zeroed row back.
-  logic                                   p2_read;
-  stored_way_t [Ways-1:0]                 raw_data;
-  stored_way_t [Ways-1:0]                 flip_mask;
-  stored_way_t [Ways-1:0]                 corrected_data;
-  stored_way_t [Ways-1:0]                 clean_data;
-  logic        [Ways-1:0][CheckWidth-1:0] syndrome;
-  logic        [Ways-1:0]                 single_error;
-  logic        [Ways-1:0]                 double_error;
-  logic        [Ways-1:0]                 way_corrected;
-  logic        [Ways-1:0]                 way_lost;
-
   assign p2_read = p2_valid_q && p2_q.kind != PASS_INIT;
 
+  jun_lookup_check #(
+      .way_t     (stored_way_t),
+      .WAYS      (Ways),
+      .COPIES    (1),
+      .BANKS     (Banks),
+      .ROW_BITS  (RowBits),
+      .EXTRA_BITS(SetBits)
+  ) u_check (
+      .clk           (clk),
+      .p1_read       (p1_read),
+      .p1_bank       (p1_q.set[BankWidth-1:0]),
+      .bank_read_data(bank_read_data),
+      .raw_data      (raw_data),
+      .corrected_data(corrected_data),
+      .single_error  (single_error),
+      .double_error  (double_error),
+      .syndrome      (syndrome),
+      .extra         (p2_set_bits_q)
+  );
+
   for (genvar way = 0; way < Ways; way++) begin : gen_check
-    assign raw_data[way] = p2_data_q[way];
-
-    jun_secded_dec #(
-        .DATA_WIDTH(DataWidth)
-    ) u_decode (
-        .data          ('0),
-        .check         (p2_syndrome_q[way]),
-        .corrected_data(flip_mask[way]),
-        .single_error  (single_error[way]),
-        .double_error  (double_error[way]),
-        .syndrome      (syndrome[way])
-    );
-
-    assign corrected_data[way] = raw_data[way] ^ flip_mask[way];
-    assign way_corrected[way]  = p2_read && single_error[way];
-    assign way_lost[way]       = p2_read && double_error[way];
-    assign clean_data[way]     = (p2_read && !double_error[way]) ? corrected_data[way] : '0;
+    assign way_corrected[way] = p2_read && single_error[way];
+    assign way_lost[way]      = p2_read && double_error[way];
+    assign clean_data[way]    = (p2_read && !double_error[way]) ? corrected_data[way] : '0;
   end
 
   logic [      TreeWidth-1:0] p2_tree;

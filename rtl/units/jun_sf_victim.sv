@@ -70,17 +70,16 @@ module jun_sf_victim
     VICTIM_PLACE = 3'd4   // pass taken, data being placed
   } victim_state_e;
 
-  victim_state_e [Depth-1:0]                  state_q;
-  logic          [Depth-1:0][LINE_ADDR_W-1:0] line_q;
-  logic          [Depth-1:0][     RN_MAX-1:0] presence_q;
-  logic          [Depth-1:0]                  owner_valid_q;
-  logic          [Depth-1:0][    RN_ID_W-1:0] owner_q;
-  logic          [Depth-1:0][ EvictDepth-1:0] wait_evict_q;
-  logic          [Depth-1:0]                  free_q;
+  victim_state_e [Depth-1:0]                 state_q;
+  logic          [Depth-1:0][    RN_MAX-1:0] presence_q;
+  logic          [Depth-1:0]                 owner_valid_q;
+  logic          [Depth-1:0][   RN_ID_W-1:0] owner_q;
+  logic          [Depth-1:0][EvictDepth-1:0] wait_evict_q;
+  logic          [Depth-1:0]                 free_q;
 
-  // ALLOCATION
-  logic          [Depth-1:0]                  free_entries;
-  logic          [Depth-1:0]                  push_onehot;
+  // ALLOCATION AND LINE COMPARE
+  logic          [Depth-1:0]                 free_entries;
+  logic          [Depth-1:0]                 push_onehot;
 
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
@@ -88,71 +87,58 @@ module jun_sf_victim
     end
   end
 
-  assign push_onehot = push_valid ? (free_entries & (~free_entries + Depth'(1))) : '0;
-
-  always_comb begin
-    count = '0;
-    for (int k = 0; k < Depth; k++) begin
-      count += CountWidth'(!free_entries[k]);
-    end
-  end
-
-  assign full = (free_entries == '0);
+  jun_buffer_queue #(
+      .DEPTH  (Depth),
+      .INDEX_W(IndexWidth),
+      .COUNT_W(CountWidth)
+  ) u_queue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .entry_free        (free_entries),
+      .entry_valid       (entry_valid),
+      .push_valid        (push_valid),
+      .push_line         (push_way.line_addr),
+      .push_onehot       (push_onehot),
+      .count             (count),
+      .full              (full),
+      .entry_line        (entry_line),
+      .compare_valid     (compare_valid),
+      .compare_line      (compare_line),
+      .compare_skip      (compare_own),
+      .compare_skip_index(compare_own_index),
+      .match             (match),
+      .match_index       (match_index)
+  );
 
   // SNOOP ISSUE
   // The offered snoop is held in a register until taken, so its fields stay stable while
   // snoop_valid is high.
   logic [        Depth-1:0] snoop_candidates;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [        Depth-1:0] snoop_grant;  // the index is used instead
-  // verilator lint_on UNUSEDSIGNAL
-  logic [ArbIndexWidth-1:0] snoop_grant_index;
-  logic                     snoop_grant_valid;
-  logic                     snoop_offer_q;
-  logic [ArbIndexWidth-1:0] snoop_index_q;
+  logic [ArbIndexWidth-1:0] snoop_index;
   logic                     snoop_take;
-  logic                     snoop_load;
-
-  assign snoop_take = snoop_offer_q && snoop_ready;
 
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
-      snoop_candidates[k] = (state_q[k] == VICTIM_SNOOP)
-          && !(snoop_offer_q && snoop_index_q == ArbIndexWidth'(k));
+      snoop_candidates[k] = (state_q[k] == VICTIM_SNOOP);
     end
   end
 
-  jun_rr_arb #(
+  jun_buffer_offer #(
       .N(Depth)
-  ) u_snoop_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (snoop_candidates),
-      .advance    (snoop_load),
-      .grant      (snoop_grant),
-      .grant_index(snoop_grant_index),
-      .grant_valid(snoop_grant_valid)
+  ) u_snoop_offer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .candidates(snoop_candidates),
+      .valid     (snoop_valid),
+      .ready     (snoop_ready),
+      .index     (snoop_index),
+      .take      (snoop_take)
   );
 
-  assign snoop_load = snoop_grant_valid && (!snoop_offer_q || snoop_take);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snoop_offer_q <= 1'b0;
-      snoop_index_q <= '0;
-    end else if (snoop_load) begin
-      snoop_offer_q <= 1'b1;
-      snoop_index_q <= snoop_grant_index;
-    end else if (snoop_take) begin
-      snoop_offer_q <= 1'b0;
-    end
-  end
-
-  assign snoop_valid   = snoop_offer_q;
-  assign snoop_line    = line_q[snoop_index_q];
-  assign snoop_targets = presence_q[snoop_index_q];
+  assign snoop_line    = entry_line[snoop_index];
+  assign snoop_targets = presence_q[snoop_index];
   assign snoop_opcode  = SNP_CLEAN_INVALID;
-  assign snoop_id      = DBUF_LINE_W'(DBUF_SF_VICTIM_BASE) + DBUF_LINE_W'(snoop_index_q);
+  assign snoop_id      = DBUF_LINE_W'(DBUF_SF_VICTIM_BASE) + DBUF_LINE_W'(snoop_index);
 
   // ENTRY STATE
   logic [DBUF_LINE_W-1:0] done_offset;
@@ -162,7 +148,6 @@ module jun_sf_victim
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q       <= '{default: VICTIM_FREE};
-      line_q        <= '0;
       presence_q    <= '0;
       owner_valid_q <= '0;
       owner_q       <= '0;
@@ -177,7 +162,6 @@ module jun_sf_victim
           VICTIM_FREE: begin
             if (push_onehot[k]) begin
               state_q[k]       <= VICTIM_SNOOP;
-              line_q[k]        <= push_way.line_addr;
               presence_q[k]    <= push_way.presence;
               owner_valid_q[k] <= push_way.owner_valid;
               owner_q[k]       <= push_way.owner;
@@ -185,7 +169,7 @@ module jun_sf_victim
             end
           end
           VICTIM_SNOOP: begin
-            if (snoop_take && snoop_index_q == ArbIndexWidth'(k)) begin
+            if (snoop_take && snoop_index == ArbIndexWidth'(k)) begin
               state_q[k] <= VICTIM_WAIT;
             end
           end
@@ -224,29 +208,13 @@ module jun_sf_victim
   // OUTPUTS
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
-      entry_valid[k]  = !free_entries[k];
       pass_request[k] = (state_q[k] == VICTIM_PASS) && (wait_evict_q[k] == '0);
     end
   end
 
-  assign entry_line        = line_q;
   assign entry_owner_valid = owner_valid_q;
   assign entry_owner       = owner_q;
   assign free              = free_q;
-
-  // LINE COMPARE
-  logic [Depth-1:0] line_hits;
-
-  always_comb begin
-    match_index = '0;
-    for (int k = 0; k < Depth; k++) begin
-      line_hits[k] = compare_valid && entry_valid[k] && line_q[k] == compare_line
-          && !(compare_own && compare_own_index == IndexWidth'(k));
-      if (line_hits[k]) match_index |= IndexWidth'(k);
-    end
-  end
-
-  assign match = (line_hits != '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -254,32 +222,9 @@ module jun_sf_victim
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  if (Depth > SF_VICTIM_MAX || Depth < 2) begin : gen_depth_check
-    $error("jun_sf_victim: depth %0d outside 2 to %0d", Depth, SF_VICTIM_MAX);
-  end
-
-  a_push_not_full :
-  assert property (push_valid |-> !full)
-  else $error("jun_sf_victim: push into a full buffer");
-
-  a_push_valid_way :
+  default disable iff (!rst_n); a_push_valid_way :
   assert property (push_valid |-> push_way.valid && push_way.presence != '0)
   else $error("jun_sf_victim: pushed way %p has no presence", push_way);
-
-  logic push_duplicate;
-
-  always_comb begin
-    push_duplicate = 1'b0;
-    for (int k = 0; k < Depth; k++) begin
-      if (entry_valid[k] && line_q[k] == push_way.line_addr) push_duplicate = 1'b1;
-    end
-  end
-
-  a_line_unique :
-  assert property (push_valid |-> !push_duplicate)
-  else $error("jun_sf_victim: line %h pushed while the buffer holds it", push_way.line_addr);
 
   a_snoop_stable :
   assert property (snoop_valid && !snoop_ready |=> snoop_valid && $stable(
@@ -288,8 +233,8 @@ module jun_sf_victim
   else $error("jun_sf_victim: snoop request dropped or changed while waiting");
 
   a_snoop_offer_state :
-  assert property (snoop_valid |-> state_q[snoop_index_q] == VICTIM_SNOOP)
-  else $error("jun_sf_victim: offered snoop of entry %0d not in the snoop state", snoop_index_q);
+  assert property (snoop_valid |-> state_q[snoop_index] == VICTIM_SNOOP)
+  else $error("jun_sf_victim: offered snoop of entry %0d not in the snoop state", snoop_index);
 
   a_done_expected :
   assert property (snoop_done_valid && snoop_done_id >= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE)
@@ -309,9 +254,6 @@ module jun_sf_victim
                    && !(replay_valid && replay_index == release_index))
   else $error("jun_sf_victim: release of entry %0d that is not placing", release_index);
 
-  a_one_match :
-  assert property ($onehot0(line_hits))
-  else $error("jun_sf_victim: line %h held by two entries", compare_line);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -193,92 +193,53 @@ module jun_slc_tag
     end
   end
 
-  // P1 ROW CAPTURE AND SYNDROME
-  // The syndrome trees run in P1, which otherwise holds only the macro read, so P2 is left with
-  // the correction, the merge and the compare. The decoders in P2 see zero data and the
-  // syndrome as check bits, which gives the same flags and the flip mask of the data bits.
-  logic                                                  p1_read;
-  stored_way_t [   Copies-1:0][Ways-1:0]                 p1_data;
-  logic        [   Copies-1:0][Ways-1:0][CheckWidth-1:0] p1_syndrome;
-  logic        [TreeWidth-1:0]                           p1_tree;
-  stored_way_t [   Copies-1:0][Ways-1:0]                 p2_data_q;
-  logic        [   Copies-1:0][Ways-1:0][CheckWidth-1:0] p2_syndrome_q;
-  logic        [TreeWidth-1:0]                           p2_tree_q;
-
-  assign p1_read = p1_valid_q && p1_q.kind != PASS_INIT;
-
-  for (genvar copy = 0; copy < Copies; copy++) begin : gen_syndrome_copy
-    // Both copies store the tree, but only the first copy's is read.
-    // verilator lint_off UNUSEDSIGNAL
-    logic [RowBits-1:0] read_row;
-    // verilator lint_on UNUSEDSIGNAL
-
-    assign read_row = bank_read_data[copy][p1_q.set[BankWidth-1:0]];
-
-    for (genvar way = 0; way < Ways; way++) begin : gen_syndrome_way
-      logic [CheckWidth-1:0] read_check;
-      logic [CheckWidth-1:0] expected_check;
-
-      assign {read_check, p1_data[copy][way]} = read_row[way*CodeWidth+:CodeWidth];
-
-      jun_secded_enc #(
-          .DATA_WIDTH(DataWidth)
-      ) u_expected (
-          .data (p1_data[copy][way]),
-          .check(expected_check)
-      );
-
-      assign p1_syndrome[copy][way] = expected_check ^ read_check;
-    end
-
-    // The replacement tree is only a hint, so it carries no code and is read from the first copy.
-    if (copy == 0) begin : gen_tree
-      assign p1_tree = read_row[TreeBase+:TreeWidth];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p1_read) begin
-      p2_data_q     <= p1_data;
-      p2_syndrome_q <= p1_syndrome;
-      p2_tree_q     <= p1_tree;
-    end
-  end
-
-  // P2 CHECK AND MERGE
+  // P1 AND P2 CHECK
   // A way is taken from the first copy that decodes, corrected if it needs it. It is lost only
   // when neither copy decodes, and is then read as invalid whatever state it held, so a dirty
   // line in it is gone. Everything read is zeroed for an init pass.
-  logic                                               p2_read;
-  stored_way_t [Copies-1:0][Ways-1:0]                 raw_data;
-  stored_way_t [Copies-1:0][Ways-1:0]                 flip_mask;
-  stored_way_t [Copies-1:0][Ways-1:0]                 corrected_data;
-  logic        [Copies-1:0][Ways-1:0][CheckWidth-1:0] syndrome;
-  logic        [Copies-1:0][Ways-1:0]                 single_error;
-  logic        [Copies-1:0][Ways-1:0]                 double_error;
-  logic        [Copies-1:0][Ways-1:0]                 copy_failed;
-  stored_way_t [  Ways-1:0]                           clean_data;
-  logic        [  Ways-1:0]                           way_fixed;
-  logic        [  Ways-1:0]                           way_lost;
+  logic                                                  p1_read;
+  logic                                                  p2_read;
+  logic        [TreeWidth-1:0]                           p2_tree_q;
+  // Only the first copy's raw ways choose the victim.
+  // verilator lint_off UNUSEDSIGNAL
+  stored_way_t [   Copies-1:0][Ways-1:0]                 raw_data;
+  // verilator lint_on UNUSEDSIGNAL
+  stored_way_t [   Copies-1:0][Ways-1:0]                 corrected_data;
+  logic        [   Copies-1:0][Ways-1:0][CheckWidth-1:0] syndrome;
+  logic        [   Copies-1:0][Ways-1:0]                 single_error;
+  logic        [   Copies-1:0][Ways-1:0]                 double_error;
+  logic        [   Copies-1:0][Ways-1:0]                 copy_failed;
+  stored_way_t [     Ways-1:0]                           clean_data;
+  logic        [     Ways-1:0]                           way_fixed;
+  logic        [     Ways-1:0]                           way_lost;
 
-  assign p2_read  = p2_valid_q && p2_q.kind != PASS_INIT;
-  assign raw_data = p2_data_q;
+  assign p1_read = p1_valid_q && p1_q.kind != PASS_INIT;
+  assign p2_read = p2_valid_q && p2_q.kind != PASS_INIT;
+
+  // The replacement tree is only a hint, so it carries no code and is read from the first copy.
+  jun_lookup_check #(
+      .way_t     (stored_way_t),
+      .WAYS      (Ways),
+      .COPIES    (Copies),
+      .BANKS     (Banks),
+      .ROW_BITS  (RowBits),
+      .EXTRA_BITS(TreeWidth)
+  ) u_check (
+      .clk           (clk),
+      .p1_read       (p1_read),
+      .p1_bank       (p1_q.set[BankWidth-1:0]),
+      .bank_read_data(bank_read_data),
+      .raw_data      (raw_data),
+      .corrected_data(corrected_data),
+      .single_error  (single_error),
+      .double_error  (double_error),
+      .syndrome      (syndrome),
+      .extra         (p2_tree_q)
+  );
 
   for (genvar copy = 0; copy < Copies; copy++) begin : gen_check_copy
     for (genvar way = 0; way < Ways; way++) begin : gen_check_way
-      jun_secded_dec #(
-          .DATA_WIDTH(DataWidth)
-      ) u_decode (
-          .data          ('0),
-          .check         (p2_syndrome_q[copy][way]),
-          .corrected_data(flip_mask[copy][way]),
-          .single_error  (single_error[copy][way]),
-          .double_error  (double_error[copy][way]),
-          .syndrome      (syndrome[copy][way])
-      );
-
-      assign corrected_data[copy][way] = raw_data[copy][way] ^ flip_mask[copy][way];
-      assign copy_failed[copy][way]    = single_error[copy][way] || double_error[copy][way];
+      assign copy_failed[copy][way] = single_error[copy][way] || double_error[copy][way];
     end
   end
 

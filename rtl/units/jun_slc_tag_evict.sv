@@ -78,16 +78,15 @@ module jun_slc_tag_evict
     EVICT_PUTBACK_WAIT  = 4'd8
   } evict_state_e;
 
-  evict_state_e [Depth-1:0]                  state_q;
-  logic         [Depth-1:0][LINE_ADDR_W-1:0] line_q;
-  logic         [Depth-1:0][  SLC_SET_W-1:0] set_q;
-  logic         [Depth-1:0][  SLC_WAY_W-1:0] way_q;
-  logic         [Depth-1:0]                  reissued_q;
-  logic         [Depth-1:0]                  free_q;
+  evict_state_e [Depth-1:0]                state_q;
+  logic         [Depth-1:0][SLC_SET_W-1:0] set_q;
+  logic         [Depth-1:0][SLC_WAY_W-1:0] way_q;
+  logic         [Depth-1:0]                reissued_q;
+  logic         [Depth-1:0]                free_q;
 
-  // ALLOCATION
-  logic         [Depth-1:0]                  free_entries;
-  logic         [Depth-1:0]                  push_onehot;
+  // ALLOCATION AND LINE COMPARE
+  logic         [Depth-1:0]                free_entries;
+  logic         [Depth-1:0]                push_onehot;
 
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
@@ -95,139 +94,97 @@ module jun_slc_tag_evict
     end
   end
 
-  assign push_onehot = push_valid ? (free_entries & (~free_entries + Depth'(1))) : '0;
-
-  always_comb begin
-    count = '0;
-    for (int k = 0; k < Depth; k++) begin
-      count += CountWidth'(!free_entries[k]);
-    end
-  end
-
-  assign full = (free_entries == '0);
+  jun_buffer_queue #(
+      .DEPTH  (Depth),
+      .INDEX_W(IndexWidth),
+      .COUNT_W(CountWidth)
+  ) u_queue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .entry_free        (free_entries),
+      .entry_valid       (entry_valid),
+      .push_valid        (push_valid),
+      .push_line         (push_line),
+      .push_onehot       (push_onehot),
+      .count             (count),
+      .full              (full),
+      .entry_line        (entry_line),
+      .compare_valid     (compare_valid),
+      .compare_line      (compare_line),
+      .compare_skip      (1'b0),
+      .compare_skip_index('0),
+      .match             (match),
+      .match_index       (match_index)
+  );
 
   // READ ISSUE
   // Each request is held in a register until taken, so its fields stay stable while valid.
-  logic [        Depth-1:0] read_candidates;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [        Depth-1:0] read_grant;  // the index is used instead
-  // verilator lint_on UNUSEDSIGNAL
-  logic [ArbIndexWidth-1:0] read_grant_index;
-  logic                     read_grant_valid;
-  logic                     read_offer_q;
-  logic [ArbIndexWidth-1:0] read_index_q;
-  logic                     read_take;
-  logic                     read_load;
-
-  assign read_take = read_offer_q && read_ready;
-
   // A put-back write waits for every eviction read still to be requested, because the way it
   // writes may be one whose dirty line was just pushed and not yet read out. The cache banks
   // serve requests in order, so a read requested first sees the old line.
-  logic reads_waiting;
+  logic                     reads_waiting;
+  logic [        Depth-1:0] read_candidates;
+  logic [ArbIndexWidth-1:0] read_index;
+  logic                     read_take;
 
   always_comb begin
     reads_waiting = 1'b0;
     for (int k = 0; k < Depth; k++) begin
       if (state_q[k] == EVICT_READ) reads_waiting = 1'b1;
     end
-  end
-
-  always_comb begin
     for (int k = 0; k < Depth; k++) begin
-      read_candidates[k] = (state_q[k] == EVICT_READ
-                            || (state_q[k] == EVICT_PUTBACK_STORE && !reads_waiting))
-          && !(read_offer_q && read_index_q == ArbIndexWidth'(k));
+      read_candidates[k] = state_q[k] == EVICT_READ
+          || (state_q[k] == EVICT_PUTBACK_STORE && !reads_waiting);
     end
   end
 
-  jun_rr_arb #(
+  jun_buffer_offer #(
       .N(Depth)
-  ) u_read_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (read_candidates),
-      .advance    (read_load),
-      .grant      (read_grant),
-      .grant_index(read_grant_index),
-      .grant_valid(read_grant_valid)
+  ) u_read_offer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .candidates(read_candidates),
+      .valid     (read_valid),
+      .ready     (read_ready),
+      .index     (read_index),
+      .take      (read_take)
   );
 
-  assign read_load = read_grant_valid && (!read_offer_q || read_take);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_offer_q <= 1'b0;
-      read_index_q <= '0;
-    end else if (read_load) begin
-      read_offer_q <= 1'b1;
-      read_index_q <= read_grant_index;
-    end else if (read_take) begin
-      read_offer_q <= 1'b0;
-    end
-  end
-
-  assign read_valid       = read_offer_q;
-  assign read_set         = set_q[read_index_q];
-  assign read_way         = way_q[read_index_q];
-  assign read_buffer_line = DBUF_LINE_W'(DBUF_EVICT_BASE) + DBUF_LINE_W'(read_index_q);
-  assign read_putback     = (state_q[read_index_q] == EVICT_PUTBACK_STORE);
+  assign read_set         = set_q[read_index];
+  assign read_way         = way_q[read_index];
+  assign read_buffer_line = DBUF_LINE_W'(DBUF_EVICT_BASE) + DBUF_LINE_W'(read_index);
+  assign read_putback     = (state_q[read_index] == EVICT_PUTBACK_STORE);
 
   // WRITE ISSUE
   logic [        Depth-1:0] write_candidates;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [        Depth-1:0] write_grant;  // the index is used instead
-  // verilator lint_on UNUSEDSIGNAL
-  logic [ArbIndexWidth-1:0] write_grant_index;
-  logic                     write_grant_valid;
-  logic                     write_offer_q;
-  logic [ArbIndexWidth-1:0] write_index_q;
+  logic [ArbIndexWidth-1:0] write_offer_index;
   logic                     write_take;
-  logic                     write_load;
-
-  assign write_take = write_offer_q && write_ready;
 
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
-      write_candidates[k] = (state_q[k] == EVICT_WRITE)
-          && !(write_offer_q && write_index_q == ArbIndexWidth'(k));
+      write_candidates[k] = (state_q[k] == EVICT_WRITE);
     end
   end
 
-  jun_rr_arb #(
+  jun_buffer_offer #(
       .N(Depth)
-  ) u_write_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (write_candidates),
-      .advance    (write_load),
-      .grant      (write_grant),
-      .grant_index(write_grant_index),
-      .grant_valid(write_grant_valid)
+  ) u_write_offer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .candidates(write_candidates),
+      .valid     (write_valid),
+      .ready     (write_ready),
+      .index     (write_offer_index),
+      .take      (write_take)
   );
-
-  assign write_load = write_grant_valid && (!write_offer_q || write_take);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_offer_q <= 1'b0;
-      write_index_q <= '0;
-    end else if (write_load) begin
-      write_offer_q <= 1'b1;
-      write_index_q <= write_grant_index;
-    end else if (write_take) begin
-      write_offer_q <= 1'b0;
-    end
-  end
 
   always_comb begin
     write_index                    = '0;
-    write_index[ArbIndexWidth-1:0] = write_index_q;
+    write_index[ArbIndexWidth-1:0] = write_offer_index;
   end
 
-  assign write_valid   = write_offer_q;
-  assign write_line    = line_q[write_index_q];
-  assign write_reissue = reissued_q[write_index_q];
+  assign write_line    = entry_line[write_offer_index];
+  assign write_reissue = reissued_q[write_offer_index];
 
   // ENTRY STATE
   logic [DBUF_LINE_W-1:0] done_offset;
@@ -240,7 +197,6 @@ module jun_slc_tag_evict
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q    <= '{default: EVICT_FREE};
-      line_q     <= '0;
       set_q      <= '0;
       way_q      <= '0;
       reissued_q <= '0;
@@ -252,14 +208,13 @@ module jun_slc_tag_evict
           EVICT_FREE: begin
             if (push_onehot[k]) begin
               state_q[k]    <= EVICT_READ;
-              line_q[k]     <= push_line;
               set_q[k]      <= push_set;
               way_q[k]      <= push_way;
               reissued_q[k] <= 1'b0;
             end
           end
           EVICT_READ: begin
-            if (read_take && read_index_q == ArbIndexWidth'(k)) begin
+            if (read_take && read_index == ArbIndexWidth'(k)) begin
               state_q[k] <= EVICT_READ_WAIT;
             end
           end
@@ -269,7 +224,7 @@ module jun_slc_tag_evict
             end
           end
           EVICT_WRITE: begin
-            if (write_take && write_index_q == ArbIndexWidth'(k)) begin
+            if (write_take && write_offer_index == ArbIndexWidth'(k)) begin
               state_q[k] <= EVICT_WRITE_WAIT;
             end
           end
@@ -309,7 +264,7 @@ module jun_slc_tag_evict
             end
           end
           EVICT_PUTBACK_STORE: begin
-            if (read_take && read_index_q == ArbIndexWidth'(k)) begin
+            if (read_take && read_index == ArbIndexWidth'(k)) begin
               state_q[k] <= EVICT_PUTBACK_WAIT;
             end
           end
@@ -329,29 +284,14 @@ module jun_slc_tag_evict
   // OUTPUTS
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
-      entry_valid[k]     = !free_entries[k];
       entry_unread[k]    = (state_q[k] == EVICT_READ);
       putback_request[k] = (state_q[k] == EVICT_PUTBACK);
     end
   end
 
-  assign entry_line = line_q;
-  assign entry_set  = set_q;
-  assign entry_way  = way_q;
-  assign free       = free_q;
-
-  // LINE COMPARE
-  logic [Depth-1:0] line_hits;
-
-  always_comb begin
-    match_index = '0;
-    for (int k = 0; k < Depth; k++) begin
-      line_hits[k] = compare_valid && entry_valid[k] && line_q[k] == compare_line;
-      if (line_hits[k]) match_index |= IndexWidth'(k);
-    end
-  end
-
-  assign match = (line_hits != '0);
+  assign entry_set = set_q;
+  assign entry_way = way_q;
+  assign free      = free_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -359,30 +299,7 @@ module jun_slc_tag_evict
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  if (Depth > EVICT_MAX || Depth < 2) begin : gen_depth_check
-    $error("jun_slc_tag_evict: depth %0d outside 2 to %0d", Depth, EVICT_MAX);
-  end
-
-  logic push_duplicate;
-
-  always_comb begin
-    push_duplicate = 1'b0;
-    for (int k = 0; k < Depth; k++) begin
-      if (entry_valid[k] && line_q[k] == push_line) push_duplicate = 1'b1;
-    end
-  end
-
-  a_push_not_full :
-  assert property (push_valid |-> !full)
-  else $error("jun_slc_tag_evict: push into a full queue");
-
-  a_line_unique :
-  assert property (push_valid |-> !push_duplicate)
-  else $error("jun_slc_tag_evict: line %h pushed while the queue holds it", push_line);
-
-  a_read_stable :
+  default disable iff (!rst_n); a_read_stable :
   assert property (read_valid && !read_ready |=> read_valid && $stable(
       {read_set, read_way, read_buffer_line, read_putback}
   ))
@@ -423,10 +340,6 @@ module jun_slc_tag_evict
         "jun_slc_tag_evict: cache write completion for line %0d not awaited",
         putback_write_done_buffer_line
     );
-
-  a_one_match :
-  assert property ($onehot0(line_hits))
-  else $error("jun_slc_tag_evict: line %h held by two entries", compare_line);
 
   a_line_in_set :
   assert property (push_valid |-> push_line[$clog2(
