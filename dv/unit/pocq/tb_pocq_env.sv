@@ -53,6 +53,7 @@ module tb_pocq_env #(
   logic       [               EVICTS-1:0]                  evict_valid;
   logic       [               EVICTS-1:0][LINE_ADDR_W-1:0] evict_line;
   logic       [               EVICTS-1:0]                  evict_free;
+  logic       [               EVICTS-1:0]                  putback_request;
   logic                                                    putback_grant_valid;
   logic       [        $clog2(EVICT_MAX)-1:0]              putback_grant_index;
   logic       [          TRACKER_MAX-1:0]                  second_pass_request;
@@ -111,7 +112,7 @@ module tb_pocq_env #(
       .evict_valid               (evict_valid),
       .evict_line                (evict_line),
       .evict_free                (evict_free),
-      .putback_request           ('0),
+      .putback_request           (putback_request),
       .putback_grant_valid       (putback_grant_valid),
       .putback_grant_index       (putback_grant_index),
       .second_pass_request       (second_pass_request),
@@ -166,6 +167,7 @@ module tb_pocq_env #(
   bit evict_live[EVICT_MAX];
   longint evict_addr[EVICT_MAX];
   int evict_age[EVICT_MAX];
+  int putback_pass[EVICT_MAX];  // 0 none, 1 asking, 2 in flight, 3 done
 
   // Sequencer model
   bit second_pending[TRACKER_MAX];
@@ -189,6 +191,8 @@ module tb_pocq_env #(
   pass_kind_e last_second_kind;
   bit last_victim_grant;
   int last_victim_index;
+  bit last_putback_grant;
+  int last_putback_index;
   bit last_release;
   int last_release_class;
   bit mask_expected;
@@ -249,6 +253,7 @@ module tb_pocq_env #(
     sf_victim_line = '0;
     sf_victim_free = '0;
     sf_victim_pass_request = '0;
+    putback_request = '0;
     evict_valid = '0;
     evict_line = '0;
     evict_free = '0;
@@ -292,7 +297,7 @@ module tb_pocq_env #(
     pass_done_slc_held_valid = !pass_done_replay && chance(profile.held_percent);
     pass_done_slc_set = SLC_SET_W'(p3.slc_set);
     pass_done_slc_way = SLC_WAY_W'($urandom_range(SLC_WAYS - 1));
-    if (p3.kind == PASS_SF_VICTIM || p3.kind == PASS_INIT) begin
+    if (p3.kind inside {PASS_SF_VICTIM, PASS_PUTBACK, PASS_INIT}) begin
       // Outcomes of passes that own no entry must leave the tracker alone
       pass_done_entry = ENTRY_W'($urandom());
     end
@@ -329,14 +334,18 @@ module tb_pocq_env #(
     end
     for (int k = 0; k < EVICTS; k++) begin
       if (evict_live[k]) begin
-        if (evict_age[k] > 2 && chance(phase == PHASE_TRAFFIC ? 8 : 30)) evict_free[k] = 1'b1;
+        if ((putback_pass[k] == 0 || putback_pass[k] == 3) && evict_age[k] > 2
+            && chance(phase == PHASE_TRAFFIC ? 8 : 30))
+          evict_free[k] = 1'b1;
       end else if (growing && chance(profile.buffer_percent)) begin
         evict_live[k] = 1;
         evict_addr[k] = random_line();
         evict_age[k]  = 0;
+        putback_pass[k] = chance(40) ? 1 : 0;
       end
       evict_valid[k] = evict_live[k];
       evict_line[k]  = evict_live[k] ? LINE_ADDR_W'(evict_addr[k]) : LINE_ADDR_W'($urandom());
+      putback_request[k] = evict_live[k] && putback_pass[k] == 1;
     end
   endtask
 
@@ -512,6 +521,19 @@ module tb_pocq_env #(
           victim_addr[last_victim_index]
           ), pass_text(seen));
     end
+    check(last_putback_grant == (seen.valid && seen.kind == PASS_PUTBACK),
+          "put-back grant matches the pick", $sformatf("grant %0b", last_putback_grant),
+          "grant exactly when a put-back pass is picked", pass_text(seen));
+    if (last_putback_grant && seen.valid) begin
+      check(
+          seen.owner == DBUF_EVICT_BASE + last_putback_index
+            && seen.line == evict_addr[last_putback_index],
+          "put-back pass is the one granted", $sformatf("grant index %0d", last_putback_index),
+          $sformatf(
+          "owner %0d line 0x%0h", DBUF_EVICT_BASE + last_putback_index,
+          evict_addr[last_putback_index]
+          ), pass_text(seen));
+    end
     if (seen.valid && seen.kind inside {PASS_REQUEST, PASS_UNDO, PASS_PLACE}) begin
       check(seen.owner < DEPTH && model.live[seen.owner] && seen.line == model.line[seen.owner],
             "entry pass carries the entry line", pass_text(seen), $sformatf(
@@ -580,6 +602,13 @@ module tb_pocq_env #(
         requesting[DBUF_SF_VICTIM_BASE+k] = 1;
         if (model.hazard(victim_addr[k], ahead)) last_held_back = 1;
         else expect_set.push_back(candidate_t'{PASS_SF_VICTIM, DBUF_SF_VICTIM_BASE + k});
+      end
+    end
+    for (int k = 0; k < EVICTS; k++) begin
+      if (putback_request[k]) begin
+        requesting[DBUF_EVICT_BASE+k] = 1;
+        if (model.hazard(evict_addr[k], ahead)) last_held_back = 1;
+        else expect_set.push_back(candidate_t'{PASS_PUTBACK, DBUF_EVICT_BASE + k});
       end
     end
     if (alloc_valid && new_entry_unblocked()) begin
@@ -695,10 +724,16 @@ module tb_pocq_env #(
                               int'(pass_done_sf_way), pass_done_slc_held_valid,
                               int'(pass_done_slc_set), int'(pass_done_slc_way));
         end
+        PASS_PUTBACK: begin
+          putback_pass[e-DBUF_EVICT_BASE] = pass_done_replay ? 1 : 3;
+          if (!pass_done_replay && pass_done_slc_held_valid)
+            model.record_buffer_held(SF_VICTIM_MAX + e - DBUF_EVICT_BASE, int'(pass_done_slc_set),
+                                     int'(pass_done_slc_way));
+        end
         PASS_SF_VICTIM: begin
           victim_pass[e-DBUF_SF_VICTIM_BASE] = pass_done_replay ? 1 : 3;
           if (!pass_done_replay && pass_done_slc_held_valid)
-            model.record_victim_held(e - DBUF_SF_VICTIM_BASE, int'(pass_done_slc_set),
+            model.record_buffer_held(e - DBUF_SF_VICTIM_BASE, int'(pass_done_slc_set),
                                      int'(pass_done_slc_way));
         end
         default: ;
@@ -709,7 +744,7 @@ module tb_pocq_env #(
     for (int k = 0; k < VICTIMS; k++) begin
       if (sf_victim_free[k]) begin
         victim_live[k] = 0;
-        model.victim_held[k] = 0;
+        model.buffer_held[k] = 0;
         for (int x = 0; x < DEPTH; x++) model.wait_victim[x][k] = 0;
       end
       if (victim_live[k]) victim_age[k]++;
@@ -717,6 +752,7 @@ module tb_pocq_env #(
     for (int k = 0; k < EVICTS; k++) begin
       if (evict_free[k]) begin
         evict_live[k] = 0;
+        model.buffer_held[SF_VICTIM_MAX+k] = 0;
         for (int x = 0; x < DEPTH; x++) model.wait_evict[x][k] = 0;
       end
       if (evict_live[k]) evict_age[k]++;
@@ -728,6 +764,9 @@ module tb_pocq_env #(
       second_flight[second_pass_grant_entry]  = 1;
     end
     if (sf_victim_pass_grant_valid) victim_pass[sf_victim_pass_grant_index] = 2;
+    if (putback_grant_valid) putback_pass[putback_grant_index] = 2;
+    last_putback_grant = putback_grant_valid;
+    last_putback_index = int'(putback_grant_index);
     last_second_grant = second_pass_grant_valid;
     last_second_entry = int'(second_pass_grant_entry);
     last_second_kind  = second_pass_kind[second_pass_grant_entry];
@@ -767,7 +806,10 @@ module tb_pocq_env #(
       victim_live[k] = 0;
       victim_pass[k] = 0;
     end
-    foreach (evict_live[k]) evict_live[k] = 0;
+    foreach (evict_live[k]) begin
+      evict_live[k] = 0;
+      putback_pass[k] = 0;
+    end
     foreach (second_pending[e]) begin
       second_pending[e] = 0;
       second_flight[e] = 0;
@@ -778,6 +820,7 @@ module tb_pocq_env #(
     expect_valid = 0;
     last_second_grant = 0;
     last_victim_grant = 0;
+    last_putback_grant = 0;
     last_release = 0;
     last_init_done = 0;
     last_held_back = 0;

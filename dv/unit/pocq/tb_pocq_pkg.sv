@@ -94,9 +94,10 @@ package tb_pocq_pkg;
     int           sf_held_set [MAX_ENTRIES];
     int           sf_held_way [MAX_ENTRIES];
     bit           slc_held    [MAX_ENTRIES];
-    bit           victim_held [SF_VICTIM_MAX];
-    int           victim_held_set[SF_VICTIM_MAX];
-    int           victim_held_way[SF_VICTIM_MAX];
+    // Victim-buffer entries, then eviction-queue entries
+    bit           buffer_held    [SF_VICTIM_MAX + EVICT_MAX];
+    int           buffer_held_set[SF_VICTIM_MAX + EVICT_MAX];
+    int           buffer_held_way[SF_VICTIM_MAX + EVICT_MAX];
     int           slc_held_set[MAX_ENTRIES];
     int           slc_held_way[MAX_ENTRIES];
     longint       next_accept;
@@ -117,7 +118,7 @@ package tb_pocq_pkg;
 
     function void reset();
       for (int e = 0; e < MAX_ENTRIES; e++) clear_entry(e);
-      foreach (victim_held[k]) victim_held[k] = 0;
+      foreach (buffer_held[k]) buffer_held[k] = 0;
       next_accept = 0;
       init_count  = 0;
     endfunction
@@ -245,19 +246,19 @@ package tb_pocq_pkg;
       return mask;
     endfunction
 
-    // A victim-buffer line that went into the SLC holds its way until the entry leaves
-    function void record_victim_held(int k, int slc_set, int slc_way);
-      victim_held[k] = 1;
-      victim_held_set[k] = slc_set;
-      victim_held_way[k] = slc_way;
+    // A buffer line that went into the SLC holds its way until the entry leaves
+    function void record_buffer_held(int k, int slc_set, int slc_way);
+      buffer_held[k] = 1;
+      buffer_held_set[k] = slc_set;
+      buffer_held_way[k] = slc_way;
     endfunction
 
     function logic [(1 << SLC_WAY_W)-1:0] slc_mask(int set);
       logic [(1 << SLC_WAY_W)-1:0] mask = '0;
       for (int e = 0; e < depth; e++)
       if (live[e] && slc_held[e] && slc_held_set[e] == set) mask[slc_held_way[e]] = 1;
-      foreach (victim_held[k])
-      if (victim_held[k] && victim_held_set[k] == set) mask[victim_held_way[k]] = 1;
+      foreach (buffer_held[k])
+      if (buffer_held[k] && buffer_held_set[k] == set) mask[buffer_held_way[k]] = 1;
       return mask;
     endfunction
   endclass
