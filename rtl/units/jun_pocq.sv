@@ -223,11 +223,14 @@ module jun_pocq #(
   assign stream_link = stream_match & ~releasing;
 
   // DIRECT LOAD
+  logic direct_clear;  // nothing on the line or ahead in the stream
   logic direct_valid;
+  logic direct_open;  // the pick register is free for a direct load
   logic direct_taken;
 
-  assign direct_valid = alloc_valid && !(|line_match) && !(|victim_match) && !(|evict_match)
+  assign direct_clear = !(|line_match) && !(|victim_match) && !(|evict_match)
       && !(|(stream_match & ~passed_vec));
+  assign direct_valid = alloc_valid && direct_clear;
 
   // PICK
   logic       [TRACKER_MAX-1:0] request_pick;
@@ -265,6 +268,7 @@ module jun_pocq #(
       .direct_entry       (alloc_entry),
       .direct_line        (alloc_line),
       .request_pick       (request_pick),
+      .direct_open        (direct_open),
       .direct_taken       (direct_taken),
       .second_grant_valid (second_pass_grant_valid),
       .second_grant_entry (second_pass_grant_entry),
@@ -358,10 +362,12 @@ module jun_pocq #(
       if (alloc_valid && stream_link[e]) entry_d[e].stream_tail = 1'b0;
 
       // New entry
-      if (alloc_valid && free_first[e]) begin
+      // A free entry holds no state, so the lowest one is loaded every cycle and only its valid
+      // bit waits for the accept decision of rxreq, which arrives late in the cycle.
+      if (free_first[e]) begin
         entry_d[e] = '0;
-        entry_d[e].valid = 1'b1;
-        entry_d[e].phase = direct_taken ? ENTRY_IN_PASS : ENTRY_WAITING;
+        entry_d[e].valid = alloc_valid;
+        entry_d[e].phase = (direct_clear && direct_open) ? ENTRY_IN_PASS : ENTRY_WAITING;
         entry_d[e].line_tail = 1'b1;
         entry_d[e].line_pred_valid = |line_link;
         entry_d[e].line_pred = encode(line_link);
@@ -388,10 +394,11 @@ module jun_pocq #(
     end
   end
 
-  // Request contents are payload and are written only at allocation.
+  // Request contents are payload. The lowest free entry takes the offered request whether or
+  // not it is accepted, like the entry state above.
   always_ff @(posedge clk) begin
     for (int e = 0; e < TRACKER_MAX; e++) begin
-      if (alloc_valid && free_first[e]) info_q[e] <= alloc_req.req;
+      if (free_first[e]) info_q[e] <= alloc_req.req;
     end
   end
 

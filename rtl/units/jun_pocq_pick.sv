@@ -28,6 +28,7 @@ module jun_pocq_pick #(
 
     // Grants, all in the pick cycle (request_pick leaves out the direct load)
     output logic [          jun_pkg::TRACKER_MAX-1:0] request_pick,
+    output logic                                      direct_open,
     output logic                                      direct_taken,
     output logic                                      second_grant_valid,
     output logic [              jun_pkg::ENTRY_W-1:0] second_grant_entry,
@@ -320,7 +321,8 @@ module jun_pocq_pick #(
   logic [LINE_ADDR_W-1:0] pick_line;
 
   assign init_pick = !init_issued_q && !init_hazard;
-  assign direct_taken = init_issued_q && !arb_grant_valid && direct_valid && !direct_hazard;
+  assign direct_open = init_issued_q && !arb_grant_valid && !direct_hazard;
+  assign direct_taken = direct_open && direct_valid;
   assign pick_valid = init_pick || arb_grant_valid || direct_taken;
 
   always_comb begin
@@ -353,13 +355,15 @@ module jun_pocq_pick #(
   assign putback_grant_index = granted_putback_index;
 
   // PIPELINE REGISTERS
+  // The pick register loads every cycle and only its valid bit depends on the pick, so that
+  // the late accept decision of a direct load reaches one flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= '0;
       for (int s = 0; s < 4; s++) stage_req_q[s] <= '0;
     end else begin
       stage_valid_q  <= {stage_valid_q[2:0], pick_valid};
-      stage_req_q[0] <= pick_valid ? pick_req : '0;
+      stage_req_q[0] <= pick_req;
       for (int s = 1; s < 4; s++) stage_req_q[s] <= stage_req_q[s-1];
     end
   end
