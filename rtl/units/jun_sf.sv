@@ -382,7 +382,7 @@ module jun_sf
       error_lost_q           <= error_lost;
       error_way_q            <= error_pick;
       error_syndrome_q       <= 8'(syndrome[error_pick]);
-      error_line_q           <= error_lost ? '0 : {corrected_data[error_pick].tag, p2_set};
+      error_line_q           <= p2_q.line_addr;
     end
   end
 

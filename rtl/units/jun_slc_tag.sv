@@ -388,7 +388,7 @@ module jun_slc_tag
       error_lost_q              <= error_lost;
       error_way_q               <= error_pick;
       error_syndrome_q          <= 8'(error_pick_syndrome);
-      error_line_q              <= error_lost ? '0 : {clean_data[error_pick].tag, p2_q.set};
+      error_line_q              <= p2_q.line_addr;
     end
   end
 
