@@ -380,6 +380,10 @@ module jun_pass
         want_alloc = p3_alloc_q.copy_back;
       end
     end
+    if (kind == PASS_PUTBACK) begin
+      want_alloc  = 1'b1;
+      alloc_state = SLC_POISONED;
+    end
   end
 
   // SLC VICTIM
@@ -669,6 +673,17 @@ module jun_pass
         end
       end
 
+      // A twice-failed eviction line takes a way as poisoned, and the eviction queue writes it
+      PASS_PUTBACK: begin
+        flow.expect_ack = 1'b0;
+        tag_action      = TAG_KEEP;
+        if (allocate) begin
+          flow.place     = PLACE_SLC;
+          flow.allocated = 1'b1;
+          tag_action     = TAG_ALLOCATE;
+        end
+      end
+
       default: begin
         flow.expect_ack = 1'b0;
         tag_action      = TAG_KEEP;
@@ -710,7 +725,7 @@ module jun_pass
   assign buffer_block = kind == PASS_REQUEST && (sf_victim_match || tag_evict_match);
   assign replay       = p3_live && (
       buffer_block || (kind == PASS_REQUEST && sf_replay)
-      || (kind inside {PASS_REQUEST, PASS_PLACE} && slc_replay)
+      || (kind inside {PASS_REQUEST, PASS_PLACE, PASS_PUTBACK} && slc_replay)
       || (kind inside {PASS_PLACE, PASS_SF_VICTIM} && tag_evict_match));
 
   // COMMANDS
@@ -762,12 +777,12 @@ module jun_pass
   assign pass_done_sf_held_valid = sf_cmd_write;
   assign pass_done_sf_set = p3_q.sf_set;
   assign pass_done_sf_way = sf_cmd_way;
-  assign pass_done_slc_held_valid = p3_live && !replay && kind != PASS_SF_VICTIM && slc_held;
+  assign pass_done_slc_held_valid = p3_live && !replay && slc_held;
   assign pass_done_slc_set = p3_q.slc_set;
   assign pass_done_slc_way = flow.slc_way;
 
   // FLOW RESULT
-  assign result_valid = p3_live && !replay;
+  assign result_valid = p3_live && !replay && kind != PASS_PUTBACK;
   assign result = flow;
 
 `ifndef SYNTHESIS
@@ -777,7 +792,8 @@ module jun_pass
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n); a_owner_in_tracker :
-  assert property (p3_live && kind != PASS_SF_VICTIM |-> int'(p3_q.owner) < CFG.tracker_depth)
+  assert property (p3_live && !(kind inside {PASS_SF_VICTIM, PASS_PUTBACK})
+                   |-> int'(p3_q.owner) < CFG.tracker_depth)
   else $error("jun_pass: %s pass for entry %0d beyond the tracker", kind.name(), p3_q.owner);
 
   a_lookups_in_step :

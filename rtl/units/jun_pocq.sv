@@ -49,6 +49,11 @@ module jun_pocq #(
     input logic [CFG.evict_depth-1:0][jun_pkg::LINE_ADDR_W-1:0] evict_line,
     input logic [CFG.evict_depth-1:0]                           evict_free,
 
+    // Put-back passes of the eviction queue
+    input  logic [           CFG.evict_depth-1:0] putback_request,
+    output logic                                  putback_grant_valid,
+    output logic [$clog2(jun_pkg::EVICT_MAX)-1:0] putback_grant_index,
+
     // Second passes from wflow
     input  logic                [jun_pkg::TRACKER_MAX-1:0] second_pass_request,
     input  jun_pkg::pass_kind_e [jun_pkg::TRACKER_MAX-1:0] second_pass_kind,
@@ -218,11 +223,14 @@ module jun_pocq #(
   assign stream_link = stream_match & ~releasing;
 
   // DIRECT LOAD
+  logic direct_clear;  // nothing on the line or ahead in the stream
   logic direct_valid;
+  logic direct_open;  // the pick register is free for a direct load
   logic direct_taken;
 
-  assign direct_valid = alloc_valid && !(|line_match) && !(|victim_match) && !(|evict_match)
+  assign direct_clear = !(|line_match) && !(|victim_match) && !(|evict_match)
       && !(|(stream_match & ~passed_vec));
+  assign direct_valid = alloc_valid && direct_clear;
 
   // PICK
   logic       [TRACKER_MAX-1:0] request_pick;
@@ -246,77 +254,86 @@ module jun_pocq #(
       .pass_req_t(pass_req_t),
       .COUNTER_W (COUNTER_W)
   ) u_pick (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .entry_ready       (ready_q),
-      .second_request    (second_request),
-      .second_kind       (second_pass_kind),
-      .entry_line        (entry_line),
-      .victim_request    (sf_victim_pass_request),
-      .victim_line       (sf_victim_line),
-      .direct_valid      (direct_valid),
-      .direct_entry      (alloc_entry),
-      .direct_onehot     (free_first),
-      .direct_line       (alloc_line),
-      .request_pick      (request_pick),
-      .direct_taken      (direct_taken),
-      .second_grant_valid(second_pass_grant_valid),
-      .second_grant_entry(second_pass_grant_entry),
-      .victim_grant_valid(sf_victim_pass_grant_valid),
-      .victim_grant_index(sf_victim_pass_grant_index),
-      .pass_valid        (pass_valid),
-      .pass_req          (pass_req),
-      .stage1_valid      (stage1_valid),
-      .stage1_sf_set     (stage1_sf_set),
-      .stage1_slc_set    (stage1_slc_set),
-      .stage3_valid      (stage3_valid),
-      .stage3_kind       (stage3_kind),
-      .stage3_owner      (stage3_owner),
-      .init_done         (init_done),
-      .pass_count        (pass_count),
-      .idle_count        (idle_count),
-      .hazard_stall_count(hazard_stall_count)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .entry_ready        (ready_q),
+      .second_request     (second_request),
+      .second_kind        (second_pass_kind),
+      .entry_line         (entry_line),
+      .victim_request     (sf_victim_pass_request),
+      .victim_line        (sf_victim_line),
+      .putback_request    (putback_request),
+      .putback_line       (evict_line),
+      .direct_valid       (direct_valid),
+      .direct_entry       (alloc_entry),
+      .direct_line        (alloc_line),
+      .request_pick       (request_pick),
+      .direct_open        (direct_open),
+      .direct_taken       (direct_taken),
+      .second_grant_valid (second_pass_grant_valid),
+      .second_grant_entry (second_pass_grant_entry),
+      .victim_grant_valid (sf_victim_pass_grant_valid),
+      .victim_grant_index (sf_victim_pass_grant_index),
+      .putback_grant_valid(putback_grant_valid),
+      .putback_grant_index(putback_grant_index),
+      .pass_valid         (pass_valid),
+      .pass_req           (pass_req),
+      .stage1_valid       (stage1_valid),
+      .stage1_sf_set      (stage1_sf_set),
+      .stage1_slc_set     (stage1_slc_set),
+      .stage3_valid       (stage3_valid),
+      .stage3_kind        (stage3_kind),
+      .stage3_owner       (stage3_owner),
+      .init_done          (init_done),
+      .pass_count         (pass_count),
+      .idle_count         (idle_count),
+      .hazard_stall_count (hazard_stall_count)
   );
 
   // ENTRY UPDATE
+  // The ready vector is computed from the entries before allocation, so the accept decision
+  // of rxreq does not reach it. A new entry that is not loaded directly becomes ready one
+  // cycle after allocation.
+  entry_t [TRACKER_MAX-1:0] entry_kept;
+
   always_comb begin
     for (int e = 0; e < TRACKER_MAX; e++) begin
-      entry_d[e] = entry_q[e];
+      entry_kept[e] = entry_q[e];
 
       // Predecessor events, compared by index
       if (release_valid && release_entry == entry_q[e].line_pred) begin
-        entry_d[e].line_pred_valid = 1'b0;
+        entry_kept[e].line_pred_valid = 1'b0;
       end
       if (release_valid && release_entry == entry_q[e].stream_pred) begin
-        entry_d[e].stream_pred_valid = 1'b0;
+        entry_kept[e].stream_pred_valid = 1'b0;
       end
       if (request_done && !pass_done_replay && pass_done_entry == entry_q[e].stream_pred) begin
-        entry_d[e].stream_pred_passed = 1'b1;
+        entry_kept[e].stream_pred_passed = 1'b1;
       end
       if (observed_valid && observed_entry == entry_q[e].stream_pred) begin
-        entry_d[e].stream_pred_observed = 1'b1;
+        entry_kept[e].stream_pred_observed = 1'b1;
       end
-      if (observed_valid && observed_entry == ENTRY_W'(e)) entry_d[e].observed = 1'b1;
+      if (observed_valid && observed_entry == ENTRY_W'(e)) entry_kept[e].observed = 1'b1;
       if (dbid_ord_sent_valid && dbid_ord_sent_entry == ENTRY_W'(e)) begin
-        entry_d[e].dbid_ord_pending = 1'b0;
+        entry_kept[e].dbid_ord_pending = 1'b0;
       end
 
       // Buffer entries leaving
-      entry_d[e].wait_victim = entry_q[e].wait_victim & ~sf_victim_free;
-      entry_d[e].wait_evict  = entry_q[e].wait_evict & ~evict_free;
+      entry_kept[e].wait_victim = entry_q[e].wait_victim & ~sf_victim_free;
+      entry_kept[e].wait_evict  = entry_q[e].wait_evict & ~evict_free;
 
       // First pass outcome
       if (request_done && pass_done_entry == ENTRY_W'(e)) begin
         if (!pass_done_replay) begin
-          entry_d[e].phase = ENTRY_PASSED;
+          entry_kept[e].phase = ENTRY_PASSED;
         end else begin
-          entry_d[e].phase = ENTRY_WAITING;
+          entry_kept[e].phase = ENTRY_WAITING;
           // A buffer entry that leaves in this cycle, or has already left, is not waited on.
           if (pass_done_blocked && !pass_done_blocked_evict) begin
             for (int k = 0; k < VICTIM_DEPTH; k++) begin
               if (pass_done_blocked_index == BUFFER_INDEX_W'(k) && sf_victim_valid[k]
                   && !sf_victim_free[k]) begin
-                entry_d[e].wait_victim[k] = 1'b1;
+                entry_kept[e].wait_victim[k] = 1'b1;
               end
             end
           end
@@ -324,25 +341,33 @@ module jun_pocq #(
             for (int k = 0; k < EVICT_DEPTH; k++) begin
               if (pass_done_blocked_index == BUFFER_INDEX_W'(k) && evict_valid[k]
                   && !evict_free[k]) begin
-                entry_d[e].wait_evict[k] = 1'b1;
+                entry_kept[e].wait_evict[k] = 1'b1;
               end
             end
           end
         end
       end
 
-      if (request_pick[e]) entry_d[e].phase = ENTRY_IN_PASS;
+      if (request_pick[e]) entry_kept[e].phase = ENTRY_IN_PASS;
+      if (releasing[e]) entry_kept[e] = '0;
 
+      ready_d[e] = entry_kept[e].valid && entry_kept[e].phase == ENTRY_WAITING
+          && !entry_kept[e].line_pred_valid && entry_kept[e].wait_victim == '0
+          && entry_kept[e].wait_evict == '0
+          && (!entry_kept[e].stream_pred_valid || entry_kept[e].stream_pred_passed);
+
+      // Tails and the new entry
+      entry_d[e] = entry_kept[e];
       if (alloc_valid && line_link[e]) entry_d[e].line_tail = 1'b0;
       if (alloc_valid && stream_link[e]) entry_d[e].stream_tail = 1'b0;
 
-      if (releasing[e]) entry_d[e] = '0;
-
       // New entry
-      if (alloc_valid && free_first[e]) begin
+      // A free entry holds no state, so the lowest one is loaded every cycle and only its valid
+      // bit waits for the accept decision of rxreq, which arrives late in the cycle.
+      if (free_first[e]) begin
         entry_d[e] = '0;
-        entry_d[e].valid = 1'b1;
-        entry_d[e].phase = direct_taken ? ENTRY_IN_PASS : ENTRY_WAITING;
+        entry_d[e].valid = alloc_valid;
+        entry_d[e].phase = (direct_clear && direct_open) ? ENTRY_IN_PASS : ENTRY_WAITING;
         entry_d[e].line_tail = 1'b1;
         entry_d[e].line_pred_valid = |line_link;
         entry_d[e].line_pred = encode(line_link);
@@ -356,11 +381,6 @@ module jun_pocq #(
         entry_d[e].wait_victim = victim_match & ~sf_victim_free;
         entry_d[e].wait_evict = evict_match & ~evict_free;
       end
-
-      ready_d[e] = entry_d[e].valid && entry_d[e].phase == ENTRY_WAITING
-          && !entry_d[e].line_pred_valid && entry_d[e].wait_victim == '0
-          && entry_d[e].wait_evict == '0
-          && (!entry_d[e].stream_pred_valid || entry_d[e].stream_pred_passed);
     end
   end
 
@@ -374,10 +394,11 @@ module jun_pocq #(
     end
   end
 
-  // Request contents are payload and are written only at allocation.
+  // Request contents are payload. The lowest free entry takes the offered request whether or
+  // not it is accepted, like the entry state above.
   always_ff @(posedge clk) begin
     for (int e = 0; e < TRACKER_MAX; e++) begin
-      if (alloc_valid && free_first[e]) info_q[e] <= alloc_req.req;
+      if (free_first[e]) info_q[e] <= alloc_req.req;
     end
   end
 
@@ -398,26 +419,42 @@ module jun_pocq #(
   assign record_valid = pass_done_valid && !pass_done_replay
       && pass_done_kind inside {PASS_REQUEST, PASS_UNDO, PASS_PLACE};
 
+  // An SF victim pass or a put-back pass that writes its line into the SLC keeps that way until
+  // the buffer entry leaves, so that no allocation takes the way before the data is written.
+  logic victim_record_valid;
+  logic putback_record_valid;
+
+  assign victim_record_valid = pass_done_valid && !pass_done_replay
+      && pass_done_kind == PASS_SF_VICTIM && pass_done_slc_held_valid;
+  assign putback_record_valid = pass_done_valid && !pass_done_replay
+      && pass_done_kind == PASS_PUTBACK && pass_done_slc_held_valid;
+
   jun_pocq_held #(
       .CFG(CFG)
   ) u_held (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .record_valid    (record_valid),
-      .record_entry    (pass_done_entry),
-      .record_sf_valid (pass_done_sf_held_valid),
-      .record_sf_set   (pass_done_sf_set),
-      .record_sf_way   (pass_done_sf_way),
-      .record_slc_valid(pass_done_slc_held_valid),
-      .record_slc_set  (pass_done_slc_set),
-      .record_slc_way  (pass_done_slc_way),
-      .release_valid   (release_valid),
-      .release_entry   (release_entry),
-      .lookup_valid    (stage1_valid),
-      .lookup_sf_set   (stage1_sf_set),
-      .lookup_slc_set  (stage1_slc_set),
-      .sf_held_ways    (sf_held_ways),
-      .slc_held_ways   (slc_held_ways)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .record_valid        (record_valid),
+      .record_entry        (pass_done_entry),
+      .record_sf_valid     (pass_done_sf_held_valid),
+      .record_sf_set       (pass_done_sf_set),
+      .record_sf_way       (pass_done_sf_way),
+      .record_slc_valid    (pass_done_slc_held_valid),
+      .record_slc_set      (pass_done_slc_set),
+      .record_slc_way      (pass_done_slc_way),
+      .release_valid       (release_valid),
+      .release_entry       (release_entry),
+      .victim_record_valid (victim_record_valid),
+      .victim_record_index (stage3_owner[$clog2(SF_VICTIM_MAX)-1:0]),
+      .victim_free         (sf_victim_free),
+      .putback_record_valid(putback_record_valid),
+      .putback_record_index(stage3_owner[$clog2(EVICT_MAX)-1:0]),
+      .putback_free        (evict_free),
+      .lookup_valid        (stage1_valid),
+      .lookup_sf_set       (stage1_sf_set),
+      .lookup_slc_set      (stage1_slc_set),
+      .sf_held_ways        (sf_held_ways),
+      .slc_held_ways       (slc_held_ways)
   );
 
   // OUTPUTS
@@ -479,7 +516,23 @@ module jun_pocq #(
   assert property (pass_done_valid && pass_done_blocked |-> pass_done_replay);
 
   a_pick_ready :
-  assert property ($onehot0(request_pick) && (direct_taken || (request_pick & ~ready_q) == '0));
+  assert property ($onehot0(request_pick) && (request_pick & ~ready_q) == '0);
+
+  a_direct_pick_fresh :
+  assert property (direct_taken |-> alloc_valid && (free_first & ready_q) == '0);
+
+  a_victim_record_at_p3 :
+  assert property (victim_record_valid |-> stage3_valid && stage3_kind == PASS_SF_VICTIM
+                   && stage3_owner >= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE)
+                   && stage3_owner < DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + VICTIM_DEPTH));
+
+  a_putback_record_at_p3 :
+  assert property (putback_record_valid |-> stage3_valid && stage3_kind == PASS_PUTBACK
+                   && stage3_owner >= DBUF_LINE_W'(DBUF_EVICT_BASE)
+                   && stage3_owner < DBUF_LINE_W'(DBUF_EVICT_BASE + EVICT_DEPTH));
+
+  a_putback_grant_requested :
+  assert property (putback_grant_valid |-> putback_request[putback_grant_index]);
 
   a_second_after_pass :
   assert property ((second_pass_request & ~(valid_vec & passed_vec)) == '0);

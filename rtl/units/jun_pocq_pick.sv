@@ -17,19 +17,25 @@ module jun_pocq_pick #(
     input logic [CFG.sf_victim_depth-1:0]                           victim_request,
     input logic [CFG.sf_victim_depth-1:0][jun_pkg::LINE_ADDR_W-1:0] victim_line,
 
+    // Put-back candidates of the eviction queue
+    input logic [CFG.evict_depth-1:0]                           putback_request,
+    input logic [CFG.evict_depth-1:0][jun_pkg::LINE_ADDR_W-1:0] putback_line,
+
     // Newly allocated entry
     input logic                            direct_valid,
     input logic [    jun_pkg::ENTRY_W-1:0] direct_entry,
-    input logic [jun_pkg::TRACKER_MAX-1:0] direct_onehot,
     input logic [jun_pkg::LINE_ADDR_W-1:0] direct_line,
 
-    // Grants, all in the pick cycle
+    // Grants, all in the pick cycle (request_pick leaves out the direct load)
     output logic [          jun_pkg::TRACKER_MAX-1:0] request_pick,
+    output logic                                      direct_open,
     output logic                                      direct_taken,
     output logic                                      second_grant_valid,
     output logic [              jun_pkg::ENTRY_W-1:0] second_grant_entry,
     output logic                                      victim_grant_valid,
     output logic [$clog2(jun_pkg::SF_VICTIM_MAX)-1:0] victim_grant_index,
+    output logic                                      putback_grant_valid,
+    output logic [    $clog2(jun_pkg::EVICT_MAX)-1:0] putback_grant_index,
 
     // Pick register (P0) and its copies down the pipeline
     output logic                                           pass_valid,
@@ -52,7 +58,10 @@ module jun_pocq_pick #(
 
   localparam int unsigned VICTIM_DEPTH = CFG.sf_victim_depth;
   localparam int unsigned VICTIM_W = $clog2(SF_VICTIM_MAX);
-  localparam int unsigned ARB_N = TRACKER_MAX + VICTIM_DEPTH;
+  localparam int unsigned EVICT_DEPTH = CFG.evict_depth;
+  localparam int unsigned EVICT_W = $clog2(EVICT_MAX);
+  localparam int unsigned PUTBACK_BASE = TRACKER_MAX + VICTIM_DEPTH;
+  localparam int unsigned ARB_N = PUTBACK_BASE + EVICT_DEPTH;
   localparam int unsigned ARB_INDEX_W = $clog2(ARB_N);
   localparam int unsigned GROUP_SIZE = 8;
   localparam int unsigned MEMBER_W = $clog2(GROUP_SIZE);
@@ -115,6 +124,7 @@ module jun_pocq_pick #(
 
   logic [TRACKER_MAX-1:0] entry_hazard;
   logic [VICTIM_DEPTH-1:0] victim_hazard;
+  logic [EVICT_DEPTH-1:0] putback_hazard;
   logic direct_hazard;
   logic init_hazard;
 
@@ -138,6 +148,15 @@ module jun_pocq_pick #(
       victim_hazard[k] = behind_pass(
         victim_line[k][SF_SET_W-1:0],
         victim_line[k][SLC_SET_W-1:0],
+        stage_valid_q[2:0],
+        ahead_sf_set,
+        ahead_slc_set
+      );
+    end
+    for (int k = 0; k < EVICT_DEPTH; k++) begin
+      putback_hazard[k] = behind_pass(
+        putback_line[k][SF_SET_W-1:0],
+        putback_line[k][SLC_SET_W-1:0],
         stage_valid_q[2:0],
         ahead_sf_set,
         ahead_slc_set
@@ -181,10 +200,10 @@ module jun_pocq_pick #(
 
   always_comb begin
     raw_request = '0;
-    if (init_issued_q) raw_request = {victim_request, entry_wants};
+    if (init_issued_q) raw_request = {putback_request, victim_request, entry_wants};
   end
 
-  assign arb_request = raw_request & ~{victim_hazard, entry_hazard};
+  assign arb_request = raw_request & ~{putback_hazard, victim_hazard, entry_hazard};
 
   // The turn is kept by two levels of round robin, over groups of eight requesters and
   // within the group holding the turn, so that no carry chain runs over all of them.
@@ -248,12 +267,24 @@ module jun_pocq_pick #(
 
   // WINNER
   logic granted_entry;
+  logic granted_victim;
+  logic granted_putback;
+  logic [EVICT_W-1:0] granted_putback_index;
   logic granted_first;
   logic [ENTRY_W-1:0] granted_index;
   logic [LINE_ADDR_W-1:0] granted_line;
   pass_kind_e granted_kind;
 
-  assign granted_entry = |arb_grant[TRACKER_MAX-1:0];
+  assign granted_entry   = |arb_grant[TRACKER_MAX-1:0];
+  assign granted_victim  = |arb_grant[TRACKER_MAX+:VICTIM_DEPTH];
+  assign granted_putback = |arb_grant[PUTBACK_BASE+:EVICT_DEPTH];
+
+  always_comb begin
+    granted_putback_index = '0;
+    for (int k = 0; k < EVICT_DEPTH; k++) begin
+      if (arb_grant[PUTBACK_BASE+k]) granted_putback_index = granted_putback_index | EVICT_W'(k);
+    end
+  end
   assign granted_index = arb_grant_index[ENTRY_W-1:0];
   assign granted_first = |(arb_grant[TRACKER_MAX-1:0] & entry_ready);
 
@@ -265,13 +296,17 @@ module jun_pocq_pick #(
     for (int k = 0; k < VICTIM_DEPTH; k++) begin
       if (arb_grant[TRACKER_MAX+k]) granted_line = granted_line | victim_line[k];
     end
+    for (int k = 0; k < EVICT_DEPTH; k++) begin
+      if (arb_grant[PUTBACK_BASE+k]) granted_line = granted_line | putback_line[k];
+    end
   end
 
   // Kinds are muxed by the one-hot grant, which settles before the encoded index
   logic [$bits(pass_kind_e)-1:0] granted_kind_bits;
 
   always_comb begin
-    granted_kind_bits = granted_entry ? PASS_REQUEST : PASS_SF_VICTIM;
+    granted_kind_bits = granted_putback ? PASS_PUTBACK
+        : (granted_entry ? PASS_REQUEST : PASS_SF_VICTIM);
     for (int e = 0; e < TRACKER_MAX; e++) begin
       if (arb_grant[e] && !entry_ready[e]) granted_kind_bits = granted_kind_bits | second_kind[e];
     end
@@ -286,7 +321,8 @@ module jun_pocq_pick #(
   logic [LINE_ADDR_W-1:0] pick_line;
 
   assign init_pick = !init_issued_q && !init_hazard;
-  assign direct_taken = init_issued_q && !arb_grant_valid && direct_valid && !direct_hazard;
+  assign direct_open = init_issued_q && !arb_grant_valid && !direct_hazard;
+  assign direct_taken = direct_open && direct_valid;
   assign pick_valid = init_pick || arb_grant_valid || direct_taken;
 
   always_comb begin
@@ -297,7 +333,8 @@ module jun_pocq_pick #(
     end else if (arb_grant_valid) begin
       pick_req.kind = granted_kind;
       pick_req.owner = granted_entry ? DBUF_LINE_W'(granted_index)
-          : DBUF_LINE_W'(DBUF_SF_VICTIM_BASE) + DBUF_LINE_W'(victim_grant_index);
+          : (granted_putback ? DBUF_LINE_W'(DBUF_EVICT_BASE) + DBUF_LINE_W'(granted_putback_index)
+          : DBUF_LINE_W'(DBUF_SF_VICTIM_BASE) + DBUF_LINE_W'(victim_grant_index));
       pick_line = granted_line;
     end else begin
       pick_req.kind = PASS_REQUEST;
@@ -309,21 +346,24 @@ module jun_pocq_pick #(
     pick_req.slc_set = pick_line[SLC_SET_W-1:0] & SLC_SET_MASK;
   end
 
-  assign request_pick = (arb_grant[TRACKER_MAX-1:0] & entry_ready)
-      | (direct_taken ? direct_onehot : '0);
+  assign request_pick = arb_grant[TRACKER_MAX-1:0] & entry_ready;
   assign second_grant_valid = granted_entry && !granted_first;
   assign second_grant_entry = granted_index;
-  assign victim_grant_valid = arb_grant_valid && !granted_entry;
+  assign victim_grant_valid = granted_victim;
   assign victim_grant_index = arb_grant_index[VICTIM_W-1:0];
+  assign putback_grant_valid = granted_putback;
+  assign putback_grant_index = granted_putback_index;
 
   // PIPELINE REGISTERS
+  // The pick register loads every cycle and only its valid bit depends on the pick, so that
+  // the late accept decision of a direct load reaches one flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= '0;
       for (int s = 0; s < 4; s++) stage_req_q[s] <= '0;
     end else begin
       stage_valid_q  <= {stage_valid_q[2:0], pick_valid};
-      stage_req_q[0] <= pick_valid ? pick_req : '0;
+      stage_req_q[0] <= pick_req;
       for (int s = 1; s < 4; s++) stage_req_q[s] <= stage_req_q[s-1];
     end
   end
@@ -362,19 +402,36 @@ module jun_pocq_pick #(
   assign init_done = init_done_q;
 
   // COUNTERS
+  // The pick cycle's events are registered before they are counted, so that the direct load
+  // does not run into the counter carry chains. The counts trail the picks by a cycle.
+  logic                 count_pass_q;
+  logic                 count_idle_q;
+  logic                 count_stall_q;
   logic [COUNTER_W-1:0] pass_count_q;
   logic [COUNTER_W-1:0] idle_count_q;
   logic [COUNTER_W-1:0] hazard_stall_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      count_pass_q  <= 1'b0;
+      count_idle_q  <= 1'b0;
+      count_stall_q <= 1'b0;
+    end else begin
+      count_pass_q  <= init_done_q && pick_valid;
+      count_idle_q  <= init_done_q && !pick_valid;
+      count_stall_q <= init_done_q && !pick_valid && held_back;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       pass_count_q <= '0;
       idle_count_q <= '0;
       hazard_stall_count_q <= '0;
-    end else if (init_done_q) begin
-      if (pick_valid) pass_count_q <= pass_count_q + 1'b1;
-      else idle_count_q <= idle_count_q + 1'b1;
-      if (!pick_valid && held_back) hazard_stall_count_q <= hazard_stall_count_q + 1'b1;
+    end else begin
+      if (count_pass_q) pass_count_q <= pass_count_q + 1'b1;
+      if (count_idle_q) idle_count_q <= idle_count_q + 1'b1;
+      if (count_stall_q) hazard_stall_count_q <= hazard_stall_count_q + 1'b1;
     end
   end
 

@@ -74,9 +74,12 @@ module jun_slc_tag
     input  logic                       sn_write_done_error,
 
     // Return of a twice-failed line as poisoned
-    output logic [     EvictDepth-1:0] putback_request,
-    input  logic                       putback_done_valid,
-    input  logic [EvictIndexWidth-1:0] putback_done_index
+    output logic [EvictDepth-1:0] putback_request,
+    input logic putback_grant_valid,
+    input logic [EvictIndexWidth-1:0] putback_grant_index,
+    output logic data_read_putback,  // writes the line into the cache
+    input logic data_putback_done_valid,
+    input logic [DBUF_LINE_W-1:0] data_putback_done_buffer_line
 );
 
   localparam int unsigned Copies = 2;
@@ -101,43 +104,48 @@ module jun_slc_tag
 
   // PIPELINE REGISTERS
   typedef struct packed {
-    pass_kind_e             kind;
-    logic [LINE_ADDR_W-1:0] line_addr;
-    logic [SetWidth-1:0]    set;
+    pass_kind_e                 kind;
+    logic [EvictIndexWidth-1:0] evict_index;  // of a put-back pass
+    logic [LINE_ADDR_W-1:0]     line_addr;
+    logic [SetWidth-1:0]        set;
   } stage_t;
 
-  stage_t                    p0_stage;
-  logic                      p1_valid_q;
-  logic                      p2_valid_q;
-  logic                      p3_valid_q;
-  stage_t                    p1_q;
-  stage_t                    p2_q;
-  pass_kind_e                p3_kind_q;
-  logic       [SetWidth-1:0] p3_set_q;
+  stage_t                           p0_stage;
+  logic                             p1_valid_q;
+  logic                             p2_valid_q;
+  logic                             p3_valid_q;
+  stage_t                           p1_q;
+  stage_t                           p2_q;
+  pass_kind_e                       p3_kind_q;
+  logic       [       SetWidth-1:0] p3_set_q;
+  logic       [EvictIndexWidth-1:0] p3_evict_index_q;
 
   assign p0_stage = '{
           kind: pass_req.kind,
+          evict_index: EvictIndexWidth'(pass_req.owner - DBUF_LINE_W'(DBUF_EVICT_BASE)),
           line_addr: pass_req.line_addr,
           set: pass_req.slc_set[SetWidth-1:0]
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p1_valid_q <= 1'b0;
-      p2_valid_q <= 1'b0;
-      p3_valid_q <= 1'b0;
-      p1_q       <= '0;
-      p2_q       <= '0;
-      p3_kind_q  <= PASS_REQUEST;
-      p3_set_q   <= '0;
+      p1_valid_q       <= 1'b0;
+      p2_valid_q       <= 1'b0;
+      p3_valid_q       <= 1'b0;
+      p1_q             <= '0;
+      p2_q             <= '0;
+      p3_kind_q        <= PASS_REQUEST;
+      p3_set_q         <= '0;
+      p3_evict_index_q <= '0;
     end else begin
-      p1_valid_q <= pass_valid;
-      p2_valid_q <= p1_valid_q;
-      p3_valid_q <= p2_valid_q;
-      p1_q       <= p0_stage;
-      p2_q       <= p1_q;
-      p3_kind_q  <= p2_q.kind;
-      p3_set_q   <= p2_q.set;
+      p1_valid_q       <= pass_valid;
+      p2_valid_q       <= p1_valid_q;
+      p3_valid_q       <= p2_valid_q;
+      p1_q             <= p0_stage;
+      p2_q             <= p1_q;
+      p3_kind_q        <= p2_q.kind;
+      p3_set_q         <= p2_q.set;
+      p3_evict_index_q <= p2_q.evict_index;
     end
   end
 
@@ -185,92 +193,53 @@ module jun_slc_tag
     end
   end
 
-  // P1 ROW CAPTURE AND SYNDROME
-  // The syndrome trees run in P1, which otherwise holds only the macro read, so P2 is left with
-  // the correction, the merge and the compare. The decoders in P2 see zero data and the
-  // syndrome as check bits, which gives the same flags and the flip mask of the data bits.
-  logic                                                  p1_read;
-  stored_way_t [   Copies-1:0][Ways-1:0]                 p1_data;
-  logic        [   Copies-1:0][Ways-1:0][CheckWidth-1:0] p1_syndrome;
-  logic        [TreeWidth-1:0]                           p1_tree;
-  stored_way_t [   Copies-1:0][Ways-1:0]                 p2_data_q;
-  logic        [   Copies-1:0][Ways-1:0][CheckWidth-1:0] p2_syndrome_q;
-  logic        [TreeWidth-1:0]                           p2_tree_q;
-
-  assign p1_read = p1_valid_q && p1_q.kind != PASS_INIT;
-
-  for (genvar copy = 0; copy < Copies; copy++) begin : gen_syndrome_copy
-    // Both copies store the tree, but only the first copy's is read.
-    // verilator lint_off UNUSEDSIGNAL
-    logic [RowBits-1:0] read_row;
-    // verilator lint_on UNUSEDSIGNAL
-
-    assign read_row = bank_read_data[copy][p1_q.set[BankWidth-1:0]];
-
-    for (genvar way = 0; way < Ways; way++) begin : gen_syndrome_way
-      logic [CheckWidth-1:0] read_check;
-      logic [CheckWidth-1:0] expected_check;
-
-      assign {read_check, p1_data[copy][way]} = read_row[way*CodeWidth+:CodeWidth];
-
-      jun_secded_enc #(
-          .DATA_WIDTH(DataWidth)
-      ) u_expected (
-          .data (p1_data[copy][way]),
-          .check(expected_check)
-      );
-
-      assign p1_syndrome[copy][way] = expected_check ^ read_check;
-    end
-
-    // The replacement tree is only a hint, so it carries no code and is read from the first copy.
-    if (copy == 0) begin : gen_tree
-      assign p1_tree = read_row[TreeBase+:TreeWidth];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p1_read) begin
-      p2_data_q     <= p1_data;
-      p2_syndrome_q <= p1_syndrome;
-      p2_tree_q     <= p1_tree;
-    end
-  end
-
-  // P2 CHECK AND MERGE
+  // P1 AND P2 CHECK
   // A way is taken from the first copy that decodes, corrected if it needs it. It is lost only
   // when neither copy decodes, and is then read as invalid whatever state it held, so a dirty
   // line in it is gone. Everything read is zeroed for an init pass.
-  logic                                               p2_read;
-  stored_way_t [Copies-1:0][Ways-1:0]                 raw_data;
-  stored_way_t [Copies-1:0][Ways-1:0]                 flip_mask;
-  stored_way_t [Copies-1:0][Ways-1:0]                 corrected_data;
-  logic        [Copies-1:0][Ways-1:0][CheckWidth-1:0] syndrome;
-  logic        [Copies-1:0][Ways-1:0]                 single_error;
-  logic        [Copies-1:0][Ways-1:0]                 double_error;
-  logic        [Copies-1:0][Ways-1:0]                 copy_failed;
-  stored_way_t [  Ways-1:0]                           clean_data;
-  logic        [  Ways-1:0]                           way_fixed;
-  logic        [  Ways-1:0]                           way_lost;
+  logic                                                  p1_read;
+  logic                                                  p2_read;
+  logic        [TreeWidth-1:0]                           p2_tree_q;
+  // Only the first copy's raw ways choose the victim.
+  // verilator lint_off UNUSEDSIGNAL
+  stored_way_t [   Copies-1:0][Ways-1:0]                 raw_data;
+  // verilator lint_on UNUSEDSIGNAL
+  stored_way_t [   Copies-1:0][Ways-1:0]                 corrected_data;
+  logic        [   Copies-1:0][Ways-1:0][CheckWidth-1:0] syndrome;
+  logic        [   Copies-1:0][Ways-1:0]                 single_error;
+  logic        [   Copies-1:0][Ways-1:0]                 double_error;
+  logic        [   Copies-1:0][Ways-1:0]                 copy_failed;
+  stored_way_t [     Ways-1:0]                           clean_data;
+  logic        [     Ways-1:0]                           way_fixed;
+  logic        [     Ways-1:0]                           way_lost;
 
-  assign p2_read  = p2_valid_q && p2_q.kind != PASS_INIT;
-  assign raw_data = p2_data_q;
+  assign p1_read = p1_valid_q && p1_q.kind != PASS_INIT;
+  assign p2_read = p2_valid_q && p2_q.kind != PASS_INIT;
+
+  // The replacement tree is only a hint, so it carries no code and is read from the first copy.
+  jun_lookup_check #(
+      .way_t     (stored_way_t),
+      .WAYS      (Ways),
+      .COPIES    (Copies),
+      .BANKS     (Banks),
+      .ROW_BITS  (RowBits),
+      .EXTRA_BITS(TreeWidth)
+  ) u_check (
+      .clk           (clk),
+      .p1_read       (p1_read),
+      .p1_bank       (p1_q.set[BankWidth-1:0]),
+      .bank_read_data(bank_read_data),
+      .raw_data      (raw_data),
+      .corrected_data(corrected_data),
+      .single_error  (single_error),
+      .double_error  (double_error),
+      .syndrome      (syndrome),
+      .extra         (p2_tree_q)
+  );
 
   for (genvar copy = 0; copy < Copies; copy++) begin : gen_check_copy
     for (genvar way = 0; way < Ways; way++) begin : gen_check_way
-      jun_secded_dec #(
-          .DATA_WIDTH(DataWidth)
-      ) u_decode (
-          .data          ('0),
-          .check         (p2_syndrome_q[copy][way]),
-          .corrected_data(flip_mask[copy][way]),
-          .single_error  (single_error[copy][way]),
-          .double_error  (double_error[copy][way]),
-          .syndrome      (syndrome[copy][way])
-      );
-
-      assign corrected_data[copy][way] = raw_data[copy][way] ^ flip_mask[copy][way];
-      assign copy_failed[copy][way]    = single_error[copy][way] || double_error[copy][way];
+      assign copy_failed[copy][way] = single_error[copy][way] || double_error[copy][way];
     end
   end
 
@@ -419,7 +388,7 @@ module jun_slc_tag
       error_lost_q              <= error_lost;
       error_way_q               <= error_pick;
       error_syndrome_q          <= 8'(error_pick_syndrome);
-      error_line_q              <= error_lost ? '0 : {clean_data[error_pick].tag, p2_q.set};
+      error_line_q              <= p2_q.line_addr;
     end
   end
 
@@ -497,46 +466,63 @@ module jun_slc_tag
       p3_tree_q, cmd_way
   ) : p3_tree_q;
 
+  // PUT-BACK OUTCOME
+  // A put-back pass that writes no tag replays, unless every way it could take is poisoned,
+  // in which case the line is dropped.
+  logic putback_done;
+  logic putback_dropped;
+
+  assign putback_done    = p3_live && p3_kind_q == PASS_PUTBACK;
+  assign putback_dropped = !write_command && !lookup_q.victim_valid && !lookup_q.all_held;
+
   // EVICTION QUEUE
   jun_slc_tag_evict #(
       .CFG(CFG)
   ) u_evict (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .push_valid           (p3_live && cmd_evict_push),
-      .push_line            (lookup_q.victim_line_addr),
-      .push_set             (p3_slc_set),
-      .push_way             (lookup_q.victim_way),
-      .count                (evict_count),
-      .full                 (evict_full),
-      .entry_valid          (evict_valid),
-      .entry_line           (evict_line),
-      .entry_set            (evict_set),
-      .entry_way            (evict_way),
-      .entry_unread         (evict_unread),
-      .free                 (evict_free),
-      .compare_valid        (p2_read),
-      .compare_line         (p2_q.line_addr),
-      .match                (queue_match),
-      .match_index          (queue_match_index),
-      .read_valid           (data_read_valid),
-      .read_ready           (data_read_ready),
-      .read_set             (data_read_set),
-      .read_way             (data_read_way),
-      .read_buffer_line     (data_read_buffer_line),
-      .read_done_valid      (data_read_done_valid),
-      .read_done_buffer_line(data_read_done_buffer_line),
-      .write_valid          (sn_write_valid),
-      .write_ready          (sn_write_ready),
-      .write_index          (sn_write_index),
-      .write_line           (sn_write_line),
-      .write_reissue        (sn_write_reissue),
-      .write_done_valid     (sn_write_done_valid),
-      .write_done_index     (sn_write_done_index),
-      .write_done_error     (sn_write_done_error),
-      .putback_request      (putback_request),
-      .putback_done_valid   (putback_done_valid),
-      .putback_done_index   (putback_done_index)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .push_valid                    (p3_live && cmd_evict_push),
+      .push_line                     (lookup_q.victim_line_addr),
+      .push_set                      (p3_slc_set),
+      .push_way                      (lookup_q.victim_way),
+      .count                         (evict_count),
+      .full                          (evict_full),
+      .entry_valid                   (evict_valid),
+      .entry_line                    (evict_line),
+      .entry_set                     (evict_set),
+      .entry_way                     (evict_way),
+      .entry_unread                  (evict_unread),
+      .free                          (evict_free),
+      .compare_valid                 (p2_read),
+      .compare_line                  (p2_q.line_addr),
+      .match                         (queue_match),
+      .match_index                   (queue_match_index),
+      .read_valid                    (data_read_valid),
+      .read_ready                    (data_read_ready),
+      .read_set                      (data_read_set),
+      .read_way                      (data_read_way),
+      .read_buffer_line              (data_read_buffer_line),
+      .read_done_valid               (data_read_done_valid),
+      .read_done_buffer_line         (data_read_done_buffer_line),
+      .write_valid                   (sn_write_valid),
+      .write_ready                   (sn_write_ready),
+      .write_index                   (sn_write_index),
+      .write_line                    (sn_write_line),
+      .write_reissue                 (sn_write_reissue),
+      .write_done_valid              (sn_write_done_valid),
+      .write_done_index              (sn_write_done_index),
+      .write_done_error              (sn_write_done_error),
+      .putback_request               (putback_request),
+      .putback_grant_valid           (putback_grant_valid),
+      .putback_grant_index           (putback_grant_index),
+      .putback_done_valid            (putback_done),
+      .putback_done_index            (p3_evict_index_q),
+      .putback_done_written          (write_command),
+      .putback_done_dropped          (putback_dropped),
+      .putback_done_way              (cmd_way),
+      .read_putback                  (data_read_putback),
+      .putback_write_done_valid      (data_putback_done_valid),
+      .putback_write_done_buffer_line(data_putback_done_buffer_line)
   );
 
   // ASSERTIONS
@@ -606,6 +592,11 @@ module jun_slc_tag
                    && lookup_q.victim_state == SLC_DIRTY && write_command
                    && cmd_way == lookup_q.victim_way)
   else $error("jun_slc_tag: eviction push without a write over dirty way %0d", lookup_q.victim_way);
+  // The eviction queue entry blocks its line, so the line cannot be back in the cache
+  a_putback_misses :
+  assert property (putback_done |-> !lookup_q.hit)
+  else $error("jun_slc_tag: put-back of line %h found it cached", lookup_q.victim_line_addr);
+
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -84,6 +84,7 @@ package tb_pocq_pkg;
     int           qos_class   [MAX_ENTRIES];
     bit           ordered     [MAX_ENTRIES];
     model_phase_e phase       [MAX_ENTRIES];
+    bit           fresh       [MAX_ENTRIES];
     longint       accepted    [MAX_ENTRIES];
     bit           observed    [MAX_ENTRIES];
     bit           dbid_pending[MAX_ENTRIES];
@@ -93,6 +94,10 @@ package tb_pocq_pkg;
     int           sf_held_set [MAX_ENTRIES];
     int           sf_held_way [MAX_ENTRIES];
     bit           slc_held    [MAX_ENTRIES];
+    // Victim-buffer entries, then eviction-queue entries
+    bit           buffer_held    [SF_VICTIM_MAX + EVICT_MAX];
+    int           buffer_held_set[SF_VICTIM_MAX + EVICT_MAX];
+    int           buffer_held_way[SF_VICTIM_MAX + EVICT_MAX];
     int           slc_held_set[MAX_ENTRIES];
     int           slc_held_way[MAX_ENTRIES];
     longint       next_accept;
@@ -113,6 +118,7 @@ package tb_pocq_pkg;
 
     function void reset();
       for (int e = 0; e < MAX_ENTRIES; e++) clear_entry(e);
+      foreach (buffer_held[k]) buffer_held[k] = 0;
       next_accept = 0;
       init_count  = 0;
     endfunction
@@ -120,6 +126,7 @@ package tb_pocq_pkg;
     function void clear_entry(int e);
       live[e] = 0;
       phase[e] = MODEL_WAITING;
+      fresh[e] = 0;
       observed[e] = 0;
       dbid_pending[e] = 0;
       ordered[e] = 0;
@@ -178,9 +185,14 @@ package tb_pocq_pkg;
       return 1;
     endfunction
 
+    // A new entry joins the ready vector one cycle after allocation
     function bit first_pass_ready(int e);
-      return live[e] && phase[e] == MODEL_WAITING && !older_on_line(e) && !blocked(e) &&
-          stream_passed(e);
+      return live[e] && !fresh[e] && phase[e] == MODEL_WAITING && !older_on_line(e)
+          && !blocked(e) && stream_passed(e);
+    endfunction
+
+    function void end_fresh();
+      foreach (fresh[e]) fresh[e] = 0;
     endfunction
 
     // Pick hazard against the passes ahead: ahead[0] is P0, ahead[1] P1 and ahead[2] P2 in
@@ -202,6 +214,7 @@ package tb_pocq_pkg;
                            bit victim_block[SF_VICTIM_MAX], bit evict_block[EVICT_MAX]);
       clear_entry(e);
       live[e] = 1;
+      fresh[e] = 1;
       line[e] = line_addr;
       src[e] = src_id;
       this.qos_class[e] = qos_class;
@@ -233,10 +246,19 @@ package tb_pocq_pkg;
       return mask;
     endfunction
 
+    // A buffer line that went into the SLC holds its way until the entry leaves
+    function void record_buffer_held(int k, int slc_set, int slc_way);
+      buffer_held[k] = 1;
+      buffer_held_set[k] = slc_set;
+      buffer_held_way[k] = slc_way;
+    endfunction
+
     function logic [(1 << SLC_WAY_W)-1:0] slc_mask(int set);
       logic [(1 << SLC_WAY_W)-1:0] mask = '0;
       for (int e = 0; e < depth; e++)
       if (live[e] && slc_held[e] && slc_held_set[e] == set) mask[slc_held_way[e]] = 1;
+      foreach (buffer_held[k])
+      if (buffer_held[k] && buffer_held_set[k] == set) mask[buffer_held_way[k]] = 1;
       return mask;
     endfunction
   endclass
