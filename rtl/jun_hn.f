@@ -9,6 +9,7 @@ rtl/common/jun_ram_1r1w.sv
 rtl/common/jun_link_rx.sv
 rtl/common/jun_link_tx.sv
 rtl/common/jun_reset_sync.sv
+rtl/units/jun_rxreq_excl.sv
 rtl/units/jun_rxreq.sv
 rtl/units/jun_pocq_pick.sv
 rtl/units/jun_pocq_held.sv

@@ -551,6 +551,41 @@ package jun_pkg;
     tag_op_e                tag_op;
   } req_info_t;
 
+  // EXCLUSIVE MONITOR
+  localparam int unsigned EXCL_MAX = 32;
+
+  typedef struct packed {
+    logic [RN_ID_W-1:0] rn;
+    logic [LPID_W-1:0]  lpid;
+  } excl_agent_t;
+
+  typedef enum logic [1:0] {
+    EXCL_NONE  = 2'd0,
+    EXCL_LOAD  = 2'd1,
+    EXCL_STORE = 2'd2
+  } excl_kind_e;
+
+  // Excl is ignored on opcodes outside the exclusive loads and stores
+  function automatic excl_kind_e excl_kind(input req_opcode_e opcode, input flow_e flow,
+                                           input logic snoopable, input logic excl);
+    excl_kind_e kind;
+    kind = EXCL_NONE;
+    if (excl && opcode inside {READ_NO_SNP, READ_CLEAN, READ_NOT_SHARED_DIRTY, READ_SHARED,
+                               READ_PREFER_UNIQUE}) begin
+      kind = EXCL_LOAD;
+    end else if (excl && (opcode inside {CLEAN_UNIQUE, MAKE_READ_UNIQUE}
+                          || (flow == FLOW_IMMEDIATE && !snoopable))) begin
+      kind = EXCL_STORE;
+    end
+    return kind;
+  endfunction
+
+  // Stores clear the entries that other agents hold on the line
+  function automatic logic excl_store_clears(input req_opcode_e opcode, input flow_e flow);
+    return opcode inside {READ_UNIQUE, READ_PREFER_UNIQUE, MAKE_READ_UNIQUE, CLEAN_UNIQUE,
+                          MAKE_UNIQUE} || flow inside {FLOW_IMMEDIATE, FLOW_WRITE_ZERO};
+  endfunction
+
   // rxreq to pocq: one accepted request a cycle
   typedef struct packed {
     req_info_t          req;

@@ -158,6 +158,8 @@ module jun_hn
   // REQUEST PIPELINE
   logic pass_valid;
   pass_req_t pass_req;
+  logic excl_hit;
+  logic excl_update;
   logic [CFG.sf_ways-1:0] sf_held_ways;
   logic [CFG.slc_ways-1:0] slc_held_ways;
 
@@ -488,6 +490,11 @@ module jun_hn
       .rsp_valid          (rxreq_rsp_valid),
       .rsp_ready          (rxreq_rsp_ready),
       .rsp_flit           (rxreq_rsp_flit),
+      .pass_valid         (pass_valid),
+      .pass_req           (pass_req),
+      .entry_info         (entry_info),
+      .excl_hit           (excl_hit),
+      .excl_update        (excl_update),
       .err_valid          (rxreq_err_valid),
       .err_report         (rxreq_err_report),
       .retry_busy         (retry_busy),
@@ -687,6 +694,7 @@ module jun_hn
       .tag_evict_match          (tag_evict_match),
       .tag_evict_match_index    (tag_evict_match_index),
       .tag_evict_full           (evict_full),
+      .excl_hit                 (excl_hit),
       .sf_cmd_write             (sf_cmd_write),
       .sf_cmd_touch             (sf_cmd_touch),
       .sf_cmd_way               (sf_cmd_way),
@@ -717,6 +725,8 @@ module jun_hn
       .result_valid             (result_valid),
       .result                   (result)
   );
+
+  assign excl_update = result_valid && result.kind == PASS_REQUEST;
 
   // FLOW SEQUENCER
   jun_wflow #(

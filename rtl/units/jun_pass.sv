@@ -42,6 +42,9 @@ module jun_pass
     input logic        [ EvictIndexWidth-1:0] tag_evict_match_index,
     input logic                               tag_evict_full,
 
+    // Exclusive monitor, valid in P3
+    input logic excl_hit,
+
     // SF write command in P3
     output logic                          sf_cmd_write,
     output logic                          sf_cmd_touch,
@@ -217,13 +220,31 @@ module jun_pass
   logic op_make_read_unique;
   logic requester_present;
 
+  // EXCLUSIVE CHECK
+  // A failing exclusive store changes no SF state, except a MakeReadUnique whose requester is
+  // absent, which runs as ReadShared.
+  excl_kind_e excl_class;
+  logic       excl_fail;
+  logic       excl_fail_dataless;
+  logic       excl_fail_write;
+  resp_err_e  excl_resp_err;
+
+  assign excl_class = excl_kind(opcode, info.flow, info.snoopable, p3_info_q.excl);
+  assign excl_fail = excl_class == EXCL_STORE && !excl_hit;
+  assign excl_fail_dataless = excl_fail && (opcode == CLEAN_UNIQUE
+      || (opcode == MAKE_READ_UNIQUE && requester_present));
+  assign excl_fail_write = excl_fail && op_immediate;
+  assign excl_resp_err = (excl_class == EXCL_LOAD || (excl_class == EXCL_STORE && excl_hit))
+      ? RESP_ERR_EXOKAY : RESP_ERR_OK;
+
   // MakeReadUnique runs as CleanUnique while the requester is present, else as ReadUnique.
-  assign op_make_read_unique = opcode == MAKE_READ_UNIQUE && !p3_info_q.excl;
+  assign op_make_read_unique = opcode == MAKE_READ_UNIQUE && !excl_fail;
   assign requester_present = sf_hit && sf_lookup.entry.presence[requester];
 
   assign op_read_no_snp = opcode == READ_NO_SNP;
   assign op_read_once = opcode == READ_ONCE;
-  assign op_read_shared = opcode inside {READ_CLEAN, READ_NOT_SHARED_DIRTY, READ_SHARED};
+  assign op_read_shared = opcode inside {READ_CLEAN, READ_NOT_SHARED_DIRTY, READ_SHARED}
+      || (opcode == MAKE_READ_UNIQUE && excl_fail && !requester_present);
   assign op_make_unique = opcode == MAKE_UNIQUE;
   assign op_make_invalid = opcode == MAKE_INVALID;
   assign op_evict = opcode == EVICT;
@@ -235,7 +256,7 @@ module jun_pass
 
   assign op_read_unique = opcode inside {READ_UNIQUE, READ_PREFER_UNIQUE}
       || (op_make_read_unique && !requester_present);
-  assign op_clean_unique = (opcode == CLEAN_UNIQUE && !p3_info_q.excl)
+  assign op_clean_unique = (opcode == CLEAN_UNIQUE && !excl_fail)
       || (op_make_read_unique && requester_present);
 
   // SNOOP CHOICE
@@ -281,19 +302,15 @@ module jun_pass
   end
 
   // BUILT SUBSET
-  // CMOs and the exclusive forms of the stores, CleanUnique and MakeReadUnique are outside it.
-  // Those complete without touching the SF or SLC.
+  // CMOs are outside it, and complete without touching the SF or SLC.
   logic unsupported;
-  logic excl_store;
   logic copy_back_cmo;
   logic tag_match_ok;
 
   assign copy_back_cmo = op_copy_back && info.cmo != CMO_NONE;
-  assign excl_store = op_immediate && p3_info_q.excl;
   assign unsupported   = info.flow == FLOW_ILLEGAL
-      || (opcode == MAKE_READ_UNIQUE && p3_info_q.excl)
-      || (info.flow == FLOW_DATALESS && !op_make_unique && !op_make_invalid && !op_clean_unique
-          && !op_evict)
+      || (info.flow == FLOW_DATALESS && !op_make_unique && !op_make_invalid
+          && opcode != CLEAN_UNIQUE && !op_evict)
       || (op_immediate && info.cmo != CMO_NONE) || copy_back_cmo;
   assign tag_match_ok = op_immediate && info.cmo == CMO_NONE;
 
@@ -316,6 +333,7 @@ module jun_pass
 
   // Owned and Imprecise lines may return dirty snoop data, which DWT would lose.
   assign dwt_path = op_immediate && p3_mode_q.dwt && p3_info_q.order == ORDER_NONE && !slc_dirty
+      && !p3_info_q.excl
       && !(info.snoopable && (sf_owner_other || sf_imprecise_miss));
 
   assign write_through = tag_op != TAG_OP_INVALID || op_def || p3_info_q.mem_attr.device || !ewa;
@@ -337,7 +355,7 @@ module jun_pass
       want_alloc = !slc_hit && cacheable_alloc && tag_op == TAG_OP_INVALID && p3_snoop_full_q
           && info.flow inside {FLOW_READ, FLOW_DATALESS} && p3_alloc_q.snoop_dirty;
     end else if (kind == PASS_REQUEST && !slc_hit && cacheable_alloc && tag_op == TAG_OP_INVALID
-                 && !unsupported && !excl_store) begin
+                 && !unsupported && !excl_fail_write) begin
       if (read_fill_ok) begin
         want_alloc  = p3_alloc_q.read_fill;
         alloc_state = SLC_CLEAN;
@@ -371,7 +389,7 @@ module jun_pass
     flow.kind             = kind;
     flow.owner            = p3_q.owner;
     flow.line_addr        = p3_q.line_addr;
-    flow.resp_err         = RESP_ERR_OK;
+    flow.resp_err         = excl_resp_err;
     flow.comp_resp        = RESP_I;
     flow.data_resp        = RESP_I;
     flow.read_source      = READ_NONE;
@@ -390,7 +408,7 @@ module jun_pass
 
     unique case (kind)
       PASS_REQUEST: begin
-        if (unsupported || excl_store) begin
+        if (unsupported || excl_fail_write) begin
           // Complete with NDERR, or with OK for a failed exclusive store, and change nothing.
           // Dirty CopyBack data is still placed, so that no data is lost.
           flow.unsupported = unsupported;
@@ -411,6 +429,10 @@ module jun_pass
             flow.copy_back     = op_copy_back;
             flow.place         = op_copy_back ? PLACE_SECOND : PLACE_DROP;
           end
+        end else if (excl_fail_dataless) begin
+          flow.rsp_comp  = 1'b1;
+          flow.comp_resp = requester_present ? RESP_SC : RESP_I;
+          tag_action     = TAG_KEEP;
         end else if (op_read_no_snp || op_read_once || op_read_shared || op_read_unique) begin
           // With a snoop, the SLC or memory read waits for the last snoop response and is
           // skipped when a whole line of snoop data came.
@@ -429,14 +451,16 @@ module jun_pass
             flow.read_source  = READ_SLC;
             flow.slc_read_now = !snoop_send;
             flow.slc_poisoned = slc_poisoned;
-            flow.resp_err     = (slc_poisoned && !snoop_send) ? RESP_ERR_DERR : RESP_ERR_OK;
+            flow.resp_err     = (slc_poisoned && !snoop_send) ? RESP_ERR_DERR : excl_resp_err;
           end else if (allocate) begin
             flow.read_source = READ_MEMORY;
             flow.fill        = 1'b1;
             flow.allocated   = 1'b1;
             tag_action       = TAG_ALLOCATE;
           end else begin
-            flow.read_source = flow.data_resp == RESP_SC ? READ_MEMORY : READ_DIRECT;
+            // The SN cannot give EXOKAY, so an exclusive read comes through Home
+            flow.read_source = (flow.data_resp == RESP_SC || excl_resp_err == RESP_ERR_EXOKAY)
+                ? READ_MEMORY : READ_DIRECT;
           end
           flow.sn_now    = flow.read_source inside {READ_MEMORY, READ_DIRECT} && !snoop_send;
           flow.sn_opcode = READ_NO_SNP;

@@ -2,7 +2,9 @@
 module jun_rxreq #(
     parameter jun_pkg::jun_cfg_t CFG = jun_pkg::JUN_CFG_DEFAULT,
     parameter type req_flit_t = jun_pkg::req_flit_t,
-    parameter type rsp_flit_t = jun_pkg::rsp_flit_t
+    parameter type rsp_flit_t = jun_pkg::rsp_flit_t,
+    parameter type pass_req_t = jun_pkg::pass_req_t,
+    parameter type req_info_t = jun_pkg::req_info_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,6 +30,13 @@ module jun_rxreq #(
     output logic      rsp_valid,
     input  logic      rsp_ready,
     output rsp_flit_t rsp_flit,
+
+    // Exclusive monitor lookup along the pass pipeline, result and update in P3
+    input  logic                                      pass_valid,
+    input  pass_req_t                                 pass_req,
+    input  req_info_t            [jun_pkg::TRACKER_MAX-1:0] entry_info,
+    output logic                                      excl_hit,
+    input  logic                                      excl_update,
 
     // Protocol errors
     output logic                 err_valid,
@@ -512,6 +521,21 @@ module jun_rxreq #(
       else if (refill && !to_overflow) overflow_total <= overflow_total - PENDING_W'(1);
     end
   end
+
+  // EXCLUSIVE MONITOR
+  jun_rxreq_excl #(
+      .CFG       (CFG),
+      .pass_req_t(pass_req_t),
+      .req_info_t(req_info_t)
+  ) u_excl (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pass_valid (pass_valid),
+      .pass_req   (pass_req),
+      .entry_info (entry_info),
+      .excl_hit   (excl_hit),
+      .excl_update(excl_update)
+  );
 
   // ERROR REPORT AND COUNTERS
   // The counters add one cycle after their events, because the accept decision comes too late in

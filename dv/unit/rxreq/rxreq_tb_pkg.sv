@@ -414,4 +414,135 @@ package rxreq_tb_pkg;
     endfunction
   endclass
 
+  // EXCLUSIVE MONITOR MODEL
+  // Written from the Exclusive accesses section of the flow specification. Each pass is applied
+  // whole, in pass order.
+  localparam int EXCL_ENTRIES = 32;
+
+  typedef enum int {
+    ACCESS_PLAIN,
+    ACCESS_LOAD,
+    ACCESS_STORE
+  } access_e;
+
+  class excl_item;
+    pass_kind_e kind;
+    int rn;
+    int lpid;
+    logic [LINE_ADDR_W-1:0] line;
+    req_opcode_e opcode;
+    bit excl;
+    bit taken;  // not replayed, so the pass updates the monitor
+    int expect_hit;  // -1 when only the model decides
+    string name;
+  endclass
+
+  class excl_model;
+    typedef struct {
+      int rn;
+      int lpid;
+      logic [LINE_ADDR_W-1:0] line;
+      longint set_at;
+    } entry_t;
+
+    entry_t entries[$];
+    longint sets;
+    int replaced;
+    int passes_seen;
+    int stores_checked;
+    int stores_passed;
+    int clears_seen;
+
+    function new();
+      sets = 0;
+      replaced = 0;
+      passes_seen = 0;
+      stores_checked = 0;
+      stores_passed = 0;
+      clears_seen = 0;
+    endfunction
+
+    static function access_e access(req_opcode_e opcode, bit excl);
+      if (!excl) return ACCESS_PLAIN;
+      case (opcode)
+        READ_NO_SNP, READ_CLEAN, READ_NOT_SHARED_DIRTY, READ_SHARED, READ_PREFER_UNIQUE:
+        return ACCESS_LOAD;
+        CLEAN_UNIQUE, MAKE_READ_UNIQUE, WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL, WRITE_NO_SNP_DEF,
+        WRITE_NO_SNP_PTL_CLEAN_INV, WRITE_NO_SNP_PTL_CLEAN_INV_POPA, WRITE_NO_SNP_FULL_CLEAN_INV,
+        WRITE_NO_SNP_FULL_CLEAN_INV_POPA, WRITE_NO_SNP_PTL_CLEAN_SH, WRITE_NO_SNP_FULL_CLEAN_SH,
+        WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP, WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP:
+        return ACCESS_STORE;
+        default: return ACCESS_PLAIN;
+      endcase
+    endfunction
+
+    // ReadUnique, ReadPreferUnique, MakeReadUnique, CleanUnique, MakeUnique, the Immediate
+    // writes with or without CMO and both Write Zero forms
+    static function bit is_store(req_opcode_e opcode);
+      case (opcode)
+        READ_UNIQUE, READ_PREFER_UNIQUE, MAKE_READ_UNIQUE, CLEAN_UNIQUE, MAKE_UNIQUE,
+        WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL, WRITE_NO_SNP_DEF, WRITE_UNIQUE_PTL, WRITE_UNIQUE_FULL,
+        WRITE_UNIQUE_PTL_STASH, WRITE_UNIQUE_FULL_STASH, WRITE_NO_SNP_PTL_CLEAN_INV,
+        WRITE_NO_SNP_PTL_CLEAN_INV_POPA, WRITE_NO_SNP_FULL_CLEAN_INV,
+        WRITE_NO_SNP_FULL_CLEAN_INV_POPA, WRITE_NO_SNP_PTL_CLEAN_SH, WRITE_NO_SNP_FULL_CLEAN_SH,
+        WRITE_UNIQUE_PTL_CLEAN_SH, WRITE_UNIQUE_FULL_CLEAN_SH, WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP,
+        WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP,
+        WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP, WRITE_NO_SNP_ZERO, WRITE_UNIQUE_ZERO:
+        return 1;
+        default: return 0;
+      endcase
+    endfunction
+
+    function int find(int rn, int lpid);
+      foreach (entries[i]) if (entries[i].rn == rn && entries[i].lpid == lpid) return i;
+      return -1;
+    endfunction
+
+    function bit holds(int rn, int lpid, logic [LINE_ADDR_W-1:0] line);
+      int index = find(rn, lpid);
+      return index >= 0 && entries[index].line == line;
+    endfunction
+
+    // Returns the hit the pass must see, and applies the pass when it is taken
+    function bit apply(excl_item item);
+      access_e kind = access(item.opcode, item.excl);
+      bit hit = holds(item.rn, item.lpid, item.line);
+      bit fails = kind == ACCESS_STORE && !hit;
+      int index;
+      passes_seen++;
+      if (!item.taken) return hit;
+      if (kind == ACCESS_STORE) begin
+        stores_checked++;
+        if (hit) stores_passed++;
+      end
+      if (is_store(item.opcode) && !fails) begin
+        for (int i = entries.size() - 1; i >= 0; i--) begin
+          if (entries[i].line == item.line
+              && !(entries[i].rn == item.rn && entries[i].lpid == item.lpid)) begin
+            entries.delete(i);
+            clears_seen++;
+          end
+        end
+      end
+      if (kind == ACCESS_STORE && hit) entries.delete(find(item.rn, item.lpid));
+      if (kind == ACCESS_LOAD || fails) begin
+        index = find(item.rn, item.lpid);
+        if (index < 0 && entries.size() == EXCL_ENTRIES) begin
+          int oldest = 0;
+          foreach (entries[i]) if (entries[i].set_at < entries[oldest].set_at) oldest = i;
+          entries.delete(oldest);
+          replaced++;
+        end
+        if (index < 0) begin
+          entries.push_back('{rn: item.rn, lpid: item.lpid, line: item.line, set_at: sets});
+        end else begin
+          entries[index].line   = item.line;
+          entries[index].set_at = sets;
+        end
+        sets++;
+      end
+      return hit;
+    endfunction
+  endclass
+
 endpackage

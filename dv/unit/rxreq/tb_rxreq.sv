@@ -48,6 +48,11 @@ module tb_rxreq #(
   logic [31:0] retry_count;
   logic [31:0] grant_count;
   logic [31:0] credit_return_count;
+  logic pass_valid = 1'b0;
+  pass_req_t pass_req = '0;
+  req_info_t [TRACKER_MAX-1:0] entry_info = '0;
+  logic excl_hit;
+  logic excl_update = 1'b0;
 
   jun_rxreq #(
       .CFG(CFG)
@@ -67,6 +72,11 @@ module tb_rxreq #(
       .rsp_valid          (rsp_valid),
       .rsp_ready          (rsp_ready),
       .rsp_flit           (rsp_flit),
+      .pass_valid         (pass_valid),
+      .pass_req           (pass_req),
+      .entry_info         (entry_info),
+      .excl_hit           (excl_hit),
+      .excl_update        (excl_update),
       .err_valid          (err_valid),
       .err_report         (err_report),
       .retry_busy         (retry_busy),
@@ -508,6 +518,207 @@ module tb_rxreq #(
     endcase
   endtask
 
+  // EXCLUSIVE MONITOR
+  // Passes are driven into P0 and checked in P3, three cycles later, where the update is given.
+  excl_model monitor;
+  excl_item excl_pipe[4];
+  excl_item excl_script[$];
+  int excl_next_entry;
+  int excl_checks;
+  int excl_base;  // added to every line, so that each directed run starts on fresh lines
+
+  task automatic excl_cycle(excl_item item);
+    @(posedge clk);
+    #1;
+    excl_pipe[3] = excl_pipe[2];
+    excl_pipe[2] = excl_pipe[1];
+    excl_pipe[1] = excl_pipe[0];
+    excl_pipe[0] = item;
+
+    pass_valid = item != null;
+    pass_req   = '0;
+    if (item != null) begin
+      req_info_t info = '0;
+      info.opcode = item.opcode;
+      info.info = op_info(item.opcode);
+      info.src_id = NODE_ID_W'(item.rn);
+      info.lpid = LPID_W'(item.lpid);
+      info.excl = item.excl;
+      info.addr = {item.line, LINE_OFFSET_W'(0)};
+      entry_info[excl_next_entry] = info;
+      pass_req.kind = item.kind;
+      pass_req.owner = DBUF_LINE_W'(excl_next_entry);
+      pass_req.line_addr = item.line;
+      excl_next_entry = (excl_next_entry + 1) % DEPTH;
+    end
+
+    excl_update = 1'b0;
+    if (excl_pipe[3] != null && excl_pipe[3].kind == PASS_REQUEST) begin
+      excl_item done = excl_pipe[3];
+      bit expected = monitor.apply(done);
+      excl_checks++;
+      model.check(excl_hit === expected, $sformatf(
+                  "%s: rn %0d lpid %0d %s%s line %h: monitor hit %b, expected %b", done.name,
+                  done.rn, done.lpid, done.opcode.name(), done.excl ? " Excl" : "", done.line,
+                  excl_hit, expected));
+      if (done.expect_hit >= 0) begin
+        model.check(expected == done.expect_hit[0], $sformatf(
+                    "%s: model gives hit %b, the case expects %0d", done.name, expected,
+                    done.expect_hit));
+      end
+      excl_update = done.taken;
+    end else begin
+      model.check(excl_hit === 1'b0, "monitor hit without a request pass in P3");
+    end
+  endtask
+
+  function automatic excl_item excl_pass(string name, int rn, int lpid, int line,
+                                         req_opcode_e opcode, bit excl, int expect_hit = -1);
+    excl_item item = new();
+    item.kind = PASS_REQUEST;
+    item.rn = rn;
+    item.lpid = lpid;
+    item.line = LINE_ADDR_W'(line + excl_base);
+    item.opcode = opcode;
+    item.excl = excl;
+    item.taken = 1'b1;
+    item.expect_hit = expect_hit;
+    item.name = name;
+    return item;
+  endfunction
+
+  // Each directed step is followed by idle cycles unless it is part of a back-to-back group
+  task automatic excl_run(int gap);
+    while (excl_script.size() > 0) begin
+      excl_cycle(excl_script.pop_front());
+      repeat (gap) excl_cycle(null);
+    end
+    repeat (4) excl_cycle(null);
+  endtask
+
+  task automatic excl_directed(int gap);
+    // Set and check, and a passing store clears its own entry
+    excl_script.push_back(excl_pass("set", 1, 0, 'h100, READ_SHARED, 1));
+    excl_script.push_back(excl_pass("check", 1, 0, 'h100, CLEAN_UNIQUE, 1, 1));
+    excl_script.push_back(excl_pass("check again", 1, 0, 'h100, WRITE_NO_SNP_FULL, 1, 0));
+    // Another line or another LPID misses
+    excl_script.push_back(excl_pass("set 2", 2, 3, 'h200, READ_NO_SNP, 1));
+    excl_script.push_back(excl_pass("other line", 2, 3, 'h201, WRITE_NO_SNP_PTL, 1, 0));
+    excl_script.push_back(excl_pass("set 3", 3, 1, 'h300, READ_CLEAN, 1));
+    excl_script.push_back(excl_pass("other lpid", 3, 2, 'h300, CLEAN_UNIQUE, 1, 0));
+    excl_script.push_back(excl_pass("own lpid", 3, 1, 'h300, MAKE_READ_UNIQUE, 1, 1));
+    // A store by another agent clears, a read does not
+    excl_script.push_back(excl_pass("set 4", 4, 0, 'h400, READ_NOT_SHARED_DIRTY, 1));
+    excl_script.push_back(excl_pass("other reads", 5, 0, 'h400, READ_SHARED, 0));
+    excl_script.push_back(excl_pass("other evicts", 5, 0, 'h400, EVICT, 0));
+    excl_script.push_back(excl_pass("still set", 4, 0, 'h400, CLEAN_UNIQUE, 1, 1));
+    excl_script.push_back(excl_pass("set 4 again", 4, 0, 'h400, READ_SHARED, 1));
+    excl_script.push_back(excl_pass("other writes", 5, 0, 'h400, WRITE_UNIQUE_PTL, 0));
+    excl_script.push_back(excl_pass("cleared", 4, 0, 'h400, CLEAN_UNIQUE, 1, 0));
+    excl_script.push_back(excl_pass("set 6", 6, 0, 'h600, READ_SHARED, 1));
+    excl_script.push_back(excl_pass("same rn other lpid", 6, 1, 'h600, MAKE_UNIQUE, 0));
+    excl_script.push_back(excl_pass("cleared 6", 6, 0, 'h600, WRITE_NO_SNP_FULL, 1, 0));
+    excl_script.push_back(excl_pass("set 7", 7, 0, 'h700, READ_PREFER_UNIQUE, 1));
+    excl_script.push_back(excl_pass("zero", 8, 0, 'h700, WRITE_NO_SNP_ZERO, 0));
+    excl_script.push_back(excl_pass("cleared 7", 7, 0, 'h700, CLEAN_UNIQUE, 1, 0));
+    // A failing store clears nothing
+    excl_script.push_back(excl_pass("set 9", 9, 0, 'h900, READ_SHARED, 1));
+    excl_script.push_back(excl_pass("fail 10", 10, 0, 'h900, CLEAN_UNIQUE, 1, 0));
+    excl_script.push_back(excl_pass("kept 9", 9, 0, 'h900, CLEAN_UNIQUE, 1, 1));
+    // A failing store sets its own entry, so the retry passes
+    excl_script.push_back(excl_pass("first try", 11, 0, 'hb00, CLEAN_UNIQUE, 1, 0));
+    excl_script.push_back(excl_pass("retry", 11, 0, 'hb00, CLEAN_UNIQUE, 1, 1));
+    excl_script.push_back(excl_pass("pair load", 12, 0, 'hc00, READ_SHARED, 1));
+    excl_script.push_back(excl_pass("pair lost", 13, 0, 'hc00, WRITE_UNIQUE_FULL, 0));
+    excl_script.push_back(excl_pass("pair store", 12, 0, 'hc00, CLEAN_UNIQUE, 1, 0));
+    excl_script.push_back(excl_pass("pair load again", 12, 0, 'hc00, READ_SHARED, 1));
+    excl_script.push_back(excl_pass("pair store again", 12, 0, 'hc00, CLEAN_UNIQUE, 1, 1));
+    // A plain store of the agent itself keeps its entry
+    excl_script.push_back(excl_pass("set 14", 14, 0, 'he00, READ_SHARED, 1));
+    excl_script.push_back(excl_pass("own plain store", 14, 0, 'he00, READ_UNIQUE, 0));
+    excl_script.push_back(excl_pass("kept 14", 14, 0, 'he00, CLEAN_UNIQUE, 1, 1));
+    // A new load moves the agent's entry
+    excl_script.push_back(excl_pass("set 15", 15, 0, 'hf00, READ_SHARED, 1));
+    excl_script.push_back(excl_pass("move 15", 15, 0, 'hf01, READ_SHARED, 1));
+    excl_script.push_back(excl_pass("old line", 15, 0, 'hf00, CLEAN_UNIQUE, 1, 0));
+    excl_script.push_back(excl_pass("new line", 15, 0, 'hf01, CLEAN_UNIQUE, 1, 0));
+    excl_run(gap);
+  endtask
+
+  // Fills the monitor, then one more agent replaces the entry set longest ago
+  task automatic excl_replacement(int gap);
+    excl_item item;
+    for (int a = 0; a < EXCL_ENTRIES; a++) begin
+      excl_script.push_back(excl_pass("fill", a % RN_COUNT, a / RN_COUNT, 'h1000 + a, READ_SHARED,
+                                      1));
+    end
+    // Agent 1 loads again, so agent 0 is now the oldest and agent 1 the newest
+    excl_script.push_back(excl_pass("refresh", 1, 0, 'h1001, READ_CLEAN, 1));
+    excl_script.push_back(excl_pass("newcomer", 0, 20, 'h2000, READ_SHARED, 1));
+    // The passing store frees an entry, which the failing store then takes
+    excl_script.push_back(excl_pass("refreshed kept", 1, 0, 'h1001, CLEAN_UNIQUE, 1, 1));
+    excl_script.push_back(excl_pass("oldest lost", 0, 0, 'h1000, CLEAN_UNIQUE, 1, 0));
+    excl_script.push_back(excl_pass("third kept", 2, 0, 'h1002, CLEAN_UNIQUE, 1, 1));
+    excl_script.push_back(excl_pass("newcomer kept", 0, 20, 'h2000, CLEAN_UNIQUE, 1, 1));
+    excl_script.push_back(excl_pass("fourth kept", 3, 0, 'h1003, MAKE_READ_UNIQUE, 1, 1));
+    // Full again: the failing store of a new agent replaces the oldest, agent 4
+    excl_script.push_back(excl_pass("fill again", 1, 0, 'h1001, READ_SHARED, 1));
+    excl_script.push_back(excl_pass("fill again", 2, 21, 'h2002, READ_SHARED, 1));
+    excl_script.push_back(excl_pass("fill again", 3, 21, 'h2003, READ_NO_SNP, 1));
+    excl_script.push_back(excl_pass("new failing", 5, 20, 'h2001, CLEAN_UNIQUE, 1, 0));
+    excl_script.push_back(excl_pass("fifth lost", 4, 0, 'h1004, CLEAN_UNIQUE, 1, 0));
+    excl_script.push_back(excl_pass("new retry", 5, 20, 'h2001, CLEAN_UNIQUE, 1, 1));
+    // A replayed pass changes nothing
+    item = excl_pass("replayed", 6, 0, 'h1006, CLEAN_UNIQUE, 1, 1);
+    item.taken = 1'b0;
+    excl_script.push_back(item);
+    excl_script.push_back(excl_pass("after replay", 6, 0, 'h1006, CLEAN_UNIQUE, 1, 1));
+    excl_run(gap);
+  endtask
+
+  // Random passes over few agents and lines, with back-to-back passes and replays
+  task automatic excl_random(int passes, int agents, int lines, int held_percent);
+    localparam req_opcode_e OPCODES[14] = '{
+        READ_SHARED,
+        READ_CLEAN,
+        READ_NO_SNP,
+        READ_PREFER_UNIQUE,
+        READ_UNIQUE,
+        READ_ONCE,
+        CLEAN_UNIQUE,
+        MAKE_READ_UNIQUE,
+        MAKE_UNIQUE,
+        WRITE_NO_SNP_FULL,
+        WRITE_NO_SNP_PTL,
+        WRITE_UNIQUE_PTL,
+        WRITE_NO_SNP_ZERO,
+        EVICT
+    };
+    for (int n = 0; n < passes; n++) begin
+      excl_item item = null;
+      int choice = $urandom_range(0, 99);
+      if (choice < held_percent && monitor.entries.size() > 0) begin
+        // A store by an agent that holds an entry, which passes unless a pass ahead changes it
+        int index = $urandom_range(0, monitor.entries.size() - 1);
+        localparam req_opcode_e STORES[3] = '{CLEAN_UNIQUE, MAKE_READ_UNIQUE, WRITE_NO_SNP_FULL};
+        item = excl_pass("held store", monitor.entries[index].rn, monitor.entries[index].lpid, 0,
+                         STORES[$urandom_range(0, 2)], 1);
+        item.line = monitor.entries[index].line;
+      end else if (choice < 70) begin
+        int agent = $urandom_range(0, agents - 1);
+        item = excl_pass("random", agent % RN_COUNT, agent / RN_COUNT,
+                         int'($urandom_range(0, lines - 1)), OPCODES[$urandom_range(0, 13)],
+                         $urandom_range(0, 99) < 70);
+        item.taken = $urandom_range(0, 99) < 90;
+      end else if (choice < 80) begin
+        item = excl_pass("second pass", 0, 0, int'($urandom_range(0, lines - 1)), READ_SHARED, 1);
+        item.kind = $urandom_range(0, 1) ? PASS_PLACE : PASS_UNDO;
+      end
+      excl_cycle(item);
+    end
+    repeat (4) excl_cycle(null);
+  endtask
+
   // SEQUENCE
   int seed;
   int epoch;
@@ -595,6 +806,32 @@ module tb_rxreq #(
     model.check(model.worst_any_wait > 0, "no grant was measured");
     model.check(model.max_pending > RETRY_QUEUE_DEPTH, $sformatf(
                 "storm reached only %0d pending retries", model.max_pending));
+
+    // Exclusive monitor, spaced and back to back
+    rxreq_flit_valid = 1'b0;
+    release_valid = 1'b0;
+    monitor = new();
+    excl_next_entry = 0;
+    excl_checks = 0;
+    excl_base = 0;
+    excl_directed(3);
+    excl_base = 'h10000;
+    excl_directed(0);
+    excl_base = 'h20000;
+    excl_replacement(2);
+    excl_base = 'h30000;
+    excl_replacement(0);
+    excl_base = 0;
+    excl_random(4000, 12, 4, 20);
+    excl_random(6000, 160, 128, 4);
+    model.check(monitor.replaced > 100, $sformatf("the monitor replaced only %0d entries",
+                                                  monitor.replaced));
+    model.check(monitor.stores_passed > 100 && monitor.stores_checked > monitor.stores_passed,
+                $sformatf("only %0d of %0d exclusive stores passed", monitor.stores_passed,
+                          monitor.stores_checked));
+    $display("rxreq: monitor %0d passes checked, %0d stores (%0d passed), %0d replaced, %0d cleared",
+             excl_checks, monitor.stores_checked, monitor.stores_passed, monitor.replaced,
+             monitor.clears_seen);
     $display(
         "rxreq: seed %0d, %0d cycles, %0d sent, %0d accepted, %0d retried, %0d completed with error",
         seed, cycle, sent_total, accepted_total, retried_total, completed_total);

@@ -1,0 +1,257 @@
+// Exclusive monitor, looked up along the request pipeline and updated by the P3 decision.
+module jun_rxreq_excl
+  import jun_pkg::*;
+#(
+    parameter jun_cfg_t CFG = JUN_CFG_DEFAULT,
+    parameter type pass_req_t = jun_pkg::pass_req_t,
+    parameter type req_info_t = jun_pkg::req_info_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Pick register, valid in P0. Only the kind, entry and line are read.
+    input logic      pass_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input pass_req_t pass_req,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Tracker entries, read in P1
+    input req_info_t [TRACKER_MAX-1:0] entry_info,
+
+    // P3 result and update
+    output logic excl_hit,     // the agent's entry holds the line
+    input  logic excl_update   // the request pass in P3 is taken
+);
+
+  localparam int unsigned Entries = CFG.excl_entries;
+
+  typedef struct packed {
+    excl_agent_t            agent;
+    logic [LINE_ADDR_W-1:0] line;
+    excl_kind_e             kind;
+    logic                   clears;
+  } key_t;
+
+  // MONITOR STATE
+  logic        [     Entries-1:0] valid_q;
+  excl_agent_t [     Entries-1:0] agent_q;
+  logic        [     Entries-1:0][LINE_ADDR_W-1:0] line_q;
+  logic        [     Entries-1:0][    Entries-1:0] older_q;  // [i][j]: i was set before j
+
+  // P1: TRACKER READ
+  logic                 p1_valid_q;
+  logic [  ENTRY_W-1:0] p1_entry_q;
+  logic [LINE_ADDR_W-1:0] p1_line_q;
+  // verilator lint_off UNUSEDSIGNAL
+  req_info_t            p1_info;
+  // verilator lint_on UNUSEDSIGNAL
+  key_t                 p1_key;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= pass_valid && pass_req.kind == PASS_REQUEST;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_valid) begin
+      p1_entry_q <= pass_req.owner[ENTRY_W-1:0];
+      p1_line_q  <= pass_req.line_addr;
+    end
+  end
+
+  always_comb begin
+    p1_info = entry_info[p1_entry_q];
+    p1_key  = '{
+        agent: '{rn: p1_info.src_id[RN_ID_W-1:0], lpid: p1_info.lpid},
+        line: p1_line_q,
+        kind: excl_kind(p1_info.opcode, p1_info.info.flow, p1_info.info.snoopable, p1_info.excl),
+        clears: excl_store_clears(p1_info.opcode, p1_info.info.flow)
+    };
+  end
+
+  // P2: CAM COMPARE
+  logic               p2_valid_q;
+  key_t               p2_q;
+  logic [Entries-1:0] agent_match;
+  logic [Entries-1:0] line_match;
+  logic               ahead_agent;
+  logic               ahead_line;
+  logic               p3_valid_q;
+  key_t               p3_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_valid_q <= 1'b0;
+    end else begin
+      p2_valid_q <= p1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_valid_q) p2_q <= p1_key;
+  end
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      agent_match[i] = valid_q[i] && agent_q[i] == p2_q.agent;
+      line_match[i]  = valid_q[i] && line_q[i] == p2_q.line;
+    end
+  end
+
+  // The pass now in P3 writes after this compare, so its key is compared too
+  assign ahead_agent = p3_q.agent == p2_q.agent;
+  assign ahead_line  = p3_q.line == p2_q.line;
+
+  // P3: RESULT
+  logic [Entries-1:0] agent_match_q;
+  logic [Entries-1:0] line_match_q;
+  logic               ahead_agent_q;
+  logic               ahead_line_q;
+  logic [Entries-1:0] ahead_written_q;  // entries the previous P3 update wrote
+  logic [Entries-1:0] ahead_set_q;  // entry it set to its own agent and line
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p3_valid_q <= 1'b0;
+    end else begin
+      p3_valid_q <= p2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_valid_q) begin
+      p3_q          <= p2_q;
+      agent_match_q <= agent_match;
+      line_match_q  <= line_match;
+      ahead_agent_q <= ahead_agent;
+      ahead_line_q  <= ahead_line;
+    end
+  end
+
+  // An entry written by the pass ahead now holds that pass's agent and line, or nothing.
+  logic [Entries-1:0] own;
+  logic [Entries-1:0] on_line;
+  logic               own_valid;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      own[i]     = ahead_written_q[i] ? ahead_set_q[i] && ahead_agent_q : agent_match_q[i];
+      on_line[i] = ahead_written_q[i] ? ahead_set_q[i] && ahead_line_q : line_match_q[i];
+    end
+  end
+
+  assign own_valid = own != '0;
+  assign excl_hit  = p3_valid_q && (own & on_line) != '0;
+
+  // P3: UPDATE
+  // Clears are applied before the set, so an exclusive load that also clears may take an entry
+  // it freed instead of replacing the oldest.
+  logic               update;
+  logic               store_passes;
+  logic               store_fails;
+  logic               set;
+  logic [Entries-1:0] clear_mask;
+  logic [Entries-1:0] free;
+  logic [Entries-1:0] first_free;
+  logic [Entries-1:0] oldest;
+  logic [Entries-1:0] set_mask;
+
+  assign update       = excl_update && p3_valid_q;
+  assign store_passes = p3_q.kind == EXCL_STORE && excl_hit;
+  assign store_fails  = p3_q.kind == EXCL_STORE && !excl_hit;
+  assign set          = update && (p3_q.kind == EXCL_LOAD || store_fails);
+
+  always_comb begin
+    clear_mask = '0;
+    if (update && p3_q.clears && !store_fails) clear_mask = on_line & ~own;
+    if (update && store_passes) clear_mask = clear_mask | own;
+  end
+
+  assign free = ~valid_q | clear_mask;
+
+  always_comb begin
+    first_free = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (free[i]) first_free = {{(Entries - 1) {1'b0}}, 1'b1} << i;
+    end
+    for (int i = 0; i < Entries; i++) begin
+      oldest[i] = 1'b1;
+      for (int j = 0; j < Entries; j++) begin
+        if (j != i && older_q[j][i]) oldest[i] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    set_mask = '0;
+    if (set) set_mask = own_valid ? own : (free != '0 ? first_free : oldest);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q         <= '0;
+      ahead_written_q <= '0;
+      ahead_set_q     <= '0;
+      for (int i = 0; i < Entries; i++) begin
+        for (int j = 0; j < Entries; j++) older_q[i][j] <= i < j;
+      end
+    end else begin
+      ahead_written_q <= set_mask | clear_mask;
+      ahead_set_q     <= set_mask;
+      for (int i = 0; i < Entries; i++) begin
+        if (set_mask[i]) begin
+          valid_q[i] <= 1'b1;
+          for (int j = 0; j < Entries; j++) begin
+            if (j != i) begin
+              older_q[i][j] <= 1'b0;
+              older_q[j][i] <= 1'b1;
+            end
+          end
+        end else if (clear_mask[i]) begin
+          valid_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Entries; i++) begin
+      if (set_mask[i]) begin
+        agent_q[i] <= p3_q.agent;
+        line_q[i]  <= p3_q.line;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Reset only disables the properties below. Verilator counts that as a synchronous use of rst_n.
+  // verilator lint_off SYNCASYNCNET
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); one_entry_per_agent :
+  assert property (p2_valid_q |-> $onehot0(agent_match))
+  else $error("jun_rxreq_excl: agent %h holds entries %b", p2_q.agent, agent_match);
+
+  update_in_pass :
+  assert property (excl_update |-> p3_valid_q)
+  else $error("jun_rxreq_excl: update without a request pass in P3");
+
+  one_set :
+  assert property (set |-> $onehot(set_mask))
+  else $error("jun_rxreq_excl: set writes entries %b", set_mask);
+
+  one_oldest :
+  assert property ($onehot(oldest))
+  else $error("jun_rxreq_excl: age order names oldest entries %b", oldest);
+
+  pass_clears_own :
+  assert property (update && store_passes |-> set_mask == '0 && (clear_mask & own) == own)
+  else $error("jun_rxreq_excl: passing store keeps its entry");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
