@@ -110,6 +110,7 @@ module jun_snp
     logic [RN_MAX-1:0]         kept;
     logic [RN_ID_W-1:0]        data_rn;
     logic [BEATS_PER_LINE-1:0] beats;     // beats of data_rn seen while its message is open
+    logic [RN_MAX-1:0]         dropping;  // a later data message has one beat in
     logic                      data;
     logic                      dirty;
     logic                      partial;
@@ -366,6 +367,9 @@ module jun_snp
   // A beat and a SnpResp for one snoop can meet here. The beat is applied first and the SnpResp
   // to its result. A SnpResp from the RN whose beat arrives in the same cycle is refused whether
   // or not the beat is taken, which keeps the beat check off the SnpResp path.
+  // Only the first data message of a snoop is kept. Data from a second RN is illegal, and it is
+  // dropped and logged but still counts as that RN's response once both its beats are in, so
+  // the snoop completes and no late beat can reach a reused id.
   logic [       IdWidth-1:0] rsp_id;
   logic [       IdWidth-1:0] dat_id;
   logic                      rsp_is_snoop;
@@ -381,6 +385,8 @@ module jun_snp
   logic                      same_row;
   logic                      same_responder;
   logic                      dat_take;
+  logic                      dat_drop;
+  logic                      dat_apply;
   logic                      rsp_take;
   logic                      dat_partial;
   logic                      dat_resp_ok;
@@ -403,17 +409,22 @@ module jun_snp
   assign rsp_row = row_q[rsp_id];
   assign dat_row = row_q[dat_id];
   assign dat_partial = (dat_q.opcode == SNP_RESP_DATA_PTL);
-  assign same_row = dat_take && (dat_id == rsp_id);
+  assign same_row = dat_apply && (dat_id == rsp_id);
   assign same_responder = dat_is_snoop && (dat_id == rsp_id) && (dat_q.src_id == rsp_q.src_id);
 
   // RespErr DERR or NDERR on snoop data poisons the whole beat
   assign dat_poison = dat_q.poison | {WORDS_PER_BEAT{dat_q.resp_err[1]}};
 
   assign dat_take = dat_is_snoop && dat_known && dat_from_rn && dat_row.pending[dat_rn] &&
-      ((dat_row.beats == '0) || ((dat_row.data_rn == dat_rn) && !dat_row.beats[dat_q.beat]));
+      (!dat_row.data || ((dat_row.beats != '0) && (dat_row.data_rn == dat_rn)
+                         && !dat_row.beats[dat_q.beat]));
+  assign dat_drop = dat_is_snoop && dat_known && dat_from_rn && dat_row.pending[dat_rn] &&
+      dat_row.data && !((dat_row.beats != '0) && (dat_row.data_rn == dat_rn));
+  assign dat_apply = dat_take || dat_drop;
 
   assign rsp_take = rsp_is_snoop && rsp_known && rsp_from_rn && rsp_row.pending[rsp_rn] &&
-      !((rsp_row.beats != '0) && (rsp_row.data_rn == rsp_rn)) && !same_responder;
+      !((rsp_row.beats != '0) && (rsp_row.data_rn == rsp_rn)) && !rsp_row.dropping[rsp_rn] &&
+      !same_responder;
 
   assign dat_resp_ok = resp_allowed(
       opcode_q[dat_id], ret_to_src_q[dat_id], 1'b1, dat_partial, dat_q.resp
@@ -423,19 +434,28 @@ module jun_snp
 
   always_comb begin
     dat_new = dat_row;
-    if (dat_closes) begin
-      dat_new.pending[dat_rn] = 1'b0;
-      dat_new.kept[dat_rn]    = (dat_q.resp[1:0] != 2'b00);
-      dat_new.beats           = '0;
+    if (dat_drop) begin
+      dat_new.dropping[dat_rn] = !dat_row.dropping[dat_rn];
+      if (dat_row.dropping[dat_rn]) begin
+        dat_new.pending[dat_rn] = 1'b0;
+        dat_new.kept[dat_rn]    = (dat_q.resp[1:0] != 2'b00);
+      end
+      dat_new.error = 1'b1;
     end else begin
-      dat_new.data_rn           = dat_rn;
-      dat_new.beats[dat_q.beat] = 1'b1;
+      if (dat_closes) begin
+        dat_new.pending[dat_rn] = 1'b0;
+        dat_new.kept[dat_rn]    = (dat_q.resp[1:0] != 2'b00);
+        dat_new.beats           = '0;
+      end else begin
+        dat_new.data_rn           = dat_rn;
+        dat_new.beats[dat_q.beat] = 1'b1;
+      end
+      dat_new.data     = 1'b1;
+      dat_new.dirty    = dat_row.dirty || dat_q.resp[2];
+      dat_new.partial  = dat_row.partial || dat_partial;
+      dat_new.poisoned = dat_row.poisoned || (dat_poison != '0);
+      dat_new.error    = dat_row.error || !dat_resp_ok;
     end
-    dat_new.data            = 1'b1;
-    dat_new.dirty           = dat_row.dirty || dat_q.resp[2];
-    dat_new.partial         = dat_row.partial || dat_partial;
-    dat_new.poisoned        = dat_row.poisoned || (dat_poison != '0);
-    dat_new.error           = dat_row.error || !dat_resp_ok;
 
     rsp_new                 = same_row ? dat_new : rsp_row;
     rsp_new.pending[rsp_rn] = 1'b0;
@@ -469,7 +489,7 @@ module jun_snp
       logic report_hit;
 
       assign open_hit   = open_valid && (open_id == IdWidth'(id));
-      assign dat_hit    = dat_take && (dat_id == IdWidth'(id));
+      assign dat_hit    = dat_apply && (dat_id == IdWidth'(id));
       assign rsp_hit    = rsp_take && (rsp_id == IdWidth'(id));
       assign report_hit = report_valid && (report_index == IdWidth'(id));
 
@@ -636,7 +656,7 @@ module jun_snp
       end
     end
 
-    poison_error           = dat_take && (dat_poison != '0);
+    poison_error           = dat_apply && (dat_poison != '0);
     poison_report.err_type = ERR_POISON;
     poison_report.severity = SEV_DEFERRED;
     poison_report.addr     = {line_of(dat_id), LINE_OFFSET_W'(0)};
@@ -708,6 +728,14 @@ module jun_snp
   write_after_ready :
   assert property (dbuf_write_valid |-> $past(dbuf_write_ready, 2))
   else $error("jun_snp: data buffer write from a beat popped while the buffer was not ready");
+
+  take_or_drop :
+  assert property (!(dat_take && dat_drop))
+  else $error("jun_snp: snoop beat of id %0d both taken and dropped", dat_id);
+
+  drop_after_data :
+  assert property (dat_drop |-> dat_row.data && dat_row.pending[dat_rn])
+  else $error("jun_snp: snoop beat of id %0d dropped before any data", dat_id);
 
   queue_bounded :
   assert property (queue_count <= QueueCountWidth'(QueueDepth))
