@@ -223,19 +223,20 @@ module jun_pass
   // EXCLUSIVE CHECK
   // A failing exclusive store changes no SF state, except a MakeReadUnique whose requester is
   // absent, which runs as ReadShared.
-  excl_kind_e excl_class;
-  logic       excl_fail;
-  logic       excl_fail_dataless;
-  logic       excl_fail_write;
-  resp_err_e  excl_resp_err;
+  logic excl_load;
+  logic excl_store;
+  logic excl_fail;
+  logic excl_fail_dataless;
+  logic excl_fail_write;
+  logic excl_okay;
 
-  assign excl_class = excl_kind(opcode, info.flow, info.snoopable, p3_info_q.excl);
-  assign excl_fail = excl_class == EXCL_STORE && !excl_hit;
+  assign excl_load = excl_kind(opcode, info.flow, info.snoopable, p3_info_q.excl) == EXCL_LOAD;
+  assign excl_store = excl_kind(opcode, info.flow, info.snoopable, p3_info_q.excl) == EXCL_STORE;
+  assign excl_fail = excl_store && !excl_hit;
   assign excl_fail_dataless = excl_fail && (opcode == CLEAN_UNIQUE
       || (opcode == MAKE_READ_UNIQUE && requester_present));
   assign excl_fail_write = excl_fail && op_immediate;
-  assign excl_resp_err = (excl_class == EXCL_LOAD || (excl_class == EXCL_STORE && excl_hit))
-      ? RESP_ERR_EXOKAY : RESP_ERR_OK;
+  assign excl_okay = excl_load || (excl_store && excl_hit);
 
   // MakeReadUnique runs as CleanUnique while the requester is present, else as ReadUnique.
   assign op_make_read_unique = opcode == MAKE_READ_UNIQUE && !excl_fail;
@@ -379,6 +380,10 @@ module jun_pass
   assign allocate     = want_alloc && tag_lookup.victim_valid && !(victim_dirty && tag_evict_full);
   assign slc_replay   = want_alloc && (tag_lookup.all_held || (victim_dirty && tag_evict_full));
 
+  resp_err_e excl_resp_err;
+
+  assign excl_resp_err = excl_okay ? RESP_ERR_EXOKAY : RESP_ERR_OK;
+
   // FLOW TABLE
   sf_action_e   sf_action;
   tag_action_e  tag_action;
@@ -459,8 +464,7 @@ module jun_pass
             tag_action       = TAG_ALLOCATE;
           end else begin
             // The SN cannot give EXOKAY, so an exclusive read comes through Home
-            flow.read_source = (flow.data_resp == RESP_SC || excl_resp_err == RESP_ERR_EXOKAY)
-                ? READ_MEMORY : READ_DIRECT;
+            flow.read_source = (flow.data_resp == RESP_SC || excl_okay) ? READ_MEMORY : READ_DIRECT;
           end
           flow.sn_now    = flow.read_source inside {READ_MEMORY, READ_DIRECT} && !snoop_send;
           flow.sn_opcode = READ_NO_SNP;

@@ -19,8 +19,8 @@ module jun_rxreq_excl
     input req_info_t [TRACKER_MAX-1:0] entry_info,
 
     // P3 result and update
-    output logic excl_hit,     // the agent's entry holds the line
-    input  logic excl_update   // the request pass in P3 is taken
+    output logic excl_hit,    // the agent's entry holds the line
+    input  logic excl_update  // the request pass in P3 is taken
 );
 
   localparam int unsigned Entries = CFG.excl_entries;
@@ -33,19 +33,19 @@ module jun_rxreq_excl
   } key_t;
 
   // MONITOR STATE
-  logic        [     Entries-1:0] valid_q;
-  excl_agent_t [     Entries-1:0] agent_q;
-  logic        [     Entries-1:0][LINE_ADDR_W-1:0] line_q;
-  logic        [     Entries-1:0][    Entries-1:0] older_q;  // [i][j]: i was set before j
+  logic        [    Entries-1:0]                  valid_q;
+  excl_agent_t [    Entries-1:0]                  agent_q;
+  logic        [    Entries-1:0][LINE_ADDR_W-1:0] line_q;
+  logic        [    Entries-1:0][    Entries-1:0] older_q;  // [i][j]: i was set before j
 
   // P1: TRACKER READ
-  logic                 p1_valid_q;
-  logic [  ENTRY_W-1:0] p1_entry_q;
-  logic [LINE_ADDR_W-1:0] p1_line_q;
+  logic                                           p1_valid_q;
+  logic        [    ENTRY_W-1:0]                  p1_entry_q;
+  logic        [LINE_ADDR_W-1:0]                  p1_line_q;
   // verilator lint_off UNUSEDSIGNAL
-  req_info_t            p1_info;
+  req_info_t                                      p1_info;
   // verilator lint_on UNUSEDSIGNAL
-  key_t                 p1_key;
+  key_t                                           p1_key;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,7 +64,7 @@ module jun_rxreq_excl
 
   always_comb begin
     p1_info = entry_info[p1_entry_q];
-    p1_key  = '{
+    p1_key = '{
         agent: '{rn: p1_info.src_id[RN_ID_W-1:0], lpid: p1_info.lpid},
         line: p1_line_q,
         kind: excl_kind(p1_info.opcode, p1_info.info.flow, p1_info.info.snoopable, p1_info.excl),
