@@ -90,7 +90,6 @@ module jun_snp
 );
 
   localparam int unsigned IdWidth = DBUF_LINE_W;
-  localparam int unsigned IdSpace = 2 ** IdWidth;  // state arrays cover every id a flit can name
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned VictimIndexWidth = $clog2(SF_VICTIM_MAX);
@@ -103,58 +102,6 @@ module jun_snp
     ROUTE_ZERO    = 2'd2,
     ROUTE_OTHER   = 2'd3   // not sent on this channel
   } route_e;
-
-  // Collection state of one snoop
-  typedef struct packed {
-    logic [RN_MAX-1:0]         pending;
-    logic [RN_MAX-1:0]         kept;
-    logic [RN_ID_W-1:0]        data_rn;
-    logic [BEATS_PER_LINE-1:0] beats;     // beats of data_rn seen while its message is open
-    logic [RN_MAX-1:0]         dropping;  // a later data message has one beat in
-    logic                      data;
-    logic                      dirty;
-    logic                      partial;
-    logic                      poisoned;
-    logic                      error;
-  } row_t;
-
-  function automatic logic id_exists(input int unsigned id);
-    return (id < CFG.tracker_depth) || ((id >= DBUF_SF_VICTIM_BASE) &&
-        (id < DBUF_SF_VICTIM_BASE + CFG.sf_victim_depth));
-  endfunction
-
-  // Resp values each snoop allows, by message kind
-  function automatic logic resp_allowed(input snp_opcode_e opcode, input logic ret_to_src,
-                                        input logic data, input logic partial,
-                                        input logic [2:0] resp);
-    logic allowed;
-    allowed = 1'b0;
-    if (partial) begin
-      allowed = (opcode != SNP_MAKE_INVALID) && (resp == RESP_I_PD);
-    end else if (!data) begin
-      unique case (opcode)
-        SNP_CLEAN, SNP_NOT_SHARED_DIRTY, SNP_SHARED:
-        allowed = (resp == RESP_I) || ((resp == RESP_SC) && !ret_to_src);
-        SNP_ONCE: allowed = (resp == RESP_I) || ((resp inside {RESP_SC, RESP_UC}) && !ret_to_src);
-        SNP_CLEAN_SHARED: allowed = resp inside {RESP_I, RESP_SC, RESP_UC};
-        default: allowed = (resp == RESP_I);
-      endcase
-    end else begin
-      unique case (opcode)
-        SNP_CLEAN, SNP_NOT_SHARED_DIRTY, SNP_SHARED:
-        allowed = (resp inside {RESP_SC_PD, RESP_I_PD}) || ((resp inside {RESP_I, RESP_SC}) &&
-                                                              ret_to_src);
-        SNP_ONCE:
-        allowed = (resp inside {RESP_SC_PD, RESP_I_PD}) ||
-            ((resp inside {RESP_I, RESP_SC, RESP_UC}) && ret_to_src);
-        SNP_UNIQUE, SNP_CLEAN_INVALID:
-        allowed = (resp == RESP_I_PD) || ((resp == RESP_I) && ret_to_src);
-        SNP_CLEAN_SHARED: allowed = resp inside {RESP_SC_PD, RESP_I_PD};
-        default: allowed = 1'b0;
-      endcase
-    end
-    return allowed;
-  endfunction
 
   function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [IdWidth-1:0] id);
     logic [IdWidth-1:0] victim;
@@ -277,25 +224,6 @@ module jun_snp
   assign wdata_valid = dat_valid_q && (dat_route_q == ROUTE_FORWARD);
   assign wdata_flit  = dat_q;
 
-  // SNOOP STATE
-  logic        [IdSpace-1:0] busy_q;  // issued, completion not yet reported
-  logic        [IdSpace-1:0] done;  // every response in
-  row_t        [IdSpace-1:0] row_q;
-  snp_opcode_e [IdSpace-1:0] opcode_q;
-  logic        [IdSpace-1:0] ret_to_src_q;
-  logic        [IdSpace-1:0] live;
-
-  // Completion is read off the pending bits a cycle after the last response, which keeps the
-  // zero test off the response path.
-  always_comb begin
-    for (int id = 0; id < IdSpace; id++) begin
-      done[id] = busy_q[id] && (row_q[id].pending == '0);
-    end
-  end
-
-  assign live    = busy_q & ~done;
-  assign waiting = live[Ids-1:0];
-
   // ISSUE
   // verilator lint_off UNUSEDSIGNAL
   logic      [                1:0] issue_grant;  // the index is used instead
@@ -309,7 +237,6 @@ module jun_snp
   logic      [        IdWidth-1:0] open_id;
   logic      [         RN_MAX-1:0] open_targets;
   snp_flit_t                       open_flit;
-  row_t                            open_row;
 
   jun_rr_arb #(
       .N(2)
@@ -343,11 +270,6 @@ module jun_snp
     open_flit.ret_to_src      = !open_victim && snoop_req_ret_to_src;
   end
 
-  always_comb begin
-    open_row         = '0;
-    open_row.pending = open_targets;
-  end
-
   jun_fifo #(
       .T    (snp_flit_t),
       .DEPTH(QueueDepth)
@@ -364,224 +286,73 @@ module jun_snp
   );
 
   // SNOOP RESPONSES
-  // A beat and a SnpResp for one snoop can meet here. The beat is applied first and the SnpResp
-  // to its result. A SnpResp from the RN whose beat arrives in the same cycle is refused whether
-  // or not the beat is taken, which keeps the beat check off the SnpResp path.
-  // Only the first data message of a snoop is kept. Data from a second RN is illegal, and it is
-  // dropped and logged but still counts as that RN's response once both its beats are in, so
-  // the snoop completes and no late beat can reach a reused id.
-  logic [       IdWidth-1:0] rsp_id;
-  logic [       IdWidth-1:0] dat_id;
   logic                      rsp_is_snoop;
   logic                      dat_is_snoop;
-  logic                      rsp_known;
-  logic                      dat_known;
-  logic                      rsp_from_rn;
-  logic                      dat_from_rn;
-  logic [       RN_ID_W-1:0] rsp_rn;
-  logic [       RN_ID_W-1:0] dat_rn;
-  row_t                      rsp_row;
-  row_t                      dat_row;
-  logic                      same_row;
-  logic                      same_responder;
-  logic                      dat_take;
-  logic                      dat_drop;
-  logic                      dat_apply;
-  logic                      rsp_take;
-  logic                      dat_partial;
-  logic                      dat_resp_ok;
-  logic                      rsp_resp_ok;
   logic [WORDS_PER_BEAT-1:0] dat_poison;
-  row_t                      dat_new;
-  row_t                      rsp_new;
-  logic                      dat_closes;
+  logic [       IdWidth-1:0] rsp_id;
+  logic                      rsp_known;
+  logic                      rsp_take;
+  logic                      rsp_resp_ok;
+  logic [       IdWidth-1:0] dat_id;
+  logic                      dat_known;
+  logic                      dat_take;
+  logic                      dat_apply;
+  logic                      dat_resp_ok;
+  logic                      done_valid;
+  logic [       IdWidth-1:0] done_id;
+  logic                      done_dirty;
 
   assign rsp_is_snoop = rsp_valid_q && (rsp_route_q == ROUTE_SNOOP);
   assign dat_is_snoop = dat_valid_q && (dat_route_q == ROUTE_SNOOP);
-  assign rsp_id = rsp_q.txn_id[IdWidth-1:0];
-  assign dat_id = dat_q.txn_id[IdWidth-1:0];
-  assign rsp_known = (rsp_q.txn_id < TXN_ID_W'(IdSpace)) && live[rsp_id];
-  assign dat_known = (dat_q.txn_id < TXN_ID_W'(IdSpace)) && live[dat_id];
-  assign rsp_from_rn = (rsp_q.src_id < NODE_ID_W'(CFG.rn_count));
-  assign dat_from_rn = (dat_q.src_id < NODE_ID_W'(CFG.rn_count));
-  assign rsp_rn = rsp_q.src_id[RN_ID_W-1:0];
-  assign dat_rn = dat_q.src_id[RN_ID_W-1:0];
-  assign rsp_row = row_q[rsp_id];
-  assign dat_row = row_q[dat_id];
-  assign dat_partial = (dat_q.opcode == SNP_RESP_DATA_PTL);
-  assign same_row = dat_apply && (dat_id == rsp_id);
-  assign same_responder = dat_is_snoop && (dat_id == rsp_id) && (dat_q.src_id == rsp_q.src_id);
 
   // RespErr DERR or NDERR on snoop data poisons the whole beat
-  assign dat_poison = dat_q.poison | {WORDS_PER_BEAT{dat_q.resp_err[1]}};
+  assign dat_poison   = dat_q.poison | {WORDS_PER_BEAT{dat_q.resp_err[1]}};
 
-  assign dat_take = dat_is_snoop && dat_known && dat_from_rn && dat_row.pending[dat_rn] &&
-      (!dat_row.data || ((dat_row.beats != '0) && (dat_row.data_rn == dat_rn)
-                         && !dat_row.beats[dat_q.beat]));
-  assign dat_drop = dat_is_snoop && dat_known && dat_from_rn && dat_row.pending[dat_rn] &&
-      dat_row.data && !((dat_row.beats != '0) && (dat_row.data_rn == dat_rn));
-  assign dat_apply = dat_take || dat_drop;
-
-  assign rsp_take = rsp_is_snoop && rsp_known && rsp_from_rn && rsp_row.pending[rsp_rn] &&
-      !((rsp_row.beats != '0) && (rsp_row.data_rn == rsp_rn)) && !rsp_row.dropping[rsp_rn] &&
-      !same_responder;
-
-  assign dat_resp_ok = resp_allowed(
-      opcode_q[dat_id], ret_to_src_q[dat_id], 1'b1, dat_partial, dat_q.resp
-  );
-  assign rsp_resp_ok = resp_allowed(opcode_q[rsp_id], ret_to_src_q[rsp_id], 1'b0, 1'b0, rsp_q.resp);
-  assign dat_closes = (dat_row.beats != '0);
-
-  always_comb begin
-    dat_new = dat_row;
-    if (dat_drop) begin
-      dat_new.dropping[dat_rn] = !dat_row.dropping[dat_rn];
-      if (dat_row.dropping[dat_rn]) begin
-        dat_new.pending[dat_rn] = 1'b0;
-        dat_new.kept[dat_rn]    = (dat_q.resp[1:0] != 2'b00);
-      end
-      dat_new.error = 1'b1;
-    end else begin
-      if (dat_closes) begin
-        dat_new.pending[dat_rn] = 1'b0;
-        dat_new.kept[dat_rn]    = (dat_q.resp[1:0] != 2'b00);
-        dat_new.beats           = '0;
-      end else begin
-        dat_new.data_rn           = dat_rn;
-        dat_new.beats[dat_q.beat] = 1'b1;
-      end
-      dat_new.data     = 1'b1;
-      dat_new.dirty    = dat_row.dirty || dat_q.resp[2];
-      dat_new.partial  = dat_row.partial || dat_partial;
-      dat_new.poisoned = dat_row.poisoned || (dat_poison != '0);
-      dat_new.error    = dat_row.error || !dat_resp_ok;
-    end
-
-    rsp_new                 = same_row ? dat_new : rsp_row;
-    rsp_new.pending[rsp_rn] = 1'b0;
-    rsp_new.kept[rsp_rn]    = (rsp_q.resp[1:0] != 2'b00);
-    rsp_new.error           = rsp_new.error || !rsp_resp_ok;
-  end
-
-  // COMPLETION REPORT
-  logic [    Ids-1:0] report_grant;
-  logic [IdWidth-1:0] report_index;
-  logic               report_valid;
-
-  jun_rr_arb #(
-      .N(Ids)
-  ) u_report_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (done[Ids-1:0]),
-      .advance    (report_valid),
-      .grant      (report_grant),
-      .grant_index(report_index),
-      .grant_valid(report_valid)
+  jun_snp_collect #(
+      .CFG       (CFG),
+      .rsp_flit_t(rsp_flit_t),
+      .dat_flit_t(dat_flit_t)
+  ) u_collect (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .open_valid     (open_valid),
+      .open_id        (open_id),
+      .open_targets   (open_targets),
+      .open_opcode    (open_flit.opcode),
+      .open_ret_to_src(open_flit.ret_to_src),
+      .rsp_valid      (rsp_is_snoop),
+      .rsp_flit       (rsp_q),
+      .dat_flit       (dat_q),
+      .dat_valid      (dat_is_snoop),
+      .dat_poison     (dat_poison),
+      .rsp_id         (rsp_id),
+      .rsp_known      (rsp_known),
+      .rsp_take       (rsp_take),
+      .rsp_resp_ok    (rsp_resp_ok),
+      .dat_id         (dat_id),
+      .dat_known      (dat_known),
+      .dat_take       (dat_take),
+      .dat_apply      (dat_apply),
+      .dat_resp_ok    (dat_resp_ok),
+      .done_valid     (done_valid),
+      .done_id        (done_id),
+      .done_kept      (snoop_done_kept),
+      .done_data_rn   (snoop_done_data_rn),
+      .done_data      (snoop_done_data),
+      .done_dirty     (done_dirty),
+      .done_partial   (snoop_done_partial),
+      .done_poisoned  (snoop_done_poisoned),
+      .done_error     (snoop_done_error),
+      .waiting        (waiting)
   );
 
-  // STATE UPDATE
-  for (genvar id = 0; id < IdSpace; id++) begin : gen_id
-    if (id_exists(id)) begin : gen_held
-      logic open_hit;
-      logic rsp_hit;
-      logic dat_hit;
-      logic report_hit;
+  assign snoop_done_valid  = done_valid && (done_id < IdWidth'(TRACKER_MAX));
+  assign snoop_done_entry  = done_id[ENTRY_W-1:0];
+  assign snoop_done_dirty  = done_dirty;
 
-      assign open_hit   = open_valid && (open_id == IdWidth'(id));
-      assign dat_hit    = dat_apply && (dat_id == IdWidth'(id));
-      assign rsp_hit    = rsp_take && (rsp_id == IdWidth'(id));
-      assign report_hit = report_valid && (report_index == IdWidth'(id));
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          busy_q[id]       <= 1'b0;
-          row_q[id]        <= '0;
-          opcode_q[id]     <= SNP_LCRD_RETURN;
-          ret_to_src_q[id] <= 1'b0;
-        end else if (open_hit) begin
-          busy_q[id]       <= 1'b1;
-          row_q[id]        <= open_row;
-          opcode_q[id]     <= open_flit.opcode;
-          ret_to_src_q[id] <= open_flit.ret_to_src;
-        end else if (rsp_hit) begin
-          row_q[id] <= rsp_new;
-        end else if (dat_hit) begin
-          row_q[id] <= dat_new;
-        end else if (report_hit) begin
-          busy_q[id] <= 1'b0;
-        end
-      end
-    end else begin : gen_absent
-      assign busy_q[id]       = 1'b0;
-      assign row_q[id]        = '0;
-      assign opcode_q[id]     = SNP_LCRD_RETURN;
-      assign ret_to_src_q[id] = 1'b0;
-    end
-  end
-
-  // COMPLETION EVENT
-  // Pending bits and open beats are all clear by now, so only the summary is kept.
-  typedef struct packed {
-    logic [RN_MAX-1:0]  kept;
-    logic [RN_ID_W-1:0] data_rn;
-    logic               data;
-    logic               dirty;
-    logic               partial;
-    logic               poisoned;
-    logic               error;
-  } summary_t;
-
-  logic                   event_valid_q;
-  logic     [IdWidth-1:0] event_id_q;
-  summary_t               event_q;
-  // verilator lint_off UNUSEDSIGNAL
-  row_t                   report_row;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // One-hot select, because the arbiter and this select share a cycle.
-  always_comb begin
-    report_row = '0;
-    for (int id = 0; id < Ids; id++) begin
-      report_row |= report_grant[id] ? row_q[id] : '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_valid_q <= 1'b0;
-      event_id_q    <= '0;
-      event_q       <= '0;
-    end else begin
-      event_valid_q <= report_valid;
-      if (report_valid) begin
-        event_id_q <= report_index;
-        event_q <= '{
-            kept: report_row.kept,
-            data_rn: report_row.data_rn,
-            data: report_row.data,
-            dirty: report_row.dirty,
-            partial: report_row.partial,
-            poisoned: report_row.poisoned,
-            error: report_row.error
-        };
-      end
-    end
-  end
-
-  assign snoop_done_valid    = event_valid_q && (event_id_q < IdWidth'(TRACKER_MAX));
-  assign snoop_done_entry    = event_id_q[ENTRY_W-1:0];
-  assign snoop_done_data     = event_q.data;
-  assign snoop_done_dirty    = event_q.dirty;
-  assign snoop_done_partial  = event_q.partial;
-  assign snoop_done_poisoned = event_q.poisoned;
-  assign snoop_done_data_rn  = event_q.data_rn;
-  assign snoop_done_kept     = event_q.kept;
-  assign snoop_done_error    = event_q.error;
-
-  assign victim_done_valid   = event_valid_q && (event_id_q >= IdWidth'(DBUF_SF_VICTIM_BASE));
-  assign victim_done_id      = event_id_q;
-  assign victim_done_dirty   = event_q.dirty;
+  assign victim_done_valid = done_valid && (done_id >= IdWidth'(DBUF_SF_VICTIM_BASE));
+  assign victim_done_id    = done_id;
+  assign victim_done_dirty = done_dirty;
 
   // DATA BUFFER WRITE
   // A write data beat from the flow sequencer comes one cycle after wdata_valid, in the cycle its
@@ -700,14 +471,6 @@ module jun_snp
   ))
   else $error("jun_snp: back-invalidation %0d dropped or changed", victim_snoop_id);
 
-  open_id_held :
-  assert property (open_valid |-> id_exists(int'(open_id)))
-  else $error("jun_snp: snoop id %0d does not exist in this build", open_id);
-
-  open_id_free :
-  assert property (open_valid |-> !busy_q[open_id])
-  else $error("jun_snp: snoop id %0d reused before its completion", open_id);
-
   open_has_targets :
   assert property (open_valid |-> open_targets != '0)
   else $error("jun_snp: snoop id %0d has no target", open_id);
@@ -722,20 +485,12 @@ module jun_snp
 
   one_completion :
   assert property (!(snoop_done_valid && victim_done_valid))
-  else $error("jun_snp: completion id %0d reported to both owners", event_id_q);
+  else $error("jun_snp: completion id %0d reported to both owners", done_id);
 
 
   write_after_ready :
   assert property (dbuf_write_valid |-> $past(dbuf_write_ready, 2))
   else $error("jun_snp: data buffer write from a beat popped while the buffer was not ready");
-
-  take_or_drop :
-  assert property (!(dat_take && dat_drop))
-  else $error("jun_snp: snoop beat of id %0d both taken and dropped", dat_id);
-
-  drop_after_data :
-  assert property (dat_drop |-> dat_row.data && dat_row.pending[dat_rn])
-  else $error("jun_snp: snoop beat of id %0d dropped before any data", dat_id);
 
   queue_bounded :
   assert property (queue_count <= QueueCountWidth'(QueueDepth))
