@@ -148,15 +148,18 @@ module jun_rxreq_excl
 
   // P3: UPDATE
   // Clears are applied before the set, so an exclusive load that also clears may take an entry
-  // it freed instead of replacing the oldest.
+  // it freed instead of replacing the oldest. The target is chosen without the update strobe,
+  // which comes late from the replay decision and only gates the writes.
   logic               update;
   logic               store_passes;
   logic               store_fails;
   logic               set;
+  logic [Entries-1:0] clear_line;
   logic [Entries-1:0] clear_mask;
   logic [Entries-1:0] free;
   logic [Entries-1:0] first_free;
   logic [Entries-1:0] oldest;
+  logic [Entries-1:0] set_target;
   logic [Entries-1:0] set_mask;
 
   assign update       = excl_update && p3_valid_q;
@@ -164,13 +167,9 @@ module jun_rxreq_excl
   assign store_fails  = p3_q.kind == EXCL_STORE && !excl_hit;
   assign set          = update && (p3_q.kind == EXCL_LOAD || store_fails);
 
-  always_comb begin
-    clear_mask = '0;
-    if (update && p3_q.clears && !store_fails) clear_mask = on_line & ~own;
-    if (update && store_passes) clear_mask = clear_mask | own;
-  end
-
-  assign free = ~valid_q | clear_mask;
+  assign clear_line   = (p3_q.clears && !store_fails) ? on_line & ~own : '0;
+  assign clear_mask   = update ? clear_line | (store_passes ? own : '0) : '0;
+  assign free         = ~valid_q | clear_line;
 
   always_comb begin
     first_free = '0;
@@ -185,10 +184,8 @@ module jun_rxreq_excl
     end
   end
 
-  always_comb begin
-    set_mask = '0;
-    if (set) set_mask = own_valid ? own : (free != '0 ? first_free : oldest);
-  end
+  assign set_target = own_valid ? own : (free != '0 ? first_free : oldest);
+  assign set_mask   = set ? set_target : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
