@@ -169,7 +169,8 @@ module jun_rxreq_excl
 
   assign clear_line   = (p3_q.clears && !store_fails) ? on_line & ~own : '0;
   assign clear_mask   = update ? clear_line | (store_passes ? own : '0) : '0;
-  assign free         = ~valid_q | clear_line;
+  // Only a load sets an entry and clears others at once, so the hit stays off this path
+  assign free         = ~valid_q | ((p3_q.kind == EXCL_LOAD) ? clear_line : '0);
 
   always_comb begin
     first_free = '0;
