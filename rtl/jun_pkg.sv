@@ -580,6 +580,13 @@ package jun_pkg;
     return kind;
   endfunction
 
+  // Monitor result of the request pass in P3
+  typedef struct packed {
+    logic load;   // exclusive load
+    logic store;  // exclusive store
+    logic hit;    // the agent's entry holds the line
+  } excl_result_t;
+
   // Stores clear the entries that other agents hold on the line
   function automatic logic excl_store_clears(input req_opcode_e opcode, input flow_e flow);
     return opcode inside {READ_UNIQUE, READ_PREFER_UNIQUE, MAKE_READ_UNIQUE, CLEAN_UNIQUE,

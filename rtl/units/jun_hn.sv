@@ -158,7 +158,7 @@ module jun_hn
   // REQUEST PIPELINE
   logic pass_valid;
   pass_req_t pass_req;
-  logic excl_hit;
+  excl_result_t excl_result;
   logic excl_update;
   logic [CFG.sf_ways-1:0] sf_held_ways;
   logic [CFG.slc_ways-1:0] slc_held_ways;
@@ -493,7 +493,7 @@ module jun_hn
       .pass_valid         (pass_valid),
       .pass_req           (pass_req),
       .entry_info         (entry_info),
-      .excl_hit           (excl_hit),
+      .excl_result        (excl_result),
       .excl_update        (excl_update),
       .err_valid          (rxreq_err_valid),
       .err_report         (rxreq_err_report),
@@ -694,7 +694,7 @@ module jun_hn
       .tag_evict_match          (tag_evict_match),
       .tag_evict_match_index    (tag_evict_match_index),
       .tag_evict_full           (evict_full),
-      .excl_hit                 (excl_hit),
+      .excl_result              (excl_result),
       .sf_cmd_write             (sf_cmd_write),
       .sf_cmd_touch             (sf_cmd_touch),
       .sf_cmd_way               (sf_cmd_way),

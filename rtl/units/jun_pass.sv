@@ -43,7 +43,7 @@ module jun_pass
     input logic                               tag_evict_full,
 
     // Exclusive monitor, valid in P3
-    input logic excl_hit,
+    input excl_result_t excl_result,
 
     // SF write command in P3
     output logic                          sf_cmd_write,
@@ -230,13 +230,12 @@ module jun_pass
   logic excl_fail_write;
   logic excl_okay;
 
-  assign excl_load = excl_kind(opcode, info.flow, info.snoopable, p3_info_q.excl) == EXCL_LOAD;
-  assign excl_store = excl_kind(opcode, info.flow, info.snoopable, p3_info_q.excl) == EXCL_STORE;
-  assign excl_fail = excl_store && !excl_hit;
-  assign excl_fail_dataless = excl_fail && (opcode == CLEAN_UNIQUE
-      || (opcode == MAKE_READ_UNIQUE && requester_present));
+  assign excl_load = excl_result.load;
+  assign excl_store = excl_result.store;
+  assign excl_fail = excl_store && !excl_result.hit;
+  assign excl_fail_dataless = excl_fail && opcode inside {CLEAN_UNIQUE, MAKE_READ_UNIQUE};
   assign excl_fail_write = excl_fail && op_immediate;
-  assign excl_okay = excl_load || (excl_store && excl_hit);
+  assign excl_okay = excl_load || (excl_store && excl_result.hit);
 
   // MakeReadUnique runs as CleanUnique while the requester is present, else as ReadUnique.
   assign op_make_read_unique = opcode == MAKE_READ_UNIQUE && !excl_fail;
@@ -434,10 +433,6 @@ module jun_pass
             flow.copy_back     = op_copy_back;
             flow.place         = op_copy_back ? PLACE_SECOND : PLACE_DROP;
           end
-        end else if (excl_fail_dataless) begin
-          flow.rsp_comp  = 1'b1;
-          flow.comp_resp = requester_present ? RESP_SC : RESP_I;
-          tag_action     = TAG_KEEP;
         end else if (op_read_no_snp || op_read_once || op_read_shared || op_read_unique) begin
           // With a snoop, the SLC or memory read waits for the last snoop response and is
           // skipped when a whole line of snoop data came.
@@ -469,6 +464,11 @@ module jun_pass
           flow.sn_now    = flow.read_source inside {READ_MEMORY, READ_DIRECT} && !snoop_send;
           flow.sn_opcode = READ_NO_SNP;
           flow.sn_direct = flow.read_source == READ_DIRECT;
+        end else if (excl_fail_dataless) begin
+          // MakeReadUnique with the requester absent is taken above as ReadShared
+          flow.rsp_comp  = 1'b1;
+          flow.comp_resp = requester_present ? RESP_SC : RESP_I;
+          tag_action     = TAG_KEEP;
         end else if (op_make_unique || op_clean_unique) begin
           flow.rsp_comp  = 1'b1;
           flow.comp_resp = RESP_UC;

@@ -32,11 +32,11 @@ module jun_rxreq #(
     output rsp_flit_t rsp_flit,
 
     // Exclusive monitor lookup along the pass pipeline, result and update in P3
-    input  logic                                 pass_valid,
-    input  pass_req_t                            pass_req,
-    input  req_info_t [jun_pkg::TRACKER_MAX-1:0] entry_info,
-    output logic                                 excl_hit,
-    input  logic                                 excl_update,
+    input  logic                                             pass_valid,
+    input  pass_req_t                                        pass_req,
+    input  req_info_t             [jun_pkg::TRACKER_MAX-1:0] entry_info,
+    output jun_pkg::excl_result_t                            excl_result,
+    input  logic                                             excl_update,
 
     // Protocol errors
     output logic                 err_valid,
@@ -533,7 +533,7 @@ module jun_rxreq #(
       .pass_valid (pass_valid),
       .pass_req   (pass_req),
       .entry_info (entry_info),
-      .excl_hit   (excl_hit),
+      .excl_result(excl_result),
       .excl_update(excl_update)
   );
 

@@ -19,8 +19,8 @@ module jun_rxreq_excl
     input req_info_t [TRACKER_MAX-1:0] entry_info,
 
     // P3 result and update
-    output logic excl_hit,    // the agent's entry holds the line
-    input  logic excl_update  // the request pass in P3 is taken
+    output excl_result_t excl_result,
+    input  logic         excl_update   // the request pass in P3 is taken
 );
 
   localparam int unsigned Entries = CFG.excl_entries;
@@ -77,8 +77,6 @@ module jun_rxreq_excl
   key_t               p2_q;
   logic [Entries-1:0] agent_match;
   logic [Entries-1:0] line_match;
-  logic               ahead_agent;
-  logic               ahead_line;
   logic               p3_valid_q;
   key_t               p3_q;
 
@@ -101,17 +99,37 @@ module jun_rxreq_excl
     end
   end
 
-  // The pass now in P3 writes after this compare, so its key is compared too
+  // P2: PASS AHEAD
+  // The pass in P3 writes at the end of this cycle. Its writes are folded into the result both
+  // ways, and its update strobe, which comes late from the replay decision, only picks one.
+  logic [Entries-1:0] write_set;  // entry the pass in P3 sets, if it is taken
+  logic [Entries-1:0] write_any;  // entries it sets or clears
+  logic               update;
+  logic               ahead_agent;
+  logic               ahead_line;
+  logic [Entries-1:0] own_after;
+  logic [Entries-1:0] on_line_after;
+  logic               hit_before;
+  logic               hit_after;
+
   assign ahead_agent = p3_q.agent == p2_q.agent;
   assign ahead_line  = p3_q.line == p2_q.line;
 
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      own_after[i]     = write_any[i] ? write_set[i] && ahead_agent : agent_match[i];
+      on_line_after[i] = write_any[i] ? write_set[i] && ahead_line : line_match[i];
+    end
+  end
+
+  assign hit_before = (agent_match & line_match) != '0;
+  assign hit_after  = (own_after & on_line_after) != '0;
+
   // P3: RESULT
-  logic [Entries-1:0] agent_match_q;
-  logic [Entries-1:0] line_match_q;
-  logic               ahead_agent_q;
-  logic               ahead_line_q;
-  logic [Entries-1:0] ahead_written_q;  // entries the previous P3 update wrote
-  logic [Entries-1:0] ahead_set_q;  // entry it set to its own agent and line
+  logic [Entries-1:0] own_q;  // the agent's entry
+  logic [Entries-1:0] on_line_q;  // entries holding the line
+  logic               hit_q;
+  logic               own_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,53 +141,44 @@ module jun_rxreq_excl
 
   always_ff @(posedge clk) begin
     if (p2_valid_q) begin
-      p3_q          <= p2_q;
-      agent_match_q <= agent_match;
-      line_match_q  <= line_match;
-      ahead_agent_q <= ahead_agent;
-      ahead_line_q  <= ahead_line;
+      p3_q      <= p2_q;
+      own_q     <= update ? own_after : agent_match;
+      on_line_q <= update ? on_line_after : line_match;
+      hit_q     <= update ? hit_after : hit_before;
     end
   end
 
-  // An entry written by the pass ahead now holds that pass's agent and line, or nothing.
-  logic [Entries-1:0] own;
-  logic [Entries-1:0] on_line;
-  logic               own_valid;
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      own[i]     = ahead_written_q[i] ? ahead_set_q[i] && ahead_agent_q : agent_match_q[i];
-      on_line[i] = ahead_written_q[i] ? ahead_set_q[i] && ahead_line_q : line_match_q[i];
-    end
-  end
-
-  assign own_valid = own != '0;
-  assign excl_hit  = p3_valid_q && (own & on_line) != '0;
+  assign own_valid = own_q != '0;
+  assign excl_result = '{
+          load: p3_valid_q && p3_q.kind == EXCL_LOAD,
+          store: p3_valid_q && p3_q.kind == EXCL_STORE,
+          hit: p3_valid_q && hit_q
+      };
 
   // P3: UPDATE
   // Clears are applied before the set, so an exclusive load that also clears may take an entry
-  // it freed instead of replacing the oldest. The target is chosen without the update strobe,
-  // which comes late from the replay decision and only gates the writes.
-  logic               update;
+  // it freed instead of replacing the oldest. The writes are chosen without the update strobe,
+  // which only gates them.
   logic               store_passes;
   logic               store_fails;
-  logic               set;
+  logic               sets;
   logic [Entries-1:0] clear_line;
-  logic [Entries-1:0] clear_mask;
+  logic [Entries-1:0] clear_all;
   logic [Entries-1:0] free;
   logic [Entries-1:0] first_free;
   logic [Entries-1:0] oldest;
   logic [Entries-1:0] set_target;
   logic [Entries-1:0] set_mask;
+  logic [Entries-1:0] clear_mask;
 
   assign update       = excl_update && p3_valid_q;
-  assign store_passes = p3_q.kind == EXCL_STORE && excl_hit;
-  assign store_fails  = p3_q.kind == EXCL_STORE && !excl_hit;
-  assign set          = update && (p3_q.kind == EXCL_LOAD || store_fails);
+  assign store_passes = p3_q.kind == EXCL_STORE && hit_q;
+  assign store_fails  = p3_q.kind == EXCL_STORE && !hit_q;
+  assign sets         = p3_q.kind == EXCL_LOAD || store_fails;
 
-  assign clear_line   = (p3_q.clears && !store_fails) ? on_line & ~own : '0;
-  assign clear_mask   = update ? clear_line | (store_passes ? own : '0) : '0;
-  // Only a load sets an entry and clears others at once, so the hit stays off this path
+  assign clear_line   = (p3_q.clears && !store_fails) ? on_line_q & ~own_q : '0;
+  assign clear_all    = clear_line | (store_passes ? own_q : '0);
+  // Only a load sets an entry and clears others at once
   assign free         = ~valid_q | ((p3_q.kind == EXCL_LOAD) ? clear_line : '0);
 
   always_comb begin
@@ -185,20 +194,19 @@ module jun_rxreq_excl
     end
   end
 
-  assign set_target = own_valid ? own : (free != '0 ? first_free : oldest);
-  assign set_mask   = set ? set_target : '0;
+  assign set_target = own_valid ? own_q : (free != '0 ? first_free : oldest);
+  assign write_set  = sets ? set_target : '0;
+  assign write_any  = write_set | clear_all;
+  assign set_mask   = update ? write_set : '0;
+  assign clear_mask = update ? clear_all : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q         <= '0;
-      ahead_written_q <= '0;
-      ahead_set_q     <= '0;
+      valid_q <= '0;
       for (int i = 0; i < Entries; i++) begin
         for (int j = 0; j < Entries; j++) older_q[i][j] <= i < j;
       end
     end else begin
-      ahead_written_q <= set_mask | clear_mask;
-      ahead_set_q     <= set_mask;
       for (int i = 0; i < Entries; i++) begin
         if (set_mask[i]) begin
           valid_q[i] <= 1'b1;
@@ -239,7 +247,7 @@ module jun_rxreq_excl
   else $error("jun_rxreq_excl: update without a request pass in P3");
 
   one_set :
-  assert property (set |-> $onehot(set_mask))
+  assert property (update && sets |-> $onehot(set_mask))
   else $error("jun_rxreq_excl: set writes entries %b", set_mask);
 
   one_oldest :
@@ -247,7 +255,7 @@ module jun_rxreq_excl
   else $error("jun_rxreq_excl: age order names oldest entries %b", oldest);
 
   pass_clears_own :
-  assert property (update && store_passes |-> set_mask == '0 && (clear_mask & own) == own)
+  assert property (update && store_passes |-> set_mask == '0 && (clear_mask & own_q) == own_q)
   else $error("jun_rxreq_excl: passing store keeps its entry");
   // verilator lint_on SYNCASYNCNET
 `endif

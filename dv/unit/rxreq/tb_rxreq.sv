@@ -51,7 +51,7 @@ module tb_rxreq #(
   logic pass_valid = 1'b0;
   pass_req_t pass_req = '0;
   req_info_t [TRACKER_MAX-1:0] entry_info = '0;
-  logic excl_hit;
+  excl_result_t excl_result;
   logic excl_update = 1'b0;
 
   jun_rxreq #(
@@ -75,7 +75,7 @@ module tb_rxreq #(
       .pass_valid         (pass_valid),
       .pass_req           (pass_req),
       .entry_info         (entry_info),
-      .excl_hit           (excl_hit),
+      .excl_result        (excl_result),
       .excl_update        (excl_update),
       .err_valid          (err_valid),
       .err_report         (err_report),
@@ -555,12 +555,18 @@ module tb_rxreq #(
     excl_update = 1'b0;
     if (excl_pipe[3] != null && excl_pipe[3].kind == PASS_REQUEST) begin
       excl_item done = excl_pipe[3];
+      access_e access = excl_model::access(done.opcode, done.excl);
       bit expected = monitor.apply(done);
       excl_checks++;
-      model.check(excl_hit === expected, $sformatf(
+      model.check(excl_result.hit === expected, $sformatf(
                   "%s: rn %0d lpid %0d %s%s line %h: monitor hit %b, expected %b", done.name,
                   done.rn, done.lpid, done.opcode.name(), done.excl ? " Excl" : "", done.line,
-                  excl_hit, expected));
+                  excl_result.hit, expected));
+      model.check(excl_result.load === (access == ACCESS_LOAD)
+                  && excl_result.store === (access == ACCESS_STORE), $sformatf(
+                  "%s: %s%s classed as load %b store %b, expected %s", done.name,
+                  done.opcode.name(), done.excl ? " Excl" : "", excl_result.load,
+                  excl_result.store, access.name()));
       if (done.expect_hit >= 0) begin
         model.check(expected == done.expect_hit[0], $sformatf(
                     "%s: model gives hit %b, the case expects %0d", done.name, expected,
@@ -568,7 +574,7 @@ module tb_rxreq #(
       end
       excl_update = done.taken;
     end else begin
-      model.check(excl_hit === 1'b0, "monitor hit without a request pass in P3");
+      model.check(excl_result === '0, "monitor result without a request pass in P3");
     end
   endtask
 
