@@ -422,6 +422,22 @@ module jun_rxreq #(
     load_config = idle && take == '0 && free == '0;
   end
 
+  // The pool changes by the count of its takes and gives, summed in parallel instead of a chain
+  // of per-class steps behind the late accept decision.
+  logic [COUNT_W-1:0] pool_delta;
+
+  always_comb begin
+    logic [2:0] pool_takes;
+    logic [2:0] pool_gives;
+    pool_takes = '0;
+    pool_gives = '0;
+    for (int c = 0; c < QOS_CLASSES; c++) begin
+      pool_takes = pool_takes + 3'(take[c] && !free[c] && !reserved_room[c]);
+      pool_gives = pool_gives + 3'(free[c] && !take[c] && pool_held[c] != '0);
+    end
+    pool_delta = COUNT_W'(pool_gives) - COUNT_W'(pool_takes);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_held <= 1'b0;
@@ -451,26 +467,22 @@ module jun_rxreq #(
       active_pool <= next_pool;
     end else begin
       // Takes use the reserved entries first and frees give back pool entries first
-      logic [COUNT_W-1:0] pool_next;
-      pool_next = pool_free;
       for (int c = 0; c < QOS_CLASSES; c++) begin
         if (take[c] && !free[c]) begin
           if (reserved_room[c]) begin
             reserved_left[c] <= reserved_left[c] - COUNT_W'(1);
           end else begin
             pool_held[c] <= pool_held[c] + COUNT_W'(1);
-            pool_next = pool_next - COUNT_W'(1);
           end
         end else if (free[c] && !take[c]) begin
           if (pool_held[c] != '0) begin
             pool_held[c] <= pool_held[c] - COUNT_W'(1);
-            pool_next = pool_next + COUNT_W'(1);
           end else begin
             reserved_left[c] <= reserved_left[c] + COUNT_W'(1);
           end
         end
       end
-      pool_free <= pool_next;
+      pool_free <= pool_free + pool_delta;
     end
   end
 
