@@ -59,7 +59,6 @@ module jun_snp_collect
     logic [RN_MAX-1:0]         kept;
     logic [RN_ID_W-1:0]        data_rn;
     logic [BEATS_PER_LINE-1:0] beats;     // beats of data_rn seen while its message is open
-    logic [RN_MAX-1:0]         dropping;  // a later data message has one beat in
     logic                      data;
     logic                      dirty;
     logic                      partial;
@@ -106,12 +105,13 @@ module jun_snp_collect
   endfunction
 
   // SNOOP STATE
-  logic        [IdSpace-1:0] busy_q;  // issued, completion not yet reported
-  logic        [IdSpace-1:0] done;  // every response in
-  row_t        [IdSpace-1:0] row_q;
-  snp_opcode_e [IdSpace-1:0] opcode_q;
-  logic        [IdSpace-1:0] ret_to_src_q;
-  logic        [IdSpace-1:0] live;
+  logic        [IdSpace-1:0]             busy_q;  // issued, completion not yet reported
+  logic        [IdSpace-1:0]             done;  // every response in
+  row_t        [IdSpace-1:0]             row_q;
+  snp_opcode_e [IdSpace-1:0]             opcode_q;
+  logic        [IdSpace-1:0]             ret_to_src_q;
+  logic        [IdSpace-1:0][RN_MAX-1:0] dropping_q;  // a later data message has one beat in
+  logic        [IdSpace-1:0]             live;
 
   // Completion is read off the pending bits a cycle after the last response, which keeps the
   // zero test off the response path.
@@ -175,7 +175,7 @@ module jun_snp_collect
   assign dat_apply = dat_take || dat_drop;
 
   assign rsp_take = rsp_valid && rsp_known && rsp_from_rn && rsp_row.pending[rsp_rn] &&
-      !((rsp_row.beats != '0) && (rsp_row.data_rn == rsp_rn)) && !rsp_row.dropping[rsp_rn] &&
+      !((rsp_row.beats != '0) && (rsp_row.data_rn == rsp_rn)) && !dropping_q[rsp_id][rsp_rn] &&
       !same_responder;
 
   assign dat_resp_ok = resp_allowed(
@@ -189,8 +189,7 @@ module jun_snp_collect
   always_comb begin
     dat_new = dat_row;
     if (dat_drop) begin
-      dat_new.dropping[dat_rn] = !dat_row.dropping[dat_rn];
-      if (dat_row.dropping[dat_rn]) begin
+      if (dropping_q[dat_id][dat_rn]) begin
         dat_new.pending[dat_rn] = 1'b0;
         dat_new.kept[dat_rn]    = (dat_flit.resp[1:0] != 2'b00);
       end
@@ -235,6 +234,8 @@ module jun_snp_collect
   );
 
   // STATE UPDATE
+  // A dropped message holds its RN pending, so the dropping bits are clear whenever a snoop
+  // completes and an issue need not clear them.
   for (genvar id = 0; id < IdSpace; id++) begin : gen_id
     if (id_exists(id)) begin : gen_held
       logic open_hit;
@@ -266,11 +267,20 @@ module jun_snp_collect
           busy_q[id] <= 1'b0;
         end
       end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dropping_q[id] <= '0;
+        end else if (dat_hit && dat_drop) begin
+          dropping_q[id] <= dropping_q[id] ^ (RN_MAX'(1) << dat_rn);
+        end
+      end
     end else begin : gen_absent
       assign busy_q[id]       = 1'b0;
       assign row_q[id]        = '0;
       assign opcode_q[id]     = SNP_LCRD_RETURN;
       assign ret_to_src_q[id] = 1'b0;
+      assign dropping_q[id]   = '0;
     end
   end
 
@@ -350,6 +360,10 @@ module jun_snp_collect
   take_or_drop :
   assert property (!(dat_take && dat_drop))
   else $error("jun_snp_collect: snoop beat of id %0d both taken and dropped", dat_id);
+
+  dropping_is_pending :
+  assert property (dat_valid && dat_known |-> (dropping_q[dat_id] & ~dat_row.pending) == '0)
+  else $error("jun_snp_collect: id %0d drops data of an RN that is not pending", dat_id);
 
   drop_after_data :
   assert property (dat_drop |-> dat_row.data && dat_row.pending[dat_rn])
