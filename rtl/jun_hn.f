@@ -10,6 +10,7 @@ rtl/common/jun_link_rx.sv
 rtl/common/jun_link_rx_stage.sv
 rtl/common/jun_link_tx.sv
 rtl/common/jun_reset_sync.sv
+rtl/units/jun_rxreq_excl.sv
 rtl/units/jun_rxreq.sv
 rtl/units/jun_pocq_pick.sv
 rtl/units/jun_pocq_held.sv
@@ -33,6 +34,7 @@ rtl/units/jun_slc_scrub.sv
 rtl/units/jun_slc_data.sv
 rtl/units/jun_dbuf_bank.sv
 rtl/units/jun_dbuf.sv
+rtl/units/jun_snp_collect.sv
 rtl/units/jun_snp.sv
 rtl/units/jun_sn_issue.sv
 rtl/units/jun_sn_txdat.sv

@@ -155,6 +155,8 @@ module jun_hn
   // REQUEST PIPELINE
   logic pass_valid;
   pass_req_t pass_req;
+  excl_result_t excl_result;
+  logic excl_update;
   logic [CFG.sf_ways-1:0] sf_held_ways;
   logic [CFG.slc_ways-1:0] slc_held_ways;
 
@@ -503,6 +505,11 @@ module jun_hn
       .rsp_valid          (rxreq_rsp_valid),
       .rsp_ready          (rxreq_rsp_ready),
       .rsp_flit           (rxreq_rsp_flit),
+      .pass_valid         (pass_valid),
+      .pass_req           (pass_req),
+      .entry_info         (entry_info),
+      .excl_result        (excl_result),
+      .excl_update        (excl_update),
       .err_valid          (rxreq_err_valid),
       .err_report         (rxreq_err_report),
       .retry_busy         (retry_busy),
@@ -709,6 +716,7 @@ module jun_hn
       .tag_evict_match          (tag_evict_match),
       .tag_evict_match_index    (tag_evict_match_index),
       .tag_evict_full           (evict_full),
+      .excl_result              (excl_result),
       .sf_cmd_write             (sf_cmd_write),
       .sf_cmd_touch             (sf_cmd_touch),
       .sf_cmd_way               (sf_cmd_way),
@@ -739,6 +747,8 @@ module jun_hn
       .result_valid             (result_valid),
       .result                   (result)
   );
+
+  assign excl_update = result_valid && result.kind == PASS_REQUEST;
 
   // FLOW SEQUENCER
   jun_wflow #(

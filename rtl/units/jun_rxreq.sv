@@ -2,7 +2,9 @@
 module jun_rxreq #(
     parameter jun_pkg::jun_cfg_t CFG = jun_pkg::JUN_CFG_DEFAULT,
     parameter type req_flit_t = jun_pkg::req_flit_t,
-    parameter type rsp_flit_t = jun_pkg::rsp_flit_t
+    parameter type rsp_flit_t = jun_pkg::rsp_flit_t,
+    parameter type pass_req_t = jun_pkg::pass_req_t,
+    parameter type req_info_t = jun_pkg::req_info_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,6 +30,13 @@ module jun_rxreq #(
     output logic      rsp_valid,
     input  logic      rsp_ready,
     output rsp_flit_t rsp_flit,
+
+    // Exclusive monitor lookup along the pass pipeline, result and update in P3
+    input  logic                                             pass_valid,
+    input  pass_req_t                                        pass_req,
+    input  req_info_t             [jun_pkg::TRACKER_MAX-1:0] entry_info,
+    output jun_pkg::excl_result_t                            excl_result,
+    input  logic                                             excl_update,
 
     // Protocol errors
     output logic                 err_valid,
@@ -413,6 +422,22 @@ module jun_rxreq #(
     load_config = idle && take == '0 && free == '0;
   end
 
+  // The pool changes by the count of its takes and gives, summed in parallel instead of a chain
+  // of per-class steps behind the late accept decision.
+  logic [COUNT_W-1:0] pool_delta;
+
+  always_comb begin
+    logic [2:0] pool_takes;
+    logic [2:0] pool_gives;
+    pool_takes = '0;
+    pool_gives = '0;
+    for (int c = 0; c < QOS_CLASSES; c++) begin
+      pool_takes = pool_takes + 3'(take[c] && !free[c] && !reserved_room[c]);
+      pool_gives = pool_gives + 3'(free[c] && !take[c] && pool_held[c] != '0);
+    end
+    pool_delta = COUNT_W'(pool_gives) - COUNT_W'(pool_takes);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_held <= 1'b0;
@@ -442,26 +467,22 @@ module jun_rxreq #(
       active_pool <= next_pool;
     end else begin
       // Takes use the reserved entries first and frees give back pool entries first
-      logic [COUNT_W-1:0] pool_next;
-      pool_next = pool_free;
       for (int c = 0; c < QOS_CLASSES; c++) begin
         if (take[c] && !free[c]) begin
           if (reserved_room[c]) begin
             reserved_left[c] <= reserved_left[c] - COUNT_W'(1);
           end else begin
             pool_held[c] <= pool_held[c] + COUNT_W'(1);
-            pool_next = pool_next - COUNT_W'(1);
           end
         end else if (free[c] && !take[c]) begin
           if (pool_held[c] != '0) begin
             pool_held[c] <= pool_held[c] - COUNT_W'(1);
-            pool_next = pool_next + COUNT_W'(1);
           end else begin
             reserved_left[c] <= reserved_left[c] + COUNT_W'(1);
           end
         end
       end
-      pool_free <= pool_next;
+      pool_free <= pool_free + pool_delta;
     end
   end
 
@@ -512,6 +533,21 @@ module jun_rxreq #(
       else if (refill && !to_overflow) overflow_total <= overflow_total - PENDING_W'(1);
     end
   end
+
+  // EXCLUSIVE MONITOR
+  jun_rxreq_excl #(
+      .CFG       (CFG),
+      .pass_req_t(pass_req_t),
+      .req_info_t(req_info_t)
+  ) u_excl (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pass_valid (pass_valid),
+      .pass_req   (pass_req),
+      .entry_info (entry_info),
+      .excl_result(excl_result),
+      .excl_update(excl_update)
+  );
 
   // ERROR REPORT AND COUNTERS
   // The counters add one cycle after their events, because the accept decision comes too late in
