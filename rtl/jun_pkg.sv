@@ -552,8 +552,6 @@ package jun_pkg;
   } req_info_t;
 
   // EXCLUSIVE MONITOR
-  localparam int unsigned EXCL_MAX = 32;
-
   typedef struct packed {
     logic [RN_ID_W-1:0] rn;
     logic [LPID_W-1:0]  lpid;
