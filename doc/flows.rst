@@ -569,7 +569,7 @@ Home holds one exclusive monitor of 32 entries. Each entry holds an agent, which
   all Immediate writes (with or without CMO) and both Write Zero forms. A failing
   exclusive store clears nothing.
 - A passing exclusive store also clears the agent's entry, and its completion carries
-  EXOKAY.
+  EXOKAY. A separate DBIDResp carries OK.
 - A failing exclusive store sets the agent's entry to the line, so that a retried
   load and store pair can pass. Its completion carries OK.
 

@@ -35,12 +35,17 @@ module jun_wflow_offer
   logic      cmo_ready;
   logic      persist_ready;
   resp_err_e cmo_err;
+  resp_err_e comp_err;
 
   // The tracker drops its DBIDRespOrd request a cycle after the grant reaches it.
   assign ord_pending = dbid_ord_pending && !state.dbid_sent;
   assign data_in = state.beat_seen == 2'b11;
   assign home_err = worse_resp_err(state.resp_err, state.sn_err);
   assign cmo_err = worse_resp_err(home_err, state.cmo_poisoned ? poison_err : RESP_ERR_OK);
+  // EXOKAY is for the completion of a store that took place, so DBIDResp and the Comp of a
+  // cancelled write carry OK instead.
+  assign comp_err = (home_err == RESP_ERR_EXOKAY && state.beat_cancel != 2'b00) ? RESP_ERR_OK
+      : home_err;
   assign down_done = !state.cmo_down || (state.write_down_done && state.cmo_down_done);
 
   // WriteDataCancel frees Comp from the snoop, whose responses are still collected.
@@ -96,12 +101,13 @@ module jun_wflow_offer
       end
       OFFER_DBID: begin
         rsp_opcode   = DBID_RESP;
-        rsp_resp_err = state.resp_err;
+        rsp_resp_err = (state.resp_err == RESP_ERR_EXOKAY) ? RESP_ERR_OK : state.resp_err;
       end
       OFFER_COMP_DBID: rsp_opcode = COMP_DBID_RESP;
       OFFER_COMP: begin
-        rsp_opcode = state.comp_persist ? COMP_PERSIST : COMP;
-        rsp_resp   = state.comp_resp;
+        rsp_opcode   = state.comp_persist ? COMP_PERSIST : COMP;
+        rsp_resp     = state.comp_resp;
+        rsp_resp_err = comp_err;
       end
       OFFER_CMO: begin
         rsp_opcode   = state.cmo_persist ? COMP_PERSIST : COMP_CMO;
