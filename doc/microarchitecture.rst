@@ -15,34 +15,95 @@ Unit map
 .. code-block:: text
 
     RXREQ --> jun_rxreq --alloc--> jun_pocq --PK--> P0..P3 -----> jun_pass --result--> jun_wflow
-                 |                  ^   ^         jun_sf            |                   | |
-                 |                  |   |         jun_slc_tag       |                   | |
-                 |                  |   +------ pass outcome -------+                   | |
-                 |                  +---------- release, second passes -----------------+ |
+              (monitor)   ^     ^   ^   ^         jun_sf            |                   | |
+                 ^  |     |     |   |   |         jun_slc_tag       |                   | |
+                 |  |     |     |   |   +------ pass outcome -------+                   | |
+                 |  |     |     |   +---------- release, second passes -----------------+ |
+                 |  |     |     +-- put-back requests and grants -- jun_slc_tag           |
+                 |  +-- monitor result (P3) --> jun_pass                                  |
+                 +----- monitor update (P3) <-- jun_pass result                           |
                  v                                                                        |
     TXRSP <-- jun_tx <--------------- responses, CompData requests -----------------------+
     TXDAT <--    ^                                                                        |
     TXSNP <--    +-- snoops -- jun_snp <-- back-invalidations -- jun_sf                   |
-                                ^  |                                                      |
+                                ^  |  ^                                                   |
+                                |  |  +-- transaction snoops, snoop completions ------> jun_wflow
               RXRSP, RXDAT -----+  +-- CompAck, write data -------------------------> jun_wflow
                                                                                           |
     SN TXREQ, SN TXDAT <-- jun_sn <-- SN requests ----------------------------------------+
-    SN RXRSP, SN RXDAT --> jun_sn --> SN events, slot completions ------------------> jun_wflow
+    SN RXRSP, SN RXDAT --> jun_sn --> SN events, slot completions, aborts -----------> jun_wflow
 
     jun_snp (RXDAT port) ---------+                                +--> jun_tx (TXDAT)
     jun_sn (SN RXDAT port) -------+--> jun_dbuf, 80 lines, 4 banks +--> jun_sn (SN TXDAT)
     jun_slc_data (fill port) -----+                                +--> jun_slc_data (SLC writes)
 
-    jun_wflow (SLC reads, writes), jun_slc_tag (eviction reads) --> jun_slc_data, 4 banks
-    jun_slc_tag (eviction write-backs) --> jun_sn
+    jun_wflow (SLC reads, writes), jun_slc_tag (eviction reads, put-back writes)
+        --> jun_slc_data, 4 banks, patrol scrubber
+    jun_slc_tag (eviction write-backs and their reissue) <--> jun_sn
 
     APB4 --> jun_regs <--> jun_ras <-- jun_hn_errors <-- error reports of every unit
-                              ^
-                              +--> SN wait start, stop and abort (jun_sn)
+                           ^  ^  |
+                           |  |  +--> mapped RespErr per error type (jun_pass, jun_wflow)
+                           |  +-----> SN wait start, stop and abort (jun_sn)
+                           +--------- RN wait start and stop (jun_wflow)
 
 ``jun_snp`` holds the RXRSP and RXDAT receivers. It routes CompAck and write
 data to ``jun_wflow`` and writes snoop data into the buffer itself.
 ``jun_slc_tag`` holds the eviction queue and ``jun_sf`` the victim buffer.
+The exclusive monitor (``jun_rxreq_excl``) is placed inside ``jun_rxreq``,
+because it shares the tracker's request view, but it is looked up and updated
+from the request pipeline.
+
+The units are split into the modules below. Every module not listed here is
+a whole unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Parts
+   * - ``jun_rxreq``
+     - ``jun_rxreq_excl`` (exclusive monitor)
+   * - ``jun_pocq``
+     - ``jun_pocq_pick`` (PK arbiter, hazard filter, init sweep), ``jun_pocq_held``
+       (held SF and SLC ways of tracker entries, SF victim lines and put-back lines)
+   * - ``jun_pass``
+     - ``jun_pass_sf`` (SF way value, write and replay of a full set)
+   * - ``jun_sf``
+     - ``jun_sf_victim`` (victim buffer), ``jun_lookup_check``
+   * - ``jun_slc_tag``
+     - ``jun_slc_tag_evict`` (eviction queue, reissue, put-back), ``jun_lookup_check``
+   * - ``jun_slc_data``
+     - ``jun_slc_scrub`` (patrol scrubber)
+   * - ``jun_wflow``
+     - ``jun_wflow_entry`` per tracker entry with its ``jun_wflow_offer`` (response
+       choice), ``jun_wflow_rx`` (write data and CompAck checks), ``jun_wflow_victim``
+       (SF victim line moves), ``jun_wflow_errors`` (protocol error reports)
+   * - ``jun_snp``
+     - ``jun_snp_collect`` (snoop response rows per snoop id)
+   * - ``jun_sn``
+     - ``jun_sn_issue``, ``jun_sn_txdat``, ``jun_sn_report`` (slot completions, retry
+       and failure records), ``jun_sn_errors``, two ``jun_link_rx_stage``
+   * - ``jun_ras``
+     - ``jun_ras_wdog`` with ``jun_ras_timer`` (SN and RN wait timers)
+   * - ``jun_dbuf``, ``jun_tx``
+     - ``jun_dbuf_bank``, ``jun_tx_arb``
+
+Some modules are shared by several units:
+
+* ``jun_lookup_check`` does P1 and P2 of a tag array lookup (row select, syndrome,
+  SECDED correction of every way) for ``jun_sf`` and ``jun_slc_tag``.
+* ``jun_buffer_queue`` (entry allocation, stored lines, line compare) and
+  ``jun_buffer_offer`` (round robin over ready entries, held until taken) are used by
+  both the SF victim buffer and the eviction queue.
+* ``jun_link_rx_stage`` is a credited receiver followed by a register stage for the
+  popped flit. ``jun_sn`` uses it on SN RXRSP and SN RXDAT.
+* ``jun_ram_backdoor.svh`` is included in the body of both RAM wrappers and gives the
+  testbench read, write and bit-flip access to every array in simulation.
+
+``jun_lookup_check``, ``jun_buffer_queue`` and ``jun_buffer_offer`` are kept in
+``rtl/units``, the other two in ``rtl/common``.
 
 Request pipeline
 ================
@@ -58,26 +119,32 @@ during P0.
      - Work
    * - PK
      - Round robin over the registered ready vector of tracker entries, second
-       passes and victim-buffer passes, filtered by the hazard rule below. When
+       passes, victim-buffer passes and put-back passes, filtered by the hazard rule below. When
        no arbitrated candidate is eligible, a newly allocated entry with no
-       address hazard loads the pick register directly. The winner is
-       registered as a ``pass_req_t``.
+       address hazard loads the pick register directly. An entry that is not
+       loaded directly turns ready one cycle after its allocation, because the
+       ready vector is computed from the entries before allocation. The winner
+       is registered as a ``pass_req_t``.
    * - P0
      - The pick register drives the SF bank and both tag-copy bank addresses.
        The RAMs read at the clock edge that ends P0. Init passes read nothing.
    * - P1
      - The addressed rows are captured at the end of P1. ``jun_pocq_held``
-       compares the pass's SF and SLC sets against the held-way records.
+       compares the pass's SF and SLC sets against the held-way records. The
+       monitor reads the entry's requester, LPID and opcode for a request pass.
    * - P2
      - SECDED check and correction, tag compare, pLRU victim choice with the
        held-way masks, and the line compare against the victim buffer and the
        eviction queue. ``jun_pass`` reads the entry's ``req_info_t`` and the
-       mode and allocation registers. Lookups are registered at the end of P2.
+       mode and allocation registers. The monitor compares the agent and the
+       line against its entries, with the writes of the pass in P3 folded in.
+       Lookups are registered at the end of P2.
    * - P3
-     - ``jun_pass`` decides. The SF row and both tag copies are written at the
-       edge that ends P3, always as whole rows. The pass result goes to
-       ``jun_wflow`` and the outcome (replay, block, held ways) to
-       ``jun_pocq``.
+     - ``jun_pass`` decides, with the monitor result (``excl_result``) as an
+       input. The SF row and both tag copies are written at the edge that ends
+       P3, always as whole rows. The pass result goes to ``jun_wflow`` and the
+       outcome (replay, block, held ways) to ``jun_pocq``. The monitor is
+       written at the same edge when the request pass is not replayed.
 
 .. list-table::
    :header-rows: 1
@@ -123,7 +190,8 @@ Hazard filter
 
 A pass picked in cycle *t* reads its RAMs at the edge that ends *t* + 1 and
 writes them at the edge that ends *t* + 4. A candidate (entry, second pass,
-victim-buffer pass, direct load or init set) is therefore held in PK when:
+victim-buffer pass, put-back pass, direct load or init set) is therefore held in
+PK when:
 
 * its SF set or SLC set equals that of the pass in P0 or in P1, or
 * its SF bank (``set[3:0]``) or tag bank (``slc_set[2:0]``) equals that of the
@@ -169,6 +237,43 @@ jun_rxreq and jun_pocq
      - pocq to rxreq
      - ``CLASS_W``
      - One cycle after ``release_valid`` from wflow.
+
+Exclusive monitor
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 20 42
+
+   * - Signals
+     - Direction
+     - Type
+     - Timing
+   * - ``pass_valid``, ``pass_req``
+     - pocq to rxreq
+     - ``pass_req_t``
+     - P0. Only request passes are looked up.
+   * - ``entry_info``
+     - pocq to rxreq
+     - ``req_info_t`` per entry
+     - Read in P1 for the requester, LPID, opcode and Excl bit.
+   * - ``excl_result``
+     - rxreq to pass
+     - ``excl_result_t`` (load, store, hit)
+     - P3, registered at the end of P2.
+   * - ``excl_update``
+     - top to rxreq
+     - bit
+     - P3, ``result_valid`` of a request pass, so a replayed pass writes
+       nothing.
+
+The monitor holds ``excl_entries`` entries of agent (RN and LPID) and line. An
+exclusive load sets the agent's entry, or a free one, or else replaces the oldest.
+A passing exclusive store clears its own entry. A failing exclusive store sets its
+own entry, so the next attempt can pass. A store of another agent (a unique read,
+CleanUnique, MakeUnique, an Immediate Write or a Write Zero) clears every entry of
+the line but its own. Clears are applied before the set, so a load that clears may
+take the entry it has freed.
 
 jun_rxreq and jun_tx
 --------------------
@@ -227,6 +332,19 @@ jun_pocq and the pipeline
      - slc_tag to pocq
      - per queue entry
      - Level. ``free`` pulses as the entry leaves.
+   * - ``putback_request``
+     - slc_tag to pocq
+     - per queue entry
+     - Level, while a twice-failed eviction line waits for its put-back pass.
+   * - ``putback_grant_valid``, ``_index``
+     - pocq to slc_tag
+     - queue index
+     - PK. The pass runs as ``PASS_PUTBACK`` on the entry's line.
+
+A victim-buffer pass or a put-back pass that takes an SLC way records it in
+``jun_pocq_held`` at the end of P3. The way stays masked from victim choice until
+the buffer or queue entry leaves (``sf_victim_free``, ``evict_free``), so no
+allocation takes it before the line's data is written.
 
 jun_sf, jun_slc_tag and jun_pass
 --------------------------------
@@ -261,6 +379,12 @@ jun_sf, jun_slc_tag and jun_pass
 
 A replayed pass sends no write command. An array that found an error still
 rewrites the corrected row in P3.
+
+A put-back pass allocates a way in the ``SLC_POISONED`` state among the ways
+that are neither held nor poisoned, and a dirty victim goes to the eviction queue.
+It replays while every way is held or the eviction queue is full. When no way can
+take the line it is dropped, and the eviction entry is freed. A put-back pass sends
+no result to ``jun_wflow``.
 
 jun_pass, jun_pocq and jun_wflow
 --------------------------------
@@ -417,8 +541,34 @@ jun_sf, jun_snp and jun_tx
      - ``snp_flit_t``
      - Valid/ready from a four-deep queue.
 
-``jun_snp`` also has a transaction snoop port (``snoop_req_*``) and its
-completion (``snoop_done_*``). The top ties them off.
+jun_wflow and jun_snp
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 20 42
+
+   * - Signals
+     - Direction
+     - Type
+     - Timing
+   * - ``snoop_req_valid``, ``_ready``, ``_entry``, ``_opcode``, ``_targets``,
+       ``_line``, ``_ns``, ``_qos``, ``_ret_to_src``
+     - wflow to snp
+     - snoop TxnID = entry
+     - Valid/ready.
+   * - ``snoop_done_valid``, ``_entry``, ``_data``, ``_dirty``, ``_partial``,
+       ``_poisoned``
+     - snp to wflow
+     - ``ENTRY_W``
+     - When the snoop of that entry has completed.
+   * - ``snoop_full``
+     - wflow to snp
+     - per entry
+     - Level.
+
+``jun_snp_collect`` keeps one row per snoop id with the beats taken or dropped
+and the SnpResps received.
 
 jun_wflow and jun_sn
 --------------------
@@ -449,10 +599,46 @@ jun_wflow and jun_sn
      - sn to wflow
      - owner
      - Any other slot completion.
+   * - ``sn_abort_valid``, ``_owner``, ``_dbid_notice``, ``_data_notice``
+     - sn to wflow
+     - owner
+     - Slot completion with ``done_aborted`` set, with the SnNotices the slot
+       received before the abort.
+   * - ``dbuf_poison_valid``, ``_line``
+     - wflow to dbuf
+     - line
+     - Same cycle as ``sn_abort_valid``, for a read that waited on the SN and
+       got no data SnNotice.
+   * - ``retry_valid``, ``_owner``, ``_resp_err``, ``_aborted``
+     - sn
+     - owner
+     - Slot report of the first failure of a write of Home's data. No unit
+       reads it.
+   * - ``put_back_valid``, ``_owner``, ``_line``, ``put_back_done``
+     - sn
+     - owner, line
+     - Level request after the second failure. No unit reads it, and
+       ``put_back_done`` is tied low.
    * - ``victim_release_valid``, ``_index``
      - wflow to sf
      - buffer index
      - Registered, once the victim line's move has completed.
+
+On an aborted wait ``jun_wflow`` sends the requester what the SN still owed, with
+the RespErr mapped for a time-out. A direct read without a data SnNotice gets
+CompData from Home, whose buffer line reads as poisoned from the cycle after the
+abort. A DWT write without a DBIDResp SnNotice gets DBIDResp from Home, and its data
+is taken and dropped before Comp. A CMO that waited on the aborted request is not
+sent afterwards.
+
+``jun_sn`` sends a failed write of Home's data again from its own slot
+(``SLOT_RESEND``) with a new generation, a failed write being one that ends with
+RespErr DERR or NDERR or whose wait was aborted. The resend is the write alone,
+without DWT and with a combined CMO dropped. The report of the first failure goes
+to ``retry_*`` in place of a completion, so ``jun_wflow`` hears of the request only
+when the resend ends. A second failure parks the slot (``SLOT_PARK``) until
+``put_back_done``, and no completion is sent for it. Eviction-queue writes are left out, because
+``jun_slc_tag_evict`` reissues them itself (``evict_write_reissue``).
 
 jun_wflow, jun_slc_tag and jun_slc_data
 ---------------------------------------
@@ -547,6 +733,13 @@ jun_slc_tag and jun_sn
      - queue index
      - Slot completion.
 
+An eviction write that fails is sent again once from the buffered line, with
+``evict_write_reissue`` set. If the reissue fails too, the entry requests a
+put-back pass from ``jun_pocq``. After the pass has allocated a way the entry
+writes its line into ``jun_slc_data`` (``data_read_putback``), and the top forces
+the poison bit of every word the data array fetches for lines 72 to 79. The entry
+blocks its line until the write completes (``data_putback_done_*``).
+
 jun_sn, jun_ras and jun_regs
 ----------------------------
 
@@ -566,6 +759,20 @@ jun_sn, jun_ras and jun_regs
      - ras to sn
      - per slot
      - Pulse at the ``wdog_limit``-th tick boundary after the wait starts.
+   * - ``rn_wait_start``, ``rn_wait_stop``
+     - wflow to ras
+     - per entry, three kinds (data, CompAck, snoop)
+     - Pulses. A wait past the limit is recorded as RN_TIMEOUT and is not
+       aborted.
+   * - ``type_resp_err``
+     - ras to pass, wflow
+     - ``resp_err_e`` per error type
+     - Level, decoded from ``RESPERR_MAP``. The top passes the poison, SN NDERR,
+       SN DERR and SN time-out values on as ``resperr_map``.
+   * - ``scrub_interval``, ``parity_poison``
+     - regs to slc_data, dbuf
+     - fields
+     - Level.
    * - ``mode``, ``alloc_policy``
      - regs to pass
      - ``mode_t``, ``alloc_policy_t``
@@ -596,7 +803,20 @@ jun_sn, jun_ras and jun_regs
 Error reports reach ``jun_ras`` through ``jun_hn_errors``. rxreq (one slot),
 wflow (five), snp (three) and sn (four) send ``err_report_t`` records. sf,
 slc_tag, slc_data and dbuf (three parity slots and four SECDED slots) send raw
-reports, which ``jun_hn_errors`` turns into records with the line address.
+reports, which ``jun_hn_errors`` turns into records with the line address. A data
+array report from the scrubber (``error_scrub``) carries address zero.
+
+The back-invalidation snoops of the SF victim buffer are not timed as RN waits.
+
+jun_slc_data and its scrubber
+-----------------------------
+
+``jun_slc_scrub`` walks the data rows once the init sweep has ended, one row every
+``scrub_interval`` cycles (zero turns it off). It locks the bank it reads, so the
+bank takes no other access from the read to the write-back. A single-bit error is
+corrected and written back, and a word that cannot be corrected is written back
+poisoned over its stored bits. One report per beat with errors is held until
+``jun_slc_data`` takes it.
 
 Data path
 =========
@@ -640,8 +860,8 @@ Merge and visibility:
 * Every queued write is a read-modify-write of the 292-bit row, because the
   macros have no write mask. Kept words are SECDED-checked and a double error
   poisons the word.
-* Parity is checked per byte on the RXDAT and SN RXDAT ports. A bad byte
-  poisons its 64-bit word and is reported. RN data with RespErr DERR or NDERR
+* Parity is checked per byte on the RXDAT and SN RXDAT ports. A bad byte is
+  reported, and it poisons its 64-bit word while ``parity_poison`` is set. RN data with RespErr DERR or NDERR
   is poisoned in every word of the beat. SN read data with an error is
   poisoned only when ``sn_error_poison`` is set.
 * Readers get the bytes present, poison and parity rebuilt from the corrected
@@ -764,29 +984,15 @@ is the RXREQ flit, and d0 is beat 0 on RXDAT with beat 1 in d1.
 Differences from the specification
 ==================================
 
-The following is what the built units show in their ports and comments.
+The following departures were found by reading the built units and the top.
 
-* ``jun_pass`` completes with NDERR, and changes no SF or SLC state, every
-  request that would snoop another RN (an imprecise-set miss included), every
-  Immediate Write with CMO, MakeReadUnique, and every dataless request other
-  than MakeUnique and Evict. A CopyBack with CMO
-  completes its write with OK and its dirty data is placed by a place pass,
-  but its CompCMO or Persist carries NDERR.
-* There is no exclusive monitor. An exclusive WriteNoSnp completes with OK and
-  writes nothing. Exclusive reads are served as plain reads.
-* Transaction snoops are not issued. The only snoops sent are the
-  back-invalidations of the SF victim buffer (SnpCleanInvalid).
-* The SLC data array has no scrubber, and ``SCRUB_INTERVAL`` has no effect.
-* A byte with bad parity always poisons its word, because
-  ``POISON_POLICY.parity_poison`` has no reader.
-* ``RESPERR_MAP`` is decoded by ``jun_ras``, but no unit takes its RespErr from
-  it. Completions carry NDERR for an unsupported request, DERR for a poisoned
-  or uncorrectable SLC read, and otherwise the worst RespErr from the SN.
-* Waits on RNs are not timed, so no RN timeout is recorded.
-* ``jun_wflow`` has no input for an aborted SN request. A wait aborted by the
-  watchdog frees the slot but does not complete the transaction.
-* A failed downstream write is not reissued (``req_reissue`` is tied low), and
-  no unit returns a twice-failed eviction line to the SLC (``putback_done`` is
-  tied low).
-* No combined write and CMO is sent downstream, so the SN's CompCMO is not
-  passed to ``jun_wflow``.
+* A write of Home's own data (from a tracker entry or an SF victim-buffer entry)
+  that fails twice parks its ``jun_sn`` slot and raises ``put_back_valid``, but no
+  unit answers it (``put_back_done`` is tied low). The line is not written into the
+  SLC, the slot is never freed and the entry that owns the data is never released.
+  Only eviction-queue lines are put back.
+* The first failure of such a write is reported on ``retry_*``, which no unit reads.
+  The responses still owed to the requester wait for the resend and then go with
+  the resend's RespErr, not with the mapped RespErr of the failure.
+* The back-invalidation snoops of the SF victim buffer are not timed as RN waits,
+  so an RN that never answers one leaves no RN_TIMEOUT record.
