@@ -9,10 +9,11 @@ checker module of concurrent assertions bound to ``jun_hn``. One test runs per
 simulation, chosen with ``+test=NAME`` and seeded with ``+seed=N``. A run prints
 ``TEST PASSED`` only when every check passed and at least one ran.
 
-The top ``jun_hn`` is being integrated. The directed tests have run against it in the
-simulator of record with seed 1, and the results are given under Status. The reference
-model passes its own self-test (``tb_ref_model``) on sequences worked out by hand from
-the specification.
+The state of each top-level test below is its place in the Makefile. Tests in
+``TOP_PASSING`` run on seeds 1 to 3 in ``make test`` and decide its result. Tests in
+``TOP_KNOWN_FAIL`` run on seed 1 and are reported without deciding it. The reference
+model passes its own self-test (``tb_ref_model``, run as the unit test
+``ref_model``) on sequences worked out by hand from the specification.
 
 Environment
 ===========
@@ -23,7 +24,7 @@ Environment
   DBIDResp, Persist, TagMatch and DMT CompData) with a delay of up to 16 cycles.
 * Each RN model keeps its lines in I, SC, UC, UCE, UD or UDP, answers snoops from
   the state it holds when the snoop arrives, and picks among the legal responses at
-  random. It chooses WriteDataCancel, CAH, separate or combined CompAck, ExpCompAck
+  random. It sends exclusive loads and stores with an LPID when a test asks for them. It chooses WriteDataCancel, CAH, separate or combined CompAck, ExpCompAck
   and the QoS class per request, and re-sends a retried request after its PCrdGrant,
   oldest first for each class.
 * The SN model holds memory, a poison bit per word and a point of persistence. It
@@ -31,6 +32,8 @@ Environment
   separate or combined responses, sends SnNotice with every direct message, checks
   parity on direct data and sets ``data_fault``, and injects NDERR, DERR and silence
   (all or nothing) by percentage.
+* ``tb_ram_backdoor`` reads, writes and flips bits in every RAM of ``jun_hn`` (SF,
+  both tag copies, SLC data and dbuf) through the wrappers' simulation backdoor.
 * The scoreboard joins data beats, feeds every flit to the model and checks the
   invariants. The model's errors, the scoreboard's and the node models' are counted
   together.
@@ -139,185 +142,415 @@ class and with the SLC state. The crosses are plain, so bins that no flow can re
 ``get_coverage`` as 0, so coverage is read from the coverage data file of a
 ``COVERAGE=1`` run.
 
+
 Tests
 =====
+
+Sections named in the tables are those of the flows specification unless marked
+(I) for the interface specification. State is P for ``TOP_PASSING`` and KF for
+``TOP_KNOWN_FAIL``.
 
 Flows and Home choices
 ----------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 40 34
+   :widths: 22 36 24 12 6
 
    * - Test
      - Covers
      - Checks
+     - Section
+     - State
    * - ``write_unique_full_miss``
      - WriteUniqueFull on an empty SF, then a ReadOnce of the line
      - responses, data, memory
+     - Immediate Write
+     - P
    * - ``flow_reads``
      - Every read on Empty, Shared or Self, and Owned lines. MakeReadUnique with the
        requester present and absent.
      - snoops, data source, granted state, SF
+     - Reads
+     - P
    * - ``flow_dataless``
      - CleanUnique, MakeUnique, Evict, MakeInvalid
      - snoops, Comp state, SLC invalidation
+     - Dataless requests
+     - P
    * - ``flow_writes``
      - Every Immediate write, on a missing and on a shared line
      - responses, merge, downstream writes
+     - Immediate Write
+     - P
    * - ``flow_write_zero``
      - WriteNoSnpZero, WriteUniqueZero
      - no data, zero line read back
+     - Write Zero
+     - KF
    * - ``flow_copy_back``
      - Every CopyBack and CopyBack with CMO from UD, WriteEvictFull from UC,
-       WriteEvictOrEvict from SC
+       WriteEvictOrEvict from SC, then every CopyBack form from each state it may be
+       sent from, with and without CAH
      - keep or drop by Resp, CompCMO, Persist
+     - CopyBack, CopyBack with CMO
+     - P
    * - ``flow_cmo``
-     - Every dataless CMO on a dirty line, every Immediate write with CMO
+     - Every dataless CMO on a dirty line, every Immediate write with CMO, then
+       the dataless CMOs and the writes with CMO on each SF and SLC state, with and
+       without an observer
      - downstream CMO, persist order
+     - Dataless requests, Immediate Write with CMO, Immediate Write with Persist CMO
+     - P
    * - ``mode_sweep``
      - Every value of ``MODE`` (cah_policy 3 once), each over WriteUniqueFull, a
        partial WriteNoSnp with CleanShared, a persist write, WriteEvictOrEvict with
-       CAH and CleanSharedPersistSep
+       CAH and CleanSharedPersistSep, and a rotating set of three writes with CMO,
+       two CopyBacks with CMO and two dataless CMOs
      - the choice of each mode field
+     - Mode and allocation (I)
+     - P
+
+Exclusive accesses
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 36 24 12 6
+
+   * - Test
+     - Covers
+     - Checks
+     - Section
+     - State
+   * - ``excl_clean_unique``
+     - Exclusive load and CleanUnique with the line shared, a store that fails
+       because another agent stored first, the retried pair, and an ordinary store
+       of another RN between load and store
+     - EXOKAY or OK, Resp, a failing store sets its own entry
+     - Exclusive accesses
+     - P
+   * - ``excl_make_read_unique``
+     - Exclusive MakeReadUnique with the requester present and absent, passing and
+       failing
+     - served as CleanUnique, as ReadShared on a failure when absent, a CMO is no
+       store
+     - Exclusive accesses
+     - P
+   * - ``excl_write_no_snp``
+     - ReadNoSnp and WriteNoSnp pairs on non-snoopable lines, and a cancelled
+       exclusive store
+     - pass and fail, cancelled store leaves the line unchanged
+     - Exclusive accesses
+     - P
+   * - ``excl_monitor_full``
+     - 33 agents load, so the oldest entry is replaced
+     - the first agent fails, its failing store sets an entry again
+     - Exclusive accesses
+     - P
+   * - ``excl_local_load_store``
+     - A store after a load that hit the RN's own copy
+     - fails once, then passes
+     - Exclusive accesses
+     - P
+   * - ``excl_race``
+     - Two RNs race exclusive pairs on one line
+     - each stores three times within 32 attempts
+     - Exclusive accesses
+     - P
+
+Shared lines and races
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 36 24 12 6
+
+   * - Test
+     - Covers
+     - Checks
+     - Section
+     - State
+   * - ``shared_line_flows``
+     - Every read and dataless request but the CMOs, from RN0 on a line that others
+       hold as two sharers, UC, UD, UCE, UDP, an owner downgraded by SnpOnce, or
+       three sharers
+     - snoops, data, states left
+     - Reads, Dataless requests, Snoops
+     - P
+   * - ``shared_line_cmo``
+     - The same with the CMOs
+     - snoops, downstream CMO
+     - Dataless requests
+     - P
+   * - ``copy_back_snoop_race``
+     - A CopyBack from RN0 racing RN1's sharing or invalidating read, both orders
+     - Resp of the data, read sees the right data
+     - Races
+     - P
+   * - ``copy_back_cmo_race``
+     - The same with a CMO in place of the read
+     - CMO after the CopyBack's data
+     - Races, CopyBack with CMO
+     - P
+   * - ``evict_snoop_race``
+     - Evict racing another RN's ReadShared or ReadUnique, eight variants
+     - SF state, a later ReadOnce
+     - Races
+     - P
+   * - ``read_unique_copy_back``
+     - A CopyBack accepted ahead of a ReadUnique
+     - the read sees the CopyBack's data
+     - Same-line serialization
+     - P
+   * - ``dmt_late_comp_ack``
+     - Reads with DMT and ExpCompAck whose CompAck comes 400 cycles late, then
+       another RN's ReadUnique
+     - its snoop waits for the CompAck
+     - Same-line serialization
+     - P
+   * - ``sf_victim_slc_meet``
+     - Sixteen owners fill one SF set and one SLC set, then sixteen new owners evict
+       them with slow CompAcks and snoop answers
+     - dirty SF victims meet SLC fills and victims, no data lost
+     - Snoop filter, System level cache
+     - P
+   * - ``back_invalidation_evict_queue``
+     - RN0 holds the line dirty while the SLC holds an older dirty copy, and one read
+       evicts it from the SF and one write from the SLC at varying gaps
+     - the back-invalidation meets the SLC victim, memory ends with RN0's data
+     - Snoop filter, System level cache
+     - KF
+   * - ``persist_copy_back_lost_line``
+     - WriteBackFullCleanShPerSep racing another RN's ReadUnique, both orders
+     - the persisted line is the CopyBack's dirty data
+     - CopyBack with CMO, Races
+     - P
+   * - ``observed_cmo_cancel``
+     - A cancelled write with a CMO under an observer
+     - CMO still sent downstream, CompCMO
+     - WriteDataCancel
+     - P
 
 Corner cases
 ------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 40 34
+   :widths: 22 36 24 12 6
 
    * - Test
      - Covers
      - Checks
+     - Section
+     - State
    * - ``cancel_after_snoop``
      - WriteDataCancel on WriteUniquePtl after SnpUnique went to two sharers, and
        after a snoop took dirty data
      - Comp at once, dirty data placed, line value unchanged
+     - WriteDataCancel
+     - P
    * - ``write_back_race``
      - WriteBackFull racing SnpShared and SnpUnique that took the dirty line (R4)
      - Resp I or SC data dropped, reads see the snooped data
+     - Races
+     - P
    * - ``evict_or_evict_comp``
      - WriteEvictOrEvict answered with Comp alone, then another RN's ReadUnique
      - CompAck, no snoop before it, no data lost
+     - CopyBack
+     - P
    * - ``dwt_persist_poison``
      - Poisoned data on DWT WriteNoSnpFullCleanShPerSep, for both ``persist_from_sn``
        and ``pcmo_alone`` values
      - ``data_fault`` logged as DIRECT_DATA, RespErr unchanged, poison read back
+     - DWT, Poison (I)
+     - P
    * - ``retry_storm``
      - All RNs in one class with no reservation, three rounds of ``tracker_depth``
        + 64 ReadOnce against an SN slowed to 400 cycles, so the tracker fills and
        64 retries wait (R11, S6)
-     - grants in RetryAck order, longest wait against 64 grants and printed, at
-       least one RetryAck, ``EVT_RETRIES`` and ``EVT_GRANTS`` equal to the ports'
-       counts
+     - grants in RetryAck order, longest wait against 64 grants, at least one
+       RetryAck, ``EVT_RETRIES`` and ``EVT_GRANTS`` equal to the ports' counts
+     - Protocol-credit retry
+     - P
+   * - ``ordered_stream_set_fill``
+     - Twenty ordered WriteUniqueFull to one SLC set, each sent after the previous
+       DBIDRespOrd (S2, R3)
+     - no deadlock, stream order
+     - Ordered write streams
+     - P
    * - ``persist_cancel_dirty_owner``
      - WriteUniqueFullCleanShPerSep cancelled while another RN holds the line dirty,
        for both ``rsp_combined`` and both ``persist_from_sn`` values (R5)
      - snoop data written down once, CMO after it, persisted line equals the dirty
        data, a later read sees it
+     - WriteDataCancel, Immediate Write with Persist CMO
+     - P
    * - ``persist_cancel_dirty_slc``
      - WriteUniquePtlCleanShPerSep cancelled on a dirty SLC hit, same four modes (R5)
      - as above, with the SLC copy made clean
+     - WriteDataCancel, Immediate Write with Persist CMO
+     - P
    * - ``cancel_allocating_miss``
      - WriteUniqueFull that misses, allocates over a dirty victim and is cancelled
        (R7)
      - victim written down, way undone, later reads return memory
+     - SLC allocation, WriteDataCancel
+     - P
    * - ``copy_back_resp_i_miss``
      - WriteBackFull from UC with ``read_fill`` clear, allocating over a dirty
        victim, data sent with Resp I after a silent drop (R7)
      - way undone, a later read returns memory and not the victim's bytes
+     - SLC allocation, CopyBack
+     - P
+
+Errors and recovery
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 36 24 12 6
+
+   * - Test
+     - Covers
+     - Checks
+     - Section
+     - State
    * - ``parity_rxdat``
      - Bad parity on an enabled byte with ``parity_poison`` set and clear, and on a
        byte whose enable is clear
      - word poisoned or not, RespErr of the read, two PARITY records
+     - Poison (I)
+     - P
    * - ``poison_snoop_data``
      - Dirty snoop data with a poisoned word, and with RespErr DERR on one beat
-     - poison carried to CompData and kept at Home, two POISON records
-
-Review cases
-------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 28 64
-
-   * - Case
-     - Test
-     - State
-   * - R1
-     - ``random_small``, ``victim_write_fail``
-     - Victim choice under live entries is exercised by set conflicts. Not run.
-   * - R2
-     - ``silent_sn_after_dbid``, ``random`` with silence
-     - Not run.
-   * - R3
-     - ``ordered_stream_set_fill`` with ``mode_sweep`` (DWT on)
-     - Not run.
-   * - R4
-     - ``write_back_race``
-     - Sequence also in the model self-test, which passes.
-   * - R5
-     - ``persist_cancel_dirty_owner``, ``persist_cancel_dirty_slc``
-     - Written. Fails on the design, see Status.
-   * - R6
-     - ``flow_writes`` with ``+backpressure``
-     - Not run.
-   * - R7
-     - ``cancel_allocating_miss``, ``copy_back_resp_i_miss``
-     - Written, see Status.
-   * - R8
-     - none
-     - The RN model does not send exclusive accesses yet. The model follows the
-       monitor rules.
-   * - R9, R10
-     - ``latency``, ``bandwidth``
-     - Not run.
-   * - R11, R12
-     - ``retry_storm``, ``silent_sn_after_dbid``
-     - Not run.
-   * - S1
-     - ``sf_double_bit``
-     - Written against ``tb_ram_backdoor``. Fails until ``jun_hn`` implements it.
-   * - S2
-     - ``ordered_stream_set_fill``
-     - Twenty ordered WriteUniqueFull to one SLC set, each sent after the previous
-       DBIDRespOrd.
-   * - S3
-     - ``silent_sn_after_dbid``
-     - Not run.
-   * - S4
-     - ``victim_write_fail``
-     - Not run.
-   * - S5
-     - ``dbuf_bit_flip``
-     - Needs a write-buffer backdoor in ``jun_hn``. The test fails until then.
-   * - S6
-     - ``retry_storm``
-     - Not run.
+     - poison carried to CompData and kept at Home, one POISON record a beat
+     - Poison (I)
+     - P
+   * - ``poison_policy``
+     - Each of the four ``POISON_POLICY`` values on SN read data with bad parity and
+       with DERR
+     - PARITY and SN_DERR records, poison as the policy says
+     - Error policy (I)
+     - P
+   * - ``resperr_map``
+     - ``RESPERR_MAP`` with every field moved (poison OK, SN NDERR as DERR, SN DERR
+       and time-outs as NDERR)
+     - RespErr of each completion
+     - RespErr of a completion (I)
+     - P
+   * - ``dbuf_bit_flip``
+     - Single and double flips in the buffered data of a WriteNoSnpFull that waits
+       for the SN's DBIDResp
+     - DBUF_CE or DBUF_UE record, a double flip goes down poisoned
+     - Errors, containment and recovery (I)
+     - P
+   * - ``slc_bit_flip``
+     - Single and double flips in the data and in each tag copy of SLC lines
+     - SLC_DATA_CE, SLC_DATA_UE or SLC_TAG record with the word, one tag copy
+       failed
+     - Errors, containment and recovery (I)
+     - P
+   * - ``scrub_single_bit``, ``scrub_double_bit``
+     - A flip in an SLC line with the scrubber on
+     - repaired or rewritten poisoned, logged once with address zero, a later read
+       logs nothing
+     - Watchdog and scrubber (I)
+     - P
+   * - ``sf_double_bit``
+     - A double flip in the SF way of a shared line, then a ReadUnique (S1)
+     - SF_UE record, snoops and data as the model expects with the set imprecise
+     - Snoop filter errors
+     - P
+   * - ``silent_sn_after_dbid``
+     - The SN sends DBIDResp and its SnNotice for a DWT write, then nothing (R2, S3)
+     - Comp alone with the SN_TIMEOUT RespErr, no second DBIDResp
+     - Silent subordinate
+     - P
+   * - ``silent_sn_dwt``
+     - A DWT write whose SN says nothing
+     - Home sends DBIDResp, takes the data and completes, one SN_TIMEOUT record,
+       then a write and a read of the line complete
+     - Silent subordinate
+     - P
+   * - ``silent_sn_dmt``
+     - Reads the SN may answer straight to the requester, each hit by a silent SN
+     - one SN_TIMEOUT record each, at least one read sent with DMT, responses as
+       the model expects
+     - Silent subordinate
+     - P
+   * - ``late_dbid_dead_slot``
+     - The SN answers a write past the watchdog (R2)
+     - write reissued, the late DBIDResp answered with WriteDataCancel
+     - Silent subordinate, Failed downstream writes
+     - KF
+   * - ``rn_timeout``
+     - Slow RNs past a short watchdog
+     - RN_TIMEOUT logged, never aborted, the line goes on
+     - Watchdog (I)
+     - P
+   * - ``victim_write_fail``
+     - Dirty SLC victims that fail downstream twice (S4, R1)
+     - reissue, line parked poisoned, POISON RespErr on reads until a full write,
+       one record per failure with the reissue bits
+     - Failed downstream writes, Poisoned SLC lines (I)
+     - KF
+   * - ``own_write_fail``
+     - A WriteNoSnpFull that Home writes down itself fails twice after OK
+     - line parked poisoned, POISON RespErr until a full write
+     - Writes after the requester's completion
+     - KF
+   * - ``lost_write_after_comp``
+     - A downstream write of Home's own data fails after Comp went with OK
+     - reissued once, then parked poisoned
+     - Writes after the requester's completion
+     - KF
+   * - ``ram_flip_sweep``
+     - SRAM flips in every array at random times on a quiet slice
+     - every flip recorded, requests it hits end within 4,096 cycles
+     - Recovery bound (I)
+     - KF
+   * - ``recovery``
+     - 2,000 random requests on 64 lines with faults on about 1% of write data,
+       snoop data and SN requests, and SRAM flips in every array. A background
+       poller reads and frees the records.
+     - every fault recorded, every request it hits ends within 4,096 cycles of the
+       later of its issue and the fault, no PROTOCOL or RN_TIMEOUT record
+     - Recovery bound (I), Error records (I)
+     - KF
 
 Random, reset and targets
 -------------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 74
+   :widths: 22 60 12 6
 
    * - Test
      - Content
+     - Section
+     - State
    * - ``random``
      - 2,000 requests from all RNs on 64 lines, opcodes legal for each RN state, with
-       cancels, CAH and mode changes between transactions. Seeds 1 to 3, with and
-       without ``+backpressure``.
+       cancels, CAH, mode changes between transactions, exclusive pairs and
+       non-snoopable lines.
+     - all flows
+     - KF
    * - ``random_small``
      - The same on 16 lines.
+     - all flows
+     - KF
    * - ``random_carried``
-     - As ``random``, without CMOs, Write Zero, WriteDataCancel or mode changes.
-       It is the random test of the configurations below.
+     - As ``random``, without CMOs, Write Zero, WriteDataCancel, mode changes or
+       non-snoopable lines. It is the random test of the configurations below.
+     - all flows
+     - P
    * - ``reset_mid_traffic``
      - Reset at a random cycle under random traffic, then a write and a read as soon
        as the init sweep ends.
+     - Reset and initialization (I)
+     - KF
    * - ``reset_first_cycle``
      - Reset with the slice idle. An APB write in the first cycle after ``rst_n``
        rises and reads during the sweep, requests queued at the mesh before the
@@ -326,85 +559,178 @@ Random, reset and targets
        on any receive channel while ``init_done`` reads 0, ``link_depth`` credits
        on each after it, no flit sent before it, the sweep within its bound. Random
        traffic follows.
+     - Init sweep (I)
+     - P
    * - ``reset_carried_traffic``
      - Twice a reset at a random cycle under ``random_carried`` traffic, with the
        checks of ``reset_first_cycle``, then clean traffic.
+     - Reset and initialization (I)
+     - P
    * - ``latency``
      - Unloaded WriteUniqueFull, SF miss, no DWT, combined. CompDBIDResp within 8
        cycles of the request.
+     - Targets (I)
+     - P
    * - ``bandwidth``
      - Eight RNs alternate MakeUnique and WriteBackFull on 32 lines each held in the
        SLC, up to four requests in flight per RN (``+outstanding=N``), SN at 40
        cycles. Prints the RXDAT beats in the 20,000 cycles from the first RXREQ
        flit (target 18,000), the port counts, the answer time, the event counters
        and the resource they point to. The figure does not decide the result.
-   * - ``recovery``
-     - 2,000 random requests on 64 lines with faults on about 1% of write data,
-       snoop data and SN requests: a poisoned word, bad parity or RespErr DERR on a
-       beat, NDERR, DERR or silence from the SN, and bad parity on SN read data.
-       SLC single and double bit flips go through ``tb_ram_backdoor``. A background
-       poller reads and frees the error records. Every fault needs a matching
-       record, every request it hits must end within 4,096 cycles of the later of
-       its issue and the fault, and no PROTOCOL or RN_TIMEOUT record may appear.
-       The test fails while ``jun_hn`` has no RAM backdoor.
+     - Targets (I)
+     - P
 
-The configurations of ``TOP_CONFIGS`` in the Makefile rebuild the testbench at the
-ends of the ranges (defines ``JUN_TB_RN_COUNT``, ``JUN_TB_TRACKER_DEPTH`` and
-``JUN_TB_SF_SETS``): 2 RNs, tracker 8 and 64 SF sets, 16 RNs with tracker 8 and 64
-SF sets, and 2 RNs with tracker 64 and 4,096 SF sets. Each runs
-``write_unique_full_miss``, ``flow_reads``, ``flow_writes``, ``retry_storm``,
-``random_carried`` and ``reset_first_cycle`` on seeds 1 to 3 in ``make test``.
-Directed tests name RNs modulo ``rn_count``.
-
-Status
-======
-
-Seeds 1, 2 and 3 in the simulator of record, on the design as integrated during this
-round. The results were the same on all three seeds.
+Review cases
+------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 56
+   :widths: 10 48 42
+
+   * - Case
+     - Tests
+     - State
+   * - R1
+     - ``random_small``, ``victim_write_fail``, ``sf_victim_slc_meet``
+     - ``sf_victim_slc_meet`` P, the other two KF
+   * - R2
+     - ``silent_sn_after_dbid``, ``late_dbid_dead_slot``, ``recovery``
+     - ``silent_sn_after_dbid`` P, the other two KF
+   * - R3
+     - ``ordered_stream_set_fill``, ``mode_sweep``
+     - P
+   * - R4
+     - ``write_back_race``, ``copy_back_snoop_race``
+     - P. The sequence is also in the model self-test.
+   * - R5
+     - ``persist_cancel_dirty_owner``, ``persist_cancel_dirty_slc``
+     - P
+   * - R6
+     - ``flow_writes`` with ``+backpressure``
+     - not in the Makefile lists
+   * - R7
+     - ``cancel_allocating_miss``, ``copy_back_resp_i_miss``
+     - P
+   * - R8
+     - ``excl_clean_unique``, ``excl_make_read_unique``, ``excl_local_load_store``
+     - P
+   * - R9, R10
+     - ``latency``, ``bandwidth``
+     - P. The bandwidth figure does not decide the result.
+   * - R11
+     - ``retry_storm``
+     - P
+   * - R12
+     - ``silent_sn_dwt`` (a write and a read of the line after the abort)
+     - P
+   * - S1
+     - ``sf_double_bit``
+     - P
+   * - S2
+     - ``ordered_stream_set_fill``
+     - P
+   * - S3
+     - ``silent_sn_after_dbid``
+     - P
+   * - S4
+     - ``victim_write_fail``, ``own_write_fail``, ``lost_write_after_comp``
+     - KF
+   * - S5
+     - ``dbuf_bit_flip``
+     - P
+   * - S6
+     - ``retry_storm``
+     - P
+
+Configurations
+--------------
+
+The configurations of ``TOP_CONFIGS`` in the Makefile rebuild the testbench at the
+ends of the ranges (defines ``JUN_TB_RN_COUNT``, ``JUN_TB_TRACKER_DEPTH`` and
+``JUN_TB_SF_SETS``). Directed tests name RNs modulo ``rn_count``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 12 44
+
+   * - Configuration
+     - RNs
+     - Tracker
+     - SF sets
+     - Known failing
+   * - ``rn2_t8_sf64``
+     - 2
+     - 8
+     - 64
+     - none
+   * - ``rn16_t8_sf64``
+     - 16
+     - 8
+     - 64
+     - ``reset_first_cycle``, ``random_carried``
+   * - ``rn2_t64_sf4096``
+     - 2
+     - 64
+     - 4,096
+     - none
+
+Each configuration runs ``write_unique_full_miss``, ``flow_reads``, ``flow_writes``,
+``retry_storm``, ``random_carried`` and ``reset_first_cycle`` (``TOP_CONFIG_TESTS``)
+on seeds 1 to 3. The pairs of ``TOP_CONFIG_KNOWN_FAIL`` also run on every seed,
+because they fail on some seeds only, and do not decide the result.
+
+``make top-verilator`` builds the top-level testbench in Verilator for line and
+branch coverage and runs ``write_unique_full_miss``, ``flow_reads``,
+``flow_writes``, ``retry_storm`` and ``random_carried`` on seeds 1 to 3.
+
+Unit tests
+==========
+
+Every folder of ``dv/unit`` is one test, run by ``make test`` on seeds 1 to 3 and
+built in Verilator as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
 
    * - Test
-     - Result
-     - Cause
-   * - ``write_unique_full_miss``, ``latency``, ``evict_or_evict_comp``,
-       ``flow_dataless``, ``cancel_after_snoop``, ``write_back_race``,
-       ``cancel_allocating_miss``, ``flow_reads``, ``flow_writes``,
-       ``copy_back_resp_i_miss``, ``ordered_stream_set_fill``, ``retry_storm``,
-       ``bandwidth``
-     - pass
-     - testbench checks pass
-   * - ``bandwidth`` figure
-     - below target
-     - about 13,400 RXDAT beats in 20,000 cycles, against 18,000
-   * - ``victim_write_fail``
-     - fail
-     - a ReadOnce of a line whose victim write failed twice gets no answer
-   * - ``flow_cmo``, ``random``, ``random_small``, ``reset_mid_traffic``
-     - fail
-     - Comp of CleanShared or CleanSharedPersistSep before the snoop responses or
-       the downstream CMO
-   * - ``flow_copy_back``, ``mode_sweep``, ``persist_cancel_dirty_owner``,
-       ``persist_cancel_dirty_slc``
-     - fail
-     - responses of writes with a CMO carry RespErr NDERR
-   * - ``parity_rxdat``, ``poison_snoop_data``
-     - fail
-     - poisoned read data with RespErr OK
-   * - ``dwt_persist_poison``
-     - fail
-     - no DWT for a persist write with ``dwt`` set
-   * - ``flow_write_zero``
-     - fail
-     - WriteNoSnpZero and ReadNoSnp to the SN that match no transaction
-   * - ``silent_sn_after_dbid``
-     - fail
-     - the slice does not end the wait on a silent SN within 20,000 cycles
-   * - ``recovery``, ``sf_double_bit``, ``dbuf_bit_flip``
-     - fail
-     - need a RAM or write-buffer backdoor in ``jun_hn``
+     - Content
+   * - ``dbuf``
+     - Random traffic on the data buffer against a byte-level reference model,
+       with backdoor single and double flips (S5).
+   * - ``fifo``
+     - Random traffic on ``jun_fifo`` at three depths against a queue model.
+   * - ``link``
+     - ``jun_link_tx`` to ``jun_link_rx`` over delayed link wires, against a queue
+       model and the credit counts.
+   * - ``pocq``
+     - The tracker in the default build and two smaller ones under random traffic,
+       with pipeline, buffer and sequencer models. Held masks, blocking on buffer
+       entries, the direct load and stream readiness (R1, R9, S2).
+   * - ``ram``, ``ram_flops``
+     - ``jun_ram_sp`` and ``jun_ram_1r1w`` over flops and macro tilings, with port
+       traffic and backdoor access, and the same without macros.
+   * - ``ref_model``
+     - The reference model's self-test on hand-worked sequences.
+   * - ``reset_sync``
+     - ``jun_reset_sync`` under resets asserted and released at random points of
+       the cycle.
+   * - ``rr_arb``
+     - ``jun_rr_arb`` at three sizes against a pointer model and for fairness.
+   * - ``rxreq``
+     - Request ingress, retry and credit grant order with the tracker full (R11,
+       S6), and the exclusive monitor against a model, random and directed.
+   * - ``secded``
+     - ``jun_secded_enc`` and ``jun_secded_dec`` at four widths against a reference
+       code and syndrome table.
+   * - ``slc_scrub``
+     - The scrubber of the SLC data array with planted bit flips: found, repaired or
+       poisoned, and reported.
+   * - ``sn``
+     - Directed flows through ``jun_sn`` against a scripted subordinate: CMOs alone,
+       persist CMOs, combined writes with CMO from Home and with DWT, writes that
+       fail once or twice, eviction writes that fail, direct reads released before
+       and after completion, and a flood of cancels.
 
 Not yet covered
 ===============
@@ -412,9 +738,6 @@ Not yet covered
 * ``IRQ_STATUS`` and ``irq_err`` are not checked against the injected faults.
 * The recovery run does not time requests hit by faulty snoop data, because the
   snooped RN does not know the request that caused the snoop.
-* Write buffer bit flips (``dbuf_bit_flip``) need an entry index from the design
-  and are not written beyond the hook.
-* The RN model sends no exclusive accesses, TagOp Match writes, ordered reads or
-  WriteNoSnp forms on snoopable lines outside the directed tests.
-* The SF check of ``check_ownership`` and the tests ``sf_double_bit`` and
-  ``dbuf_bit_flip`` need a backdoor into ``jun_hn``.
+* The RN model sends no TagOp Match writes or ordered reads outside the directed
+  tests.
+* ``flow_writes`` with ``+backpressure`` is in no Makefile list.
