@@ -4,9 +4,10 @@ Design review
 
 The plan was reviewed twice before unit design, each time by readers who had only the
 requirements and the plan and who worked concrete cases through it. The table keeps
-every fault they could show, with the fix now in the specification and the test or run
-that covers it. Where the covering test does not exist yet, the column says so, and
-the case is listed in the test plan.
+every fault they could show, with the fix now in the specification and the tests
+that cover it. A top-level test is named passing when it is in ``TOP_PASSING`` of
+the Makefile and known failing when it is in ``TOP_KNOWN_FAIL``. Where no test
+covers a case, the column says so, and the case is listed in the test plan.
 
 First review
 ============
@@ -29,8 +30,9 @@ First review
        them (the pass replays when every way is held). P2 compares each pass against
        the victim buffer and the eviction queue and blocks on a match. A victim-buffer
        write-back waits for an eviction-queue entry on the same line.
-     - pocq unit test (held masks, blocking on buffer entries); the top-level random test
-       with a small SF and SLC does not pass yet
+     - pocq unit test (held masks, blocking on buffer entries); top-level
+       ``sf_victim_slc_meet`` (passing), ``random_small`` and ``victim_write_fail``
+       (known failing)
    * - R2
      - With DWT a late SN answers after the watchdog completed the requester, and its
        DBIDResp later lets old data overwrite a newer write. A silent SN leaves the
@@ -39,22 +41,23 @@ First review
      - Subordinate contract: answer within a bound below the watchdog limit or send
        nothing more, check parity on direct data and flag it in Comp. On an abort Home
        sends the owed messages. A late DBIDResp on a dead slot gets WriteDataCancel.
-     - top-level ``silent_sn_after_dbid`` and ``recovery`` (fail: the abort path is not
-       built)
+     - top-level ``silent_sn_after_dbid``, ``silent_sn_dwt``, ``silent_sn_dmt`` and
+       ``dwt_persist_poison`` (passing), ``late_dbid_dead_slot`` and ``recovery``
+       (known failing)
    * - R3
      - An ordered write gets DBIDRespOrd at allocation, then takes DWT, and the SN
        sends a second DBID response.
      - high
      - A write whose DBID response Home already sent always takes the no-DWT path.
-     - top-level ``ordered_stream_set_fill`` and ``mode_sweep`` (fail)
+     - top-level ``ordered_stream_set_fill`` and ``mode_sweep`` (passing)
    * - R4
      - CopyBack data kept or dropped by SF presence: Resp I data written after a crossing
        snoop, or valid UD data dropped after an SF double-bit error lost the owner way.
      - high
      - Keep or drop by the Resp state in the data. Allocate only for the named owner,
        undo an allocation whose data came as I, and place unplanned valid data.
-     - top-level ``write_back_race`` (passes); the CopyBack after an SF double-bit error
-       (``sf_double_bit``) waits for a RAM backdoor
+     - top-level ``write_back_race`` and ``copy_back_snoop_race`` (passing); the
+       CopyBack after an SF double-bit error has no directed test
    * - R5
      - After WriteDataCancel on a persist write with a dirty owner, CompPersist goes out
        before the owner's dirty data reaches the point of persistence.
@@ -62,16 +65,16 @@ First review
      - At cancel only Comp and an unobserved non-persist CompCMO go at once. Dirty
        copies are written downstream and persisted before Persist, CompPersist or an
        observed CompCMO.
-     - top-level ``persist_cancel_dirty_owner`` and ``persist_cancel_dirty_slc`` (fail:
-       persist flows not built)
+     - top-level ``persist_cancel_dirty_owner``, ``persist_cancel_dirty_slc`` and
+       ``persist_copy_back_lost_line`` (passing)
    * - R6
      - An entry is released while its SLC write still waits for the bank, so a
        following read hits old data, or the reused dbuf line is overwritten.
      - high
      - Release waits until every move that reads the line has read it. SLC banks serve
        accesses in request order.
-     - no directed test yet; the release rule is exercised by every passing top-level
-       test
+     - no directed test; the release rule is exercised by every passing top-level
+       test, and ``flow_writes`` with ``+backpressure`` is in no Makefile list
    * - R7
      - A WriteUniqueFull miss allocates a way valid-dirty, the RN cancels, and a later
        read returns the victim's bytes.
@@ -79,41 +82,44 @@ First review
      - A way is never left valid without its whole line. An undo pass invalidates an
        allocation whose data was cancelled or came as I. Partial-write misses do not
        allocate.
-     - top-level ``cancel_allocating_miss`` (passes) and ``copy_back_resp_i_miss``
-       (fails)
+     - top-level ``cancel_allocating_miss`` and ``copy_back_resp_i_miss`` (passing)
    * - R8
      - An exclusive store always fails because the requester's load hit locally and
        never set the monitor.
      - medium
      - A failing exclusive store sets its own monitor.
-     - not yet written (the monitor is not built yet)
+     - top-level ``excl_local_load_store`` and ``excl_clean_unique`` (passing); rxreq
+       unit test (monitor model)
    * - R9
      - One cycle for an 81-way pick, the hazard filter, the set mux and the drive to
        the macros misses 2.5 ns.
      - high
      - A pick stage (PK) arbitrates on a registered ready vector and registers the
        winner. A new entry with no hazard loads the pick register directly.
-     - pocq unit test (direct load), ``make latency`` and ``make synth TOP=jun_hn``
+     - pocq unit test (direct load), top-level ``latency`` (passing) and
+       ``make synth TOP=jun_hn``
    * - R10
      - The bandwidth budget counted only half of the re-acquire and write-back loop.
      - high
      - The budget counts 0.9 passes a cycle. dbuf has four 1R1W banks, the SF 16
        banks and each tag copy 8.
-     - not yet measured (make bandwidth)
+     - top-level ``bandwidth`` (passing; the figure is printed and does not decide the
+       result)
    * - R11
      - Round-robin that skips a class whose entries are held passes 64 grants before a
        retried request of that class gets a credit.
      - medium
      - Grants go strictly in order, and nothing is granted ahead of the head. A class
        with pending retries retries new requests too.
-     - rxreq unit test (retry storm with the tracker full)
+     - rxreq unit test (retry storm with the tracker full); top-level ``retry_storm``
+       (passing)
    * - R12
      - A watchdog on entry age aborts healthy requests that waited behind an aborted one
        on the same line.
      - high
      - The watchdog times each wait on the SN from the cycle the wait began.
-     - the watchdog timers are built in jun_ras; no test yet, because the flows do not
-       take an abort
+     - top-level ``silent_sn_dwt`` (passing), in which a write and a read of the line
+       follow the abort; ``rn_timeout`` (passing) for waits on RNs
 
 Second review
 =============
@@ -134,21 +140,23 @@ Second review
      - high
      - Unplanned valid CopyBack data overwrites the SLC way when the line hits there
        and goes downstream only on an SLC miss.
-     - top-level ``sf_double_bit`` (written, fails until the top has a RAM backdoor)
+     - top-level ``sf_double_bit`` (passing) loses the way of two sharers; the
+       CopyBack of an owner whose way was lost has no directed test
    * - S2
      - Later writes of an ordered stream take every way of a set that their own stream
        predecessor needs, and wait for its completion, so nothing moves.
      - high
      - An ordered write becomes ready for its pass only after its stream predecessor's
        pass succeeded without replay.
-     - pocq unit test (stream readiness)
+     - pocq unit test (stream readiness); top-level ``ordered_stream_set_fill``
+       (passing)
    * - S3
      - A silent SN after a direct DBIDResp makes Home send a second DBIDResp on abort
        and then wait for data that never comes.
      - high
      - The SN sends Home an SN_NOTICE with each direct DBIDResp, CompData and Persist
        (both or neither). On an abort Home sends only the messages still owed.
-     - top-level ``silent_sn_after_dbid`` (fails: the abort path is not built)
+     - top-level ``silent_sn_after_dbid`` (passing)
    * - S4
      - A dirty victim's downstream write fails, the line is dropped, and later reads
        return old memory data as good. The same happens to a write already answered
@@ -157,7 +165,9 @@ Second review
      - The buffered line is kept and the write reissued once. If it fails again the
        line stays in the SLC as poisoned and barred from eviction, and reads return
        DERR with poison until a full-line write replaces it.
-     - top-level ``victim_write_fail`` (fails: reissue and put-back are not built)
+     - sn unit test (writes and eviction writes that fail once or twice); top-level
+       ``victim_write_fail``, ``own_write_fail`` and ``lost_write_after_comp`` (known
+       failing)
    * - S5
      - A bit flip in the write buffer RAM is sealed into the SLC under fresh SECDED
        and later read as good data.
@@ -165,11 +175,12 @@ Second review
      - Every dbuf word is stored under SECDED with its poison bit and checked on every
        read and merge. Single errors are corrected, double errors poison the word, and
        both are logged.
-     - dbuf unit test (backdoor single and double flips)
+     - dbuf unit test (backdoor single and double flips); top-level ``dbuf_bit_flip``
+       (passing)
    * - S6
      - Round-robin over (RN, class) pairs gives an RN with many retried requests one
        credit every 16 grants, so its eighth request waits 128 grants.
      - medium
      - The (RN, class) of every RetryAck is queued and credits are granted in that
        order, which meets the bound while no more than 64 retries are pending.
-     - rxreq unit test (grant distance)
+     - rxreq unit test (grant distance); top-level ``retry_storm`` (passing)

@@ -625,7 +625,8 @@ Review cases
      - P
    * - S1
      - ``sf_double_bit``
-     - P
+     - P. The test loses the SF way of two sharers. The CopyBack of an owner whose
+       way was lost is not directed.
    * - S2
      - ``ordered_stream_set_fill``
      - P
