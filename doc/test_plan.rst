@@ -594,8 +594,9 @@ Review cases
      - ``random_small``, ``victim_write_fail``, ``sf_victim_slc_meet``
      - ``sf_victim_slc_meet`` P, the other two KF
    * - R2
-     - ``silent_sn_after_dbid``, ``late_dbid_dead_slot``, ``recovery``
-     - ``silent_sn_after_dbid`` P, the other two KF
+     - ``silent_sn_after_dbid``, ``silent_sn_dwt``, ``silent_sn_dmt``,
+       ``dwt_persist_poison``, ``late_dbid_dead_slot``, ``recovery``
+     - ``late_dbid_dead_slot`` and ``recovery`` KF, the others P
    * - R3
      - ``ordered_stream_set_fill``, ``mode_sweep``
      - P
