@@ -634,9 +634,11 @@ sent afterwards.
 ``jun_sn`` sends a failed write of Home's data again from its own slot
 (``SLOT_RESEND``) with a new generation, a failed write being one that ends with
 RespErr DERR or NDERR or whose wait was aborted. The resend is the write alone,
-without DWT and with a combined CMO dropped. The report of the first failure goes
-to ``retry_*`` in place of a completion, so ``jun_wflow`` hears of the request only
-when the resend ends. A second failure parks the slot (``SLOT_PARK``) until
+without DWT and with a combined CMO dropped. A Comp of the failed attempt still reaches
+``jun_wflow`` as an SN event with its RespErr, and the resend passes on only the
+messages it has not told already. The report of the first failure goes to
+``retry_*`` in place of a completion, so the slot completion reaches ``jun_wflow``
+only when the resend ends. A second failure parks the slot (``SLOT_PARK``) until
 ``put_back_done``, and no completion is sent for it. Eviction-queue writes are left out, because
 ``jun_slc_tag_evict`` reissues them itself (``evict_write_reissue``).
 
@@ -992,7 +994,9 @@ The following departures were found by reading the built units and the top.
   SLC, the slot is never freed and the entry that owns the data is never released.
   Only eviction-queue lines are put back.
 * The first failure of such a write is reported on ``retry_*``, which no unit reads.
-  The responses still owed to the requester wait for the resend and then go with
-  the resend's RespErr, not with the mapped RespErr of the failure.
+  A failure that brought a Comp reaches ``jun_wflow`` as an SN event with its
+  RespErr, but a first attempt whose wait was aborted does not, because an aborted
+  slot that is resent sends no completion. The responses that wait for that write
+  then go only when the resend ends, without the RespErr mapped for a time-out.
 * The back-invalidation snoops of the SF victim buffer are not timed as RN waits,
   so an RN that never answers one leaves no RN_TIMEOUT record.
