@@ -1000,3 +1000,8 @@ The following departures were found by reading the built units and the top.
   then go only when the resend ends, without the RespErr mapped for a time-out.
 * The back-invalidation snoops of the SF victim buffer are not timed as RN waits,
   so an RN that never answers one leaves no RN_TIMEOUT record.
+* A Write Zero always sends WriteNoSnpZero downstream at its pass and invalidates
+  an SLC copy. It never allocates a zero line under ``ALLOC.write_zero``, which the
+  flows specification gives in section SLC allocation.
+* ReadReceipt is decided at the pass (``rsp_read_receipt``), not at allocation in
+  the tracker as section Reads of the flows specification gives.
