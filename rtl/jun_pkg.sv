@@ -1057,6 +1057,7 @@ package jun_pkg;
     logic                 wait_sn_read;
     logic                 wait_direct;
     logic                 wait_sn_data;
+    logic                 wait_reissue;       // failed write of Home's data sent again
     logic                 wait_slc;
     logic                 wait_dat;
     logic                 act_snoop;

@@ -89,6 +89,10 @@ module jun_wflow
     input  resp_err_e                   sn_read_done_resp_err,
     input  logic                        sn_write_read_valid,
     input  logic      [DBUF_LINE_W-1:0] sn_write_read_owner,
+    input  logic                        sn_retry_valid,       // first failure of Home's write
+    input  logic      [DBUF_LINE_W-1:0] sn_retry_owner,
+    input  resp_err_e                   sn_retry_resp_err,
+    input  logic                        sn_retry_aborted,
 
     // Error mapping, aborted SN waits and waits on RNs
     input  resperr_map_t                                   resperr_map,
@@ -232,6 +236,7 @@ module jun_wflow
   logic [TRACKER_MAX-1:0] sn_notice_hit;
   logic [TRACKER_MAX-1:0] sn_read_hit;
   logic [TRACKER_MAX-1:0] sn_write_read_hit;
+  logic [TRACKER_MAX-1:0] sn_retry_hit;
 
   always_comb begin
     for (int e = 0; e < TRACKER_MAX; e++) begin
@@ -242,6 +247,7 @@ module jun_wflow
       sn_read_hit[e] = sn_read_done_valid && sn_read_done_owner == DBUF_LINE_W'(e);
       sn_write_read_hit[e] = sn_write_read_valid && sn_write_read_owner == DBUF_LINE_W'(e);
       sn_abort_hit[e] = sn_abort_valid && sn_abort_owner == DBUF_LINE_W'(e);
+      sn_retry_hit[e] = sn_retry_valid && sn_retry_owner == DBUF_LINE_W'(e);
     end
   end
 
@@ -519,6 +525,9 @@ module jun_wflow
           .sn_abort              (sn_abort_hit[e]),
           .sn_abort_dbid_notice  (sn_abort_dbid_notice),
           .sn_abort_data_notice  (sn_abort_data_notice),
+          .sn_retry              (sn_retry_hit[e]),
+          .sn_retry_resp_err     (sn_retry_resp_err),
+          .sn_retry_aborted      (sn_retry_aborted),
           .sn_read_wait          (entry_sn_read_wait[e]),
           .rn_wait_start         (rn_wait_start[e]),
           .rn_wait_stop          (rn_wait_stop[e]),

@@ -75,6 +75,9 @@ module jun_wflow_entry
     input  logic         sn_abort,
     input  logic         sn_abort_dbid_notice,
     input  logic         sn_abort_data_notice,
+    input  logic         sn_retry,  // first failure of a write of Home's data
+    input  resp_err_e    sn_retry_resp_err,
+    input  logic         sn_retry_aborted,
     output logic         sn_read_wait,
 
     // RN waits: write data, CompAck, snoop responses
@@ -228,7 +231,7 @@ module jun_wflow_entry
       && (!state_q.expect_ack || state_q.ack_seen)
       && !state_q.act_sn && !state_q.act_slc && !state_q.act_second && !state_q.second_in_flight
       && !state_q.wait_sn_comp && !state_q.wait_sn_read && !state_q.wait_direct
-      && !state_q.wait_sn_data && !state_q.wait_slc && !state_q.wait_dat
+      && !state_q.wait_sn_data && !state_q.wait_reissue && !state_q.wait_slc && !state_q.wait_dat
       && !state_q.act_snoop && !state_q.wait_snoop && !state_q.snoop_kept
       && !state_q.place_after_undo && !state_q.cmo_gather && !state_q.cmo_write_wait
       && !state_q.cmo_alone_pending && !state_q.cmo_alone_wait;
@@ -571,7 +574,9 @@ module jun_wflow_entry
     end
     // The SN reports each request complete once all its messages are in and any write data has
     // left, so a CompDBIDResp counts for the steps below only after the data.
-    if (sn_write_read) begin
+    if (sn_write_read && state_q.wait_reissue) begin
+      state_d.wait_reissue = 1'b0;
+    end else if (sn_write_read) begin
       state_d.wait_sn_data  = 1'b0;
       state_d.comp_after_sn = 1'b0;
       if (state_q.cmo_write_wait) begin
@@ -592,7 +597,7 @@ module jun_wflow_entry
     // reads as poisoned. A DWT write without a DBIDResp notice gets DBIDResp from Home, and its
     // data is taken and dropped before Comp. A CMO that waited on the aborted request is not sent
     // alone afterwards, and its responses go with the error.
-    if (sn_abort) begin
+    if (sn_abort && !state_q.wait_reissue) begin
       state_d.sn_failed         = 1'b1;
       state_d.sn_err            = worse_resp_err(state_d.sn_err, resperr_map.sn_timeout);
       state_d.wait_sn_comp      = 1'b0;
@@ -627,6 +632,25 @@ module jun_wflow_entry
       end
     end
     if (state_q.sn_failed && state_q.sn_dwt && data_in) state_d.comp_after_sn = 1'b0;
+
+    // First failure of a write of Home's data
+    // What the requester is still owed goes now with the error, and the entry keeps the line
+    // until the SN has taken the reissue or the line is parked in the SLC. A CMO that the write
+    // carried or was to follow is not sent.
+    if (sn_retry) begin
+      state_d.wait_reissue    = 1'b1;
+      state_d.wait_sn_comp    = 1'b0;
+      state_d.wait_sn_data    = 1'b0;
+      state_d.comp_after_sn   = 1'b0;
+      state_d.sn_err          = worse_resp_err(state_d.sn_err, sn_retry_aborted ?
+                                               resperr_map.sn_timeout :
+                                               sn_mapped(sn_retry_resp_err));
+      if (state_q.cmo_write_wait) begin
+        state_d.cmo_write_wait  = 1'b0;
+        state_d.write_down_done = 1'b1;
+        state_d.cmo_down_done   = 1'b1;
+      end
+    end
 
     // SLC data
     if (slc_accept) begin
