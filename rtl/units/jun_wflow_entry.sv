@@ -714,6 +714,10 @@ module jun_wflow_entry
   assert property (release_grant |-> !beat_valid && !ack_valid && !sn_comp_valid
                    && !sn_read_done && !slc_done)
   else $error("jun_wflow_entry: message for an entry in its release cycle");
+
+  a_retry_of_own_write :
+  assert property (sn_retry |-> state_q.wait_sn_data && !state_q.wait_reissue)
+  else $error("jun_wflow_entry: first failure reported with no write of Home's data waiting");
   // verilator lint_on SYNCASYNCNET
 `endif
 
