@@ -899,6 +899,7 @@ package jun_pkg;
     logic                   fill;              // memory data also written into the SLC way
     place_e                 place;
     logic                   allocated;         // the way is undone if its data never comes
+    logic                   zero_fill;         // zero line written into the buffer line first
     logic                   slc_read_now;
     logic                   slc_poisoned;      // an SLC read after the snoop returns DERR
     logic [SLC_SET_W-1:0]   slc_set;
@@ -1040,6 +1041,9 @@ package jun_pkg;
     place_e               place;
     logic                 placed;
     logic                 allocated;
+    logic                 zero_fill;
+    logic                 act_zero;
+    logic                 zero_in;           // zero line written into the buffer line
     logic [SLC_SET_W-1:0] slc_set;
     logic [SLC_WAY_W-1:0] slc_way;
     req_opcode_e          sn_opcode;

@@ -335,6 +335,9 @@ module jun_hn
   // DATA BUFFER
   logic own_write_valid;
   dbuf_write_t own_write;
+  logic zero_line_valid;
+  logic [ENTRY_W-1:0] zero_line_entry;
+  logic zero_line_done;
   logic rxdat_write_valid;
   dbuf_write_t rxdat_write;
   logic rxdat_write_ready;
@@ -845,6 +848,9 @@ module jun_hn
       .slc_done_valid         (slc_done_valid),
       .slc_done_line          (slc_done_line),
       .slc_done_uncorrectable (slc_done_uncorrectable),
+      .zero_valid             (zero_line_valid),
+      .zero_line              (zero_line_entry),
+      .zero_done              (zero_line_done),
       .victim_release_valid   (victim_release_valid),
       .victim_release_index   (victim_release_index),
       .error_valid            (wflow_err_valid),
@@ -1069,6 +1075,9 @@ module jun_hn
       .dbuf_write_valid    (rxdat_write_valid),
       .dbuf_write_ready    (rxdat_write_ready),
       .dbuf_write          (rxdat_write),
+      .zero_valid          (zero_line_valid),
+      .zero_line           (zero_line_entry),
+      .zero_done           (zero_line_done),
       .snoop_req_valid     (snoop_req_valid),
       .snoop_req_ready     (snoop_req_ready),
       .snoop_req_entry     (snoop_req_entry),

@@ -105,7 +105,7 @@ module jun_pass
 
   // PIPELINE COPIES
   // The tracker entry is read in P2, so the P3 decision starts from registers only. Request
-  // fields that no flow reads and the write_zero group are carried but not decoded.
+  // fields that no flow reads are carried but not decoded.
   logic          p1_valid_q;
   logic          p2_valid_q;
   logic          p3_valid_q;
@@ -355,6 +355,7 @@ module jun_pass
   logic comp_alone;
   logic dwt_path;
   logic write_through;
+  logic zero_through;
   logic want_alloc;
   slc_state_e alloc_state;
 
@@ -369,6 +370,7 @@ module jun_pass
       && !(info.snoopable && (sf_owner_other || sf_imprecise_miss));
 
   assign write_through = tag_op != TAG_OP_INVALID || op_def || p3_info_q.mem_attr.device || !ewa;
+  assign zero_through = p3_info_q.mem_attr.device || !ewa;
 
   logic separate;
 
@@ -396,6 +398,8 @@ module jun_pass
       end else if (op_copy_back && info.full_line && sf_owner_self && !comp_alone && !cmo_down)
       begin
         want_alloc = p3_alloc_q.copy_back;
+      end else if (op_write_zero && !zero_through) begin
+        want_alloc = p3_alloc_q.write_zero;
       end
     end
     if (kind == PASS_PUTBACK) begin
@@ -577,7 +581,13 @@ module jun_pass
           flow.sn_opcode     = op_def ? WRITE_NO_SNP_DEF : WRITE_NO_SNP_FULL;
           flow.snoop         = snoop_send;
           sf_action          = info.snoopable ? SF_REMOVE_ENTRY : SF_KEEP;
-          if (op_write_zero) begin
+          if (op_write_zero && !zero_through && (slc_hit || allocate)) begin
+            // The zero line is built in the buffer line and written whole into the way.
+            flow.place     = PLACE_SLC;
+            flow.zero_fill = 1'b1;
+            flow.allocated = !slc_hit;
+            tag_action     = slc_hit ? TAG_HIT_DIRTY : TAG_ALLOCATE;
+          end else if (op_write_zero) begin
             flow.sn_now    = 1'b1;
             flow.sn_opcode = WRITE_NO_SNP_ZERO;
             tag_action     = slc_hit ? TAG_HIT_INVALID : TAG_KEEP;

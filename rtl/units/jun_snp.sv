@@ -37,6 +37,11 @@ module jun_snp
     input  logic   dbuf_write_ready,  // RXDAT may be popped this cycle
     output write_t dbuf_write,
 
+    // Zero line of a tracker entry, held until both beats are taken
+    input  logic               zero_valid,
+    input  logic [ENTRY_W-1:0] zero_line,
+    output logic               zero_done,
+
     // Transaction snoops
     input  logic                          snoop_req_valid,
     output logic                          snoop_req_ready,
@@ -130,7 +135,8 @@ module jun_snp
   // RXRSP is popped every cycle, because every message on it is sunk. RXDAT is popped only while
   // the data buffer is ready, which holds back its credits instead of losing a beat there. A
   // popped beat reaches the data buffer two cycles later, as a snoop beat or as the flow
-  // sequencer's own write.
+  // sequencer's own write. A zero line beat takes the place of a pop.
+  logic      dat_in_ready;
   logic      rsp_in_valid;
   rsp_flit_t rsp_in;
   logic      dat_in_valid;
@@ -163,11 +169,12 @@ module jun_snp
       .flit         (rxdat_flit),
       .credit_return(rxdat_credit_return),
       .out_valid    (dat_in_valid),
-      .out_ready    (dbuf_write_ready),
+      .out_ready    (dat_in_ready),
       .out_flit     (dat_in)
   );
 
-  assign dat_in_pop = dat_in_valid && dbuf_write_ready;
+  assign dat_in_ready = dbuf_write_ready && !zero_valid;
+  assign dat_in_pop   = dat_in_valid && dat_in_ready;
 
   // ROUTING
   route_e    rsp_in_route;
@@ -354,6 +361,41 @@ module jun_snp
   assign victim_done_id    = done_id;
   assign victim_done_dirty = done_dirty;
 
+  // ZERO LINE
+  // Beat 0 then beat 1, each in a cycle with no pop, so it meets neither RXDAT writer
+  logic   zero_take;
+  logic   zero_beat_q;
+  logic   zero_write_valid_q;
+  write_t zero_write;
+  write_t zero_write_q;
+
+  assign zero_take = zero_valid && dbuf_write_ready;
+  assign zero_done = zero_take && zero_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_beat_q        <= 1'b0;
+      zero_write_valid_q <= 1'b0;
+    end else begin
+      if (zero_take) zero_beat_q <= !zero_beat_q;
+      zero_write_valid_q <= zero_take;
+    end
+  end
+
+  always_comb begin
+    zero_write             = '0;
+    zero_write.line        = DBUF_LINE_W'(zero_line);
+    zero_write.beat        = zero_beat_q;
+    zero_write.source      = DBUF_SRC_OWN;
+    zero_write.byte_enable = '1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (zero_take) begin
+      zero_write_q <= zero_write;
+    end
+  end
+
   // DATA BUFFER WRITE
   // A write data beat from the flow sequencer comes one cycle after wdata_valid, in the cycle its
   // flit would have occupied here, so the two writers never meet.
@@ -376,7 +418,7 @@ module jun_snp
     if (!rst_n) begin
       dbuf_write_valid <= 1'b0;
     end else begin
-      dbuf_write_valid <= dat_take || own_write_valid;
+      dbuf_write_valid <= dat_take || own_write_valid || zero_write_valid_q;
     end
   end
 
@@ -385,6 +427,8 @@ module jun_snp
       dbuf_write <= snoop_write;
     end else if (own_write_valid) begin
       dbuf_write <= own_write;
+    end else if (zero_write_valid_q) begin
+      dbuf_write <= zero_write_q;
     end
   end
 
@@ -482,6 +526,14 @@ module jun_snp
   own_write_in_slot :
   assert property (own_write_valid |-> wdata_valid)
   else $error("jun_snp: own data write outside the cycle of its forwarded beat");
+
+  zero_write_alone :
+  assert property (zero_write_valid_q |-> !dat_valid_q)
+  else $error("jun_snp: zero line beat in the slot of a popped RXDAT beat");
+
+  zero_request_held :
+  assert property (zero_valid && !zero_done |=> zero_valid && $stable(zero_line))
+  else $error("jun_snp: zero line request of entry %0d dropped or changed", zero_line);
 
   one_completion :
   assert property (!(snoop_done_valid && victim_done_valid))

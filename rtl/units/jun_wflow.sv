@@ -130,6 +130,11 @@ module jun_wflow
     input  logic [SlcDoneSlots-1:0][DBUF_LINE_W-1:0] slc_done_line,
     input  logic [SlcDoneSlots-1:0]                  slc_done_uncorrectable,
 
+    // Zero line writes through the snoop engine's buffer port
+    output logic               zero_valid,
+    output logic [ENTRY_W-1:0] zero_line,
+    input  logic               zero_done,
+
     // SF victim buffer
     output logic                        victim_release_valid,
     output logic [VictimIndexWidth-1:0] victim_release_index,
@@ -425,6 +430,45 @@ module jun_wflow
     snoop_req_opcode = snp_opcode_e'(opcode);
   end
 
+  // ZERO LINE ARBITER
+  // One line at a time is registered for the snoop engine, which writes its two beats and
+  // answers with zero_done. An entry drops its request in the cycle after that.
+  logic [TRACKER_MAX-1:0] zero_wants;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [TRACKER_MAX-1:0] zero_grant;  // the index is used instead
+  // verilator lint_on UNUSEDSIGNAL
+  logic [    ENTRY_W-1:0] zero_grant_index;
+  logic                   zero_grant_valid;
+  logic                   zero_pick;
+
+  jun_rr_arb #(
+      .N(TRACKER_MAX)
+  ) u_zero_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (zero_valid ? '0 : zero_wants),
+      .advance    (zero_pick),
+      .grant      (zero_grant),
+      .grant_index(zero_grant_index),
+      .grant_valid(zero_grant_valid)
+  );
+
+  assign zero_pick = zero_grant_valid && !zero_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_valid <= 1'b0;
+    end else if (zero_pick) begin
+      zero_valid <= 1'b1;
+    end else if (zero_done) begin
+      zero_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (zero_pick) zero_line <= zero_grant_index;
+  end
+
   // ENTRIES
   logic          [  TRACKER_MAX-1:0]                entry_sn_wants;
   logic          [  TRACKER_MAX-1:0]                entry_slc_wants;
@@ -540,6 +584,8 @@ module jun_wflow
           .slc_accept            (slc_take && slc_grant[e]),
           .slc_done              (slc_done_hit[e]),
           .slc_done_uncorrectable(slc_done_bad[e]),
+          .zero_request          (zero_wants[e]),
+          .zero_done             (zero_done && zero_line == ENTRY_W'(e)),
           .release_request       (release_wants[e]),
           .release_grant         (release_grant[e]),
           .fault_valid           (entry_fault[e]),
@@ -579,6 +625,7 @@ module jun_wflow
       assign entry_slc_write[e]     = 1'b0;
       assign entry_slc_set[e]       = '0;
       assign entry_slc_way[e]       = '0;
+      assign zero_wants[e]          = 1'b0;
       assign release_wants[e]       = 1'b0;
       assign entry_fault[e]         = 1'b0;
       assign entry_fault_reason[e]  = PROTO_UNEXPECTED;
@@ -770,6 +817,10 @@ module jun_wflow
       {slc_req_write, slc_req_set, slc_req_way, slc_req_line}
   ))
   else $error("jun_wflow: SLC request changed before it was taken");
+
+  a_zero_done_requested :
+  assert property (zero_done |-> zero_valid)
+  else $error("jun_wflow: zero line done with no request outstanding");
 
   a_one_observed :
   assert property ($onehot0(entry_observed | entry_dbid_ord_sent))

@@ -103,6 +103,10 @@ module jun_wflow_entry
     input  logic                 slc_done,
     input  logic                 slc_done_uncorrectable,
 
+    // Zero line written into the buffer line
+    output logic zero_request,
+    input  logic zero_done,
+
     // Release
     output logic release_request,
     input  logic release_grant,
@@ -213,6 +217,7 @@ module jun_wflow_entry
   assign slc_write = state_q.act_slc_write;
   assign slc_set = state_q.slc_set;
   assign slc_way = state_q.slc_way;
+  assign zero_request = state_q.act_zero;
   assign snoop_request = state_q.act_snoop;
   assign snoop_opcode = state_q.snoop_opcode;
   assign snoop_targets = state_q.snoop_targets;
@@ -225,6 +230,7 @@ module jun_wflow_entry
       && !state_q.owe_comp && !state_q.owe_cmo && !state_q.owe_persist && !state_q.owe_data
       && (!state_q.expect_data || (data_in && state_q.placed))
       && (!state_q.fill || state_q.placed) && (!state_q.second_placing || state_q.placed)
+      && (!state_q.zero_fill || state_q.placed)
       && (!state_q.expect_ack || state_q.ack_seen)
       && !state_q.act_sn && !state_q.act_slc && !state_q.act_second && !state_q.second_in_flight
       && !state_q.wait_sn_comp && !state_q.wait_sn_read && !state_q.wait_direct
@@ -238,6 +244,7 @@ module jun_wflow_entry
   // merges with has been read. A fill is written into the SLC once the memory data is in, or
   // undone if the read failed. A place pass result is carried out as it stands.
   logic   merge_pending;
+  logic   zero_ready;
   logic   place_now;
   logic   fill_now;
   logic   cancelled;
@@ -247,8 +254,10 @@ module jun_wflow_entry
 
   assign merge_pending = state_q.place inside {PLACE_SLC_MERGE, PLACE_DOWN_MERGE}
       && (state_q.act_slc || state_q.wait_slc);
+  assign zero_ready = state_q.zero_fill && state_q.zero_in && line_full;
   assign place_now     = state_q.active && !state_q.placed && !merge_pending
-      && !state_q.wait_snoop && (state_q.second_placing || (state_q.expect_data && data_in));
+      && !state_q.wait_snoop
+      && (state_q.second_placing || (state_q.expect_data && data_in) || zero_ready);
   assign fill_now = state_q.active && state_q.fill && state_q.read_in && !state_q.placed;
   assign cancelled = state_q.beat_cancel != 2'b00;
   assign mismatch = state_q.beat_cancel != 2'b00 && state_q.beat_cancel != 2'b11;
@@ -349,6 +358,8 @@ module jun_wflow_entry
           state_d.place            = result.place;
           state_d.placed           = 1'b0;
           state_d.allocated        = result.allocated;
+          state_d.zero_fill        = result.zero_fill;
+          state_d.act_zero         = result.zero_fill;
           state_d.slc_set          = result.slc_set;
           state_d.slc_way          = result.slc_way;
           state_d.sn_opcode        = result.sn_opcode;
@@ -628,6 +639,12 @@ module jun_wflow_entry
     end
     if (state_q.sn_failed && state_q.sn_dwt && data_in) state_d.comp_after_sn = 1'b0;
 
+    // Zero line
+    if (zero_done) begin
+      state_d.act_zero = 1'b0;
+      state_d.zero_in  = 1'b1;
+    end
+
     // SLC data
     if (slc_accept) begin
       state_d.act_slc  = 1'b0;
@@ -677,6 +694,10 @@ module jun_wflow_entry
   a_snoop_done_expected :
   assert property (snoop_done |-> state_q.wait_snoop && !state_q.act_snoop)
   else $error("jun_wflow_entry: snoop completion with no snoop outstanding");
+
+  a_zero_done_expected :
+  assert property (zero_done |-> state_q.act_zero)
+  else $error("jun_wflow_entry: zero line written for an entry that asked for none");
 
   a_one_slc_access :
   assert property (!(state_q.act_slc && state_q.wait_slc))
