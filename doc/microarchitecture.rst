@@ -382,6 +382,12 @@ jun_snp, jun_wflow and jun_dbuf
      - ``dbuf_write_t``
      - Registered. Carries either a snoop beat or the own write, three cycles
        after the RXDAT flit.
+   * - ``zero_valid``, ``zero_line``, ``zero_done``
+     - wflow to snp, snp to wflow
+     - ``ENTRY_W``
+     - Held until ``zero_done``. The two zero beats of a Write Zero placed in
+       the SLC take the slots of RXDAT pops, and ``zero_done`` comes with the
+       second.
    * - ``full``
      - dbuf to wflow
      - per line
@@ -614,8 +620,8 @@ eviction-queue entries.
      - Contents
    * - RXDAT (port 0)
      - jun_snp
-     - Own write data (source OWN) or snoop data (source SNOOP, line = snoop
-       TxnID)
+     - Own write data or a Write Zero line (source OWN), or snoop data (source
+       SNOOP, line = snoop TxnID)
    * - SN RXDAT (port 1)
      - jun_sn
      - Memory read data (source FILL, line = slot owner)
