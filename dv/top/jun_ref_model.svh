@@ -64,7 +64,6 @@ class tb_expect;
   bit direct_return;  // ReturnNID is the requester
   tb_line_t down_line;
   bit data_from_txn;  // CompData takes the transaction's read line
-  int prior_failures;  // a reissued write
   bit miss_path;  // taken only if a clean SLC copy was dropped
   bit follow_comp_data;  // a read through Home, CompData follows the SN data
 
@@ -95,7 +94,8 @@ class tb_down;
   bit dbid_seen;
   bit cmo_seen;
   int failures;
-  bit reissue;
+  bit failed;  // NDERR, DERR or aborted
+  bit settled;  // a write of Home's data succeeded, or its line is parked or dropped
   bit dead;
   bit direct_data_seen;  // DWT data as the SN stored it
   tb_txn owner;  // null for a victim
@@ -192,6 +192,7 @@ class tb_line_state;
   bit victim_write_due;
   bit victim_write_optional;
   bit victim_hit_unsure;  // back-invalidation data merged, the SLC may have evicted first
+  bit park_unsure;  // a twice-failed line that may have been parked poisoned or dropped
   tb_line_t victim_hit_old;
   tb_line_t victim_hit_new;
 endclass
@@ -231,7 +232,9 @@ class jun_ref_model;
   tb_txn live[$];
   tb_down by_sn_txn[int];
   tb_down by_sn_dbid[int];  // writes Home owes data to
-  tb_down failed_victims[line_addr_t];
+  tb_down failed_writes[line_addr_t];  // failed once, reissue not yet seen
+  int dropped_min;  // twice-failed lines that no way could take
+  int dropped_max;
   tb_victim_snoop victim_snoops[int];  // back-invalidations by snoop ID
   jun_coverage coverage;  // null when not sampled
   tb_txn stream_tail[int];  // last ordered write per source
@@ -372,6 +375,62 @@ class jun_ref_model;
     if (lines[members[index]].slc == SLC_ST_CLEAN) lines[members[index]].slc_maybe = 1;
   endfunction
 
+  // Poisoned lines of the set other than this one, those that may have been dropped
+  // instead, and other lines whose live transaction may hold a way
+  function void count_poisoned(line_addr_t line, output int poisoned, output int unsure,
+                               output int held);
+    line_addr_t members[$];
+    poisoned = 0;
+    unsure = 0;
+    held = 0;
+    if (slc_members.exists(slc_set_of(line))) members = slc_members[slc_set_of(line)];
+    foreach (members[index]) begin
+      tb_line_state other;
+      other = lines[members[index]];
+      if (other.line == line) continue;
+      if (other.slc == SLC_ST_POISONED) begin
+        if (other.park_unsure) unsure++;
+        else poisoned++;
+      end else if (other.queue.size() > 0 && other.queue[0].passed) held++;
+    end
+  endfunction
+
+  // No way of the set can be allocated, because every one holds a poisoned line
+  function bit poisoned_set_full(line_addr_t line);
+    int poisoned;
+    int unsure;
+    int held;
+    count_poisoned(line, poisoned, unsure, held);
+    return poisoned >= cfg.slc_ways;
+  endfunction
+
+  // A twice-failed line takes its own way if the SLC holds it, else a way that no live
+  // transaction holds and that is not poisoned. With none it is dropped. Held ways are
+  // not modelled, so near a full set both outcomes are accepted.
+  function void park_failed_line(line_addr_t line);
+    tb_line_state state;
+    int poisoned;
+    int unsure;
+    int held;
+    state = line_state(line);
+    count_poisoned(line, poisoned, unsure, held);
+    if (!(slc_valid(state) && !state.slc_maybe) && poisoned >= cfg.slc_ways) begin
+      state.slc = SLC_ST_INVALID;
+      state.slc_maybe = 0;
+      dropped_min++;
+      dropped_max++;
+      return;
+    end
+    state.slc = SLC_ST_POISONED;
+    state.park_unsure = 0;
+    if (!(slc_valid(state) && !state.slc_maybe) && poisoned + unsure + held >= cfg.slc_ways) begin
+      state.park_unsure = 1;
+      dropped_max++;
+    end
+    state.slc_maybe = state.park_unsure;
+    refresh_slc_set(line);
+  endfunction
+
   // Dirty data for a line whose clean copy may be gone: merged into the copy if it is
   // still there, otherwise allocated or written downstream
   function void place_on_maybe(tb_txn txn, tb_line_state state, tb_line_t merged,
@@ -397,6 +456,9 @@ class jun_ref_model;
 
   // The design took the path of a dropped clean copy
   function void miss_path_taken(tb_txn txn, tb_expect item, tb_line_state state);
+    // A twice-failed line that was dropped reads from memory
+    if (state.slc == SLC_ST_POISONED && item.down_kind == DOWN_READ_DMT)
+      txn.read_line = state.memory;
     state.slc_maybe = 0;
     if (item.down_kind == DOWN_READ && txn.alloc_if_miss) txn.allocates = 1;
     else state.slc = SLC_ST_INVALID;
@@ -412,7 +474,7 @@ class jun_ref_model;
 
   function bit allocatable(tb_txn txn);
     return txn.req.mem_attr.cacheable && txn.req.mem_attr.allocate && !txn.req.mem_attr.device &&
-        txn.req.tag_op == TAG_OP_INVALID;
+        txn.req.tag_op == TAG_OP_INVALID && !poisoned_set_full(txn.line);
   endfunction
 
   // EXPECTATIONS
@@ -1523,6 +1585,10 @@ class jun_ref_model;
     // With DMT the entry also waits for the SN's CompData notice
     foreach (txn.downs[index])
     if (txn.downs[index].kind == DOWN_READ_DMT && !txn.has(EV_READ_DONE)) return;
+    // The entry owns its data until the write succeeds or the line is parked
+    foreach (txn.downs[index])
+    if (txn.downs[index].kind inside {DOWN_WRITE, DOWN_WRITE_CMO} && !txn.downs[index].settled)
+      return;
     finish(txn);
   endfunction
 
@@ -2068,6 +2134,9 @@ class jun_ref_model;
             flit.txn_id
         ) && !by_sn_txn[flit.txn_id].dead && !by_sn_txn[flit.txn_id].comp_seen)
       fail($sformatf("SN TxnID %0d reused while live", flit.txn_id));
+    if (failed_writes.exists(line) && flit.opcode == (line_full(failed_writes[line].data) ?
+                                                       WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL))
+      return observe_reissue(flit, failed_writes[line]);
     txn = active_on_line(line);
     if (txn == null) txn = resolve_by_line(line);
     item = null;
@@ -2103,7 +2172,6 @@ class jun_ref_model;
     down.kind = item.down_kind;
     down.owner = txn;
     down.data = item.down_line;
-    down.failures = item.prior_failures;
     by_sn_txn[flit.txn_id] = down;
     txn.downs.push_back(down);
     if (flit.do_dwt != item.do_dwt)
@@ -2138,6 +2206,41 @@ class jun_ref_model;
     return 1;
   endfunction
 
+  // The write alone, with Home's return IDs and TagOp Invalid, so the requester gets no
+  // second Persist or TagMatch
+  function bit observe_reissue(req_flit_t flit, tb_down failed);
+    tb_down down;
+    tb_txn  txn;
+    string  what;
+    txn = failed.owner;
+    failed_writes.delete(failed.line);
+    failed.settled = 1;
+    down = new();
+    down.kind = failed.kind == DOWN_VICTIM ? DOWN_VICTIM : DOWN_WRITE;
+    down.sn_txn_id = flit.txn_id;
+    down.opcode = flit.opcode;
+    down.line = failed.line;
+    down.data = failed.data;
+    down.failures = failed.failures;
+    down.owner = txn;
+    by_sn_txn[flit.txn_id] = down;
+    if (txn != null) txn.downs.push_back(down);
+    what = txn == null ? $sformatf("victim line %h", failed.line) : txn.describe();
+    if (flit.do_dwt || flit.tag_op != TAG_OP_INVALID)
+      fail($sformatf("%s: reissued %s DoDWT %0d TagOp %0d", what, flit.opcode.name(), flit.do_dwt,
+                     flit.tag_op));
+    if (flit.return_nid != cfg.hn_node_id || flit.return_txn_id != flit.txn_id)
+      fail($sformatf("%s: reissued %s ReturnNID %0d ReturnTxnID %0d", what, flit.opcode.name(),
+                     flit.return_nid, flit.return_txn_id));
+    if (txn == null ? flit.qos != 0 || !flit.mem_attr.cacheable :
+        flit.addr != txn.req.addr || flit.ns != txn.req.ns)
+      fail($sformatf("%s: reissued %s address %h QoS %0d", what, flit.opcode.name(), flit.addr,
+                     flit.qos));
+    touched.push_back(failed.line);
+    pass_check();
+    return 1;
+  endfunction
+
   function bit observe_victim_write(req_flit_t flit, tb_down down);
     tb_line_state state;
     if (!lines.exists(down.line)) return 0;
@@ -2157,11 +2260,7 @@ class jun_ref_model;
       return 1;
     end
     if (flit.opcode != WRITE_NO_SNP_FULL) return 0;
-    if (failed_victims.exists(down.line)) begin
-      down.data = failed_victims[down.line].data;
-      down.failures = failed_victims[down.line].failures;
-      failed_victims.delete(down.line);
-    end else if (state.slc == SLC_ST_DIRTY) begin
+    if (state.slc == SLC_ST_DIRTY) begin
       down.data = state.slc_data;
       if (state.victim_hit_unsure) begin
         down.has_alt = 1;
@@ -2230,10 +2329,14 @@ class jun_ref_model;
     case (down.kind)
       DOWN_WRITE, DOWN_WRITE_CMO, DOWN_VICTIM: begin
         // A CompDBIDResp counts as the Comp only once both data beats have left
-        if (down.data_due) return;
-        if (txn != null) set_event(txn, EV_WRITE_DOWN_DONE);
+        if (down.data_due || down.failed) return;
         state.memory = merge_line(state.memory, down.data);
         if (line_full(down.data)) state.memory_unknown = 0;
+        down.settled = 1;
+        if (txn != null) begin
+          set_event(txn, EV_WRITE_DOWN_DONE);
+          progress(txn);
+        end
       end
       DOWN_DWT, DOWN_DWT_CMO: begin
         if (down.direct_data_seen) state.memory = merge_line(state.memory, down.data);
@@ -2273,27 +2376,20 @@ class jun_ref_model;
     if (txn != null) txn.sn_err = worse_resp_err(txn.sn_err, mapped(err_type));
     case (down.kind)
       DOWN_WRITE, DOWN_WRITE_CMO, DOWN_VICTIM: begin
+        down.failed = 1;
         down.failures++;
         if (down.failures == 1) begin
-          // Reissued once with a new TxnID
-          tb_expect item;
-          if (txn == null) failed_victims[down.line] = down;
-          if (txn != null) begin
-            // The reissue is the write alone, and no CMO follows it
-            item = expect_down(txn, down.opcode == WRITE_NO_SNP_DEF ? WRITE_NO_SNP_DEF :
-                               line_full(down.data) ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL,
-                               DOWN_WRITE, 0);
-            item.down_line = down.data;
-            item.prior_failures = down.failures;
-            drop_cmo_after_failure(txn, down.kind == DOWN_WRITE);
-          end
+          // Reissued once as the write alone, and no CMO follows it
+          failed_writes[down.line] = down;
+          if (txn != null) drop_cmo_after_failure(txn, down.kind == DOWN_WRITE);
         end else begin
-          tb_line_state state;
-          state = line_state(down.line);
-          state.slc = SLC_ST_POISONED;
-          state.slc_maybe = 0;
+          down.settled = 1;
+          park_failed_line(down.line);
         end
-        if (txn != null) set_event(txn, EV_WRITE_DOWN_DONE);
+        if (txn != null) begin
+          set_event(txn, EV_WRITE_DOWN_DONE);
+          progress(txn);
+        end
       end
       DOWN_READ:
       if (txn != null) begin
@@ -2386,7 +2482,7 @@ class jun_ref_model;
            down.data.valid
            ));
     down.data_due = 0;
-    if (down.comp_seen) apply_sn_comp(down);
+    if (down.comp_seen && !down.failed) apply_sn_comp(down);
     pass_check();
     return 1;
   endfunction
