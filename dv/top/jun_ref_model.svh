@@ -233,8 +233,7 @@ class jun_ref_model;
   tb_down by_sn_txn[int];
   tb_down by_sn_dbid[int];  // writes Home owes data to
   tb_down failed_writes[line_addr_t];  // failed once, reissue not yet seen
-  int dropped_min;  // twice-failed lines that no way could take
-  int dropped_max;
+  bit dropped[line_addr_t];  // twice-failed lines left out of the SLC, 0 where unsure
   tb_victim_snoop victim_snoops[int];  // back-invalidations by snoop ID
   jun_coverage coverage;  // null when not sampled
   tb_txn stream_tail[int];  // last ordered write per source
@@ -417,15 +416,14 @@ class jun_ref_model;
     if (!(slc_valid(state) && !state.slc_maybe) && poisoned >= cfg.slc_ways) begin
       state.slc = SLC_ST_INVALID;
       state.slc_maybe = 0;
-      dropped_min++;
-      dropped_max++;
+      dropped[line] = 1;
       return;
     end
     state.slc = SLC_ST_POISONED;
     state.park_unsure = 0;
     if (!(slc_valid(state) && !state.slc_maybe) && poisoned + unsure + held >= cfg.slc_ways) begin
       state.park_unsure = 1;
-      dropped_max++;
+      dropped[line] = 0;
     end
     state.slc_maybe = state.park_unsure;
     refresh_slc_set(line);
