@@ -477,10 +477,14 @@
       RAM_SLC_DATA, RAM_TAG0, RAM_TAG1: begin
         write_line(rn_a, WRITE_UNIQUE_FULL, addr);
 
-        // The SLC write may follow the completion by some cycles
+        // The SLC write may follow the completion by some cycles. Until the data has
+        // reached Home the model holds no data for the line, and a search for it would
+        // match an empty row of zeros that nothing reads.
         for (int wait_cycles = 0; wait_cycles < 300 && !flipped; wait_cycles++) begin
-          if (target == RAM_SLC_DATA) flipped = ram().flip_slc_data(line, word, bit_count);
-          else flipped = ram().flip_slc_tag(line, target == RAM_TAG1, bit_count);
+          if (env.model.lines.exists(line) && env.model.lines[line].slc == SLC_ST_DIRTY) begin
+            if (target == RAM_SLC_DATA) flipped = ram().flip_slc_data(line, word, bit_count);
+            else flipped = ram().flip_slc_tag(line, target == RAM_TAG1, bit_count);
+          end
           if (!flipped) @(env.vif.cb);
         end
         if (!flipped) return;
