@@ -589,11 +589,9 @@ class jun_ref_model;
 
   function void accept(tb_txn txn);
     tb_line_state state;
+    int position;
     foreach (unresolved[index]) begin
       if (unresolved[index] == txn) begin
-        // Same-line requests that arrived earlier and show no sign of acceptance were retried
-        for (int older = 0; older < index; older++)
-        if (unresolved[older].line == txn.line) unresolved[older].retry_expected = 1;
         unresolved.delete(index);
         break;
       end
@@ -602,8 +600,16 @@ class jun_ref_model;
     accepted_count++;
     by_requester[requester_key(txn.req.src_id, txn.req.txn_id)] = txn;
     live.push_back(txn);
+
+    // Passes go in acceptance order, which is arrival order
     state = line_state(txn.line);
-    state.queue.push_back(txn);
+    position = state.queue.size();
+    foreach (state.queue[index])
+    if (!state.queue[index].passed && state.queue[index].serial > txn.serial) begin
+      position = index;
+      break;
+    end
+    state.queue.insert(position, txn);
     if (txn.info.flow inside {FLOW_IMMEDIATE, FLOW_WRITE_ZERO} &&
         txn.req.order inside {ORDER_REQUEST, ORDER_ENDPOINT}) begin
       if (stream_tail.exists(
@@ -626,15 +632,37 @@ class jun_ref_model;
     state = line_state(line);
     if (state.queue.size() == 0 || state.queue[0].passed) return;
     if (state.in_victim) return;
+    if (earlier_unresolved(state.queue[0])) return;
     do_pass(state.queue[0], state);
   endfunction
 
-  function tb_txn resolve_by_requester(int src, int txn_id);
+  // A request that arrived earlier on the line with neither RetryAck nor any sign of
+  // acceptance yet. A request re-sent with a credit is accepted at once, but it takes
+  // its pass after such a request if the slice accepted that one.
+  function bit earlier_unresolved(tb_txn txn);
+    foreach (unresolved[index])
+    if (unresolved[index].line == txn.line && unresolved[index].serial < txn.serial &&
+        !unresolved[index].retry_expected)
+      return 1;
+    return 0;
+  endfunction
+
+  // A message that only a passed request can get. Same-line requests that arrived
+  // earlier and show no sign of acceptance were retried.
+  function tb_txn resolve_by_requester(int src, int txn_id, bit pass_evidence = 1);
     int key;
+    tb_txn txn;
     key = requester_key(src, txn_id);
     if (!by_requester.exists(key)) return null;
-    if (!by_requester[key].accepted && !by_requester[key].retry_expected) accept(by_requester[key]);
-    return by_requester[key];
+    txn = by_requester[key];
+    if (!txn.accepted && !txn.retry_expected) accept(txn);
+    if (pass_evidence && txn.accepted && !txn.passed) begin
+      foreach (unresolved[index])
+      if (unresolved[index].line == txn.line && unresolved[index].serial < txn.serial)
+        unresolved[index].retry_expected = 1;
+      try_pass(txn.line);
+    end
+    return txn;
   endfunction
 
   // Line evidence (snoop, SN request) for a line with no transaction at its pass
@@ -1705,7 +1733,8 @@ class jun_ref_model;
     if (flit.src_id != cfg.hn_node_id) fail($sformatf("TXRSP SrcID %0d", flit.src_id));
     if (flit.opcode == PCRD_GRANT) return observe_grant(flit);
     if (flit.opcode == RETRY_ACK) return observe_retry(flit);
-    txn = resolve_by_requester(flit.tgt_id, flit.txn_id);
+    txn = resolve_by_requester(flit.tgt_id, flit.txn_id,
+                               !(flit.opcode inside {DBID_RESP_ORD, READ_RECEIPT}));
     if (txn == null) begin
       fail($sformatf(
            "TXRSP %s to RN%0d txn %0d matches no request",
@@ -2571,6 +2600,7 @@ class jun_ref_model;
       break;
     end
     by_requester.delete(key);
+    try_pass(txn.line);
     retry_queue_rn.push_back(flit.tgt_id);
     retry_queue_class.push_back(flit.pcrd_type);
     grants_since.push_back(0);
