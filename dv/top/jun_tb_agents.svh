@@ -1092,8 +1092,11 @@ class jun_sn_model;
       note_fault(resp_err == RESP_ERR_NDERR ? ERR_SN_NDERR : ERR_SN_DERR, request, 0);
     if (parity_fault) note_fault(ERR_PARITY, request, 1);
     // A write Home answered for with CompDBIDResp is ordered ahead of a later CMO
-    if (request.opcode inside {CLEAN_SHARED_PERSIST, CLEAN_SHARED_PERSIST_SEP})
+    if (request.opcode inside {CLEAN_SHARED_PERSIST, CLEAN_SHARED_PERSIST_SEP}) begin
       while (home_write_open(line)) @(vif.cb);
+      // A reset empties waiting_data and ends the wait, and must also drop the request
+      if (mesh.epoch != start) return;
+    end
     case (request.opcode)
       READ_NO_SNP: send_read_data(request, resp_err, parity_fault);
       CLEAN_SHARED, CLEAN_INVALID, CLEAN_INVALID_POPA:
