@@ -56,12 +56,13 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
   silent_sn_after_dbid random_carried reset_first_cycle reset_carried_traffic \
   evict_snoop_race read_unique_copy_back dmt_late_comp_ack back_invalidation_evict_queue \
   copy_back_snoop_race shared_line_flows flow_copy_back persist_cancel_dirty_owner \
-  persist_cancel_dirty_slc
-TOP_KNOWN_FAIL ?= flow_write_zero flow_cmo poison_snoop_data dwt_persist_poison \
-  victim_write_fail mode_sweep random random_small reset_mid_traffic recovery \
-  dbuf_bit_flip slc_bit_flip scrub_single_bit scrub_double_bit silent_sn_dwt \
-  silent_sn_dmt late_dbid_dead_slot rn_timeout resperr_map poison_policy own_write_fail \
-  sf_double_bit ram_flip_sweep flow_writes excl_clean_unique excl_make_read_unique \
+  persist_cancel_dirty_slc flow_cmo mode_sweep silent_sn_dwt silent_sn_dmt late_dbid_dead_slot \
+  resperr_map ram_flip_sweep flow_writes
+TOP_KNOWN_FAIL ?= flow_write_zero poison_snoop_data dwt_persist_poison \
+  victim_write_fail random random_small reset_mid_traffic recovery \
+  dbuf_bit_flip slc_bit_flip scrub_single_bit scrub_double_bit \
+  rn_timeout poison_policy own_write_fail \
+  sf_double_bit excl_clean_unique excl_make_read_unique \
   excl_write_no_snp excl_monitor_full excl_local_load_store excl_race shared_line_cmo \
   copy_back_cmo_race lost_write_after_comp persist_copy_back_lost_line \
   observed_cmo_cancel
