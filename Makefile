@@ -61,9 +61,9 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
   poison_policy sf_double_bit flow_writes excl_clean_unique excl_make_read_unique \
   excl_write_no_snp excl_monitor_full excl_local_load_store excl_race shared_line_cmo \
   copy_back_cmo_race persist_copy_back_lost_line observed_cmo_cancel sf_victim_slc_meet \
-  flow_write_zero late_dbid_dead_slot ram_flip_sweep
+  flow_write_zero late_dbid_dead_slot ram_flip_sweep reset_mid_traffic
 TOP_KNOWN_FAIL ?= victim_write_fail random random_small \
-  reset_mid_traffic recovery own_write_fail \
+  recovery own_write_fail \
   lost_write_after_comp back_invalidation_evict_queue
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
@@ -77,7 +77,7 @@ KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(firstword $(SEEDS)))
 TOP_CONFIGS ?= rn2_t8_sf64 rn16_t8_sf64 rn2_t64_sf4096
 TOP_CONFIG_TESTS ?= write_unique_full_miss flow_reads flow_writes retry_storm random_carried \
   reset_first_cycle
-TOP_CONFIG_KNOWN_FAIL ?= rn16_t8_sf64/reset_first_cycle rn16_t8_sf64/random_carried
+TOP_CONFIG_KNOWN_FAIL ?=
 config_field = $(patsubst $(2)%,%,$(filter $(2)%,$(subst _, ,$(1))))
 config_defines = +define+JUN_TB_RN_COUNT=$(call config_field,$(1),rn) \
   +define+JUN_TB_TRACKER_DEPTH=$(call config_field,$(1),t) +define+JUN_TB_SF_SETS=$(call config_field,$(1),sf)
