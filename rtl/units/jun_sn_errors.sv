@@ -43,18 +43,6 @@ module jun_sn_errors
     output err_report_t [Reports-1:0] error_report
 );
 
-  function automatic err_report_t protocol_report(
-      input logic [LINE_ADDR_W-1:0] line, input logic [NODE_ID_W-1:0] source,
-      input logic [TXN_ID_W-1:0] txn_id, input proto_reason_e reason, input rx_channel_e channel);
-    err_report_t report;
-    report.err_type = ERR_PROTOCOL;
-    report.severity = SEV_INFO;
-    report.addr     = {line, LINE_OFFSET_W'(0)};
-    report.source   = source;
-    report.syndrome = {channel, reason, txn_id};
-    return report;
-  endfunction
-
   // REASONS
   logic          rsp_error;
   proto_reason_e rsp_reason;

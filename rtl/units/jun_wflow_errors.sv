@@ -71,18 +71,6 @@ module jun_wflow_errors
     return index;
   endfunction
 
-  function automatic err_report_t protocol_error(
-      input rx_channel_e channel, input proto_reason_e reason, input logic [TXN_ID_W-1:0] txn_id,
-      input logic [NODE_ID_W-1:0] source, input logic [LINE_ADDR_W-1:0] line);
-    err_report_t report;
-    report.err_type = ERR_PROTOCOL;
-    report.severity = SEV_INFO;
-    report.addr     = {line, LINE_OFFSET_W'(0)};
-    report.source   = source;
-    report.syndrome = {channel, reason, txn_id};
-    return report;
-  endfunction
-
   // SN EVENTS NO ENTRY EXPECTS
   logic sn_event_entry;
   logic sn_event_expected;
@@ -126,49 +114,49 @@ module jun_wflow_errors
 
   always_comb begin
     error_d[SlotRxrsp] = rxrsp_valid && !ack_ok;
-    report_d[SlotRxrsp] = protocol_error(
-      CHAN_RXRSP,
-      (ack_is_direct || int'(rxrsp_txn_id) < Depth) ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID,
-      rxrsp_txn_id,
+    report_d[SlotRxrsp] = protocol_report(
+      ack_is_direct ? '0 : entry_info[ack_entry].addr[ADDR_W-1:LINE_OFFSET_W],
       rxrsp_src_id,
-      ack_is_direct ? '0 : entry_info[ack_entry].addr[ADDR_W-1:LINE_OFFSET_W]
+      rxrsp_txn_id,
+      (ack_is_direct || int'(rxrsp_txn_id) < Depth) ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID,
+      CHAN_RXRSP
     );
 
     error_d[SlotRxdat] = rxdat_valid && !rxdat_ok;
-    report_d[SlotRxdat] = protocol_error(
-      CHAN_RXDAT,
-      rxdat_in_range ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID,
-      rxdat_txn_id,
+    report_d[SlotRxdat] = protocol_report(
+      rxdat_in_range ? entry_info[rxdat_entry].addr[ADDR_W-1:LINE_OFFSET_W] : '0,
       rxdat_src_id,
-      rxdat_in_range ? entry_info[rxdat_entry].addr[ADDR_W-1:LINE_OFFSET_W] : '0
+      rxdat_txn_id,
+      rxdat_in_range ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID,
+      CHAN_RXDAT
     );
 
     error_d[SlotSn] = sn_misfit;
-    report_d[SlotSn] = protocol_error(
-      CHAN_SN_RXRSP,
-      PROTO_UNEXPECTED,
-      TXN_ID_W'(sn_event_owner),
+    report_d[SlotSn] = protocol_report(
+      entry_info[sn_event_owner[ENTRY_W-1:0]].addr[ADDR_W-1:LINE_OFFSET_W],
       SnNodeId,
-      entry_info[sn_event_owner[ENTRY_W-1:0]].addr[ADDR_W-1:LINE_OFFSET_W]
+      TXN_ID_W'(sn_event_owner),
+      PROTO_UNEXPECTED,
+      CHAN_SN_RXRSP
     );
 
     error_d[SlotPass] = result_valid && result.kind == PASS_REQUEST
         && (result.unsupported || result.field_error);
-    report_d[SlotPass] = protocol_error(
-      CHAN_RXREQ,
-      result.unsupported ? PROTO_ILLEGAL_OPCODE : PROTO_BAD_FIELD,
-      entry_info[result.owner[ENTRY_W-1:0]].txn_id,
+    report_d[SlotPass] = protocol_report(
+      result.line_addr,
       entry_info[result.owner[ENTRY_W-1:0]].src_id,
-      result.line_addr
+      entry_info[result.owner[ENTRY_W-1:0]].txn_id,
+      result.unsupported ? PROTO_ILLEGAL_OPCODE : PROTO_BAD_FIELD,
+      CHAN_RXREQ
     );
 
     error_d[SlotData] = fault_any;
-    report_d[SlotData] = protocol_error(
-      CHAN_RXDAT,
-      fault_reason,
-      TXN_ID_W'(fault_entry),
+    report_d[SlotData] = protocol_report(
+      entry_info[fault_entry].addr[ADDR_W-1:LINE_OFFSET_W],
       entry_info[fault_entry].src_id,
-      entry_info[fault_entry].addr[ADDR_W-1:LINE_OFFSET_W]
+      TXN_ID_W'(fault_entry),
+      fault_reason,
+      CHAN_RXDAT
     );
   end
 
