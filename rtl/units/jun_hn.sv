@@ -279,6 +279,9 @@ module jun_hn
   logic victim_read_putback;
   logic putback_store_done_valid;
   logic [DBUF_LINE_W-1:0] putback_store_done_buffer_line;
+  logic owner_putback_storing;
+  logic owner_putback_write_done;
+  logic owner_putback_done;
 
   logic tag_error_valid;
   // The tag unit reports one type only.
@@ -305,6 +308,8 @@ module jun_hn
   logic [SLC_WAY_W-1:0] flow_slc_req_way;
   logic [DBUF_LINE_W-1:0] flow_slc_req_line;
   logic [SlcDoneSlots-1:0] slc_done_valid;
+  logic [SlcDoneSlots-1:0] flow_slc_done_valid;
+  logic [SlcDoneSlots-1:0] owner_store_done;
   logic [SlcDoneSlots-1:0][DBUF_LINE_W-1:0] slc_done_line;
   logic [SlcDoneSlots-1:0] slc_done_write;
   logic [SlcDoneSlots-1:0] slc_done_uncorrectable;
@@ -689,7 +694,13 @@ module jun_hn
       .putback_grant_index       (putback_grant_index),
       .data_read_putback         (victim_read_putback),
       .data_putback_done_valid   (putback_store_done_valid),
-      .data_putback_done_buffer_line(putback_store_done_buffer_line)
+      .data_putback_done_buffer_line(putback_store_done_buffer_line),
+      .owner_putback_valid       (sn_put_back_valid),
+      .owner_putback_buffer_line (sn_put_back_owner),
+      .owner_putback_line        (sn_put_back_line),
+      .owner_putback_storing     (owner_putback_storing),
+      .owner_putback_write_done  (owner_putback_write_done),
+      .owner_putback_done        (owner_putback_done)
   );
 
   // P3 DECISION
@@ -846,7 +857,7 @@ module jun_hn
       .slc_req_set            (flow_slc_req_set),
       .slc_req_way            (flow_slc_req_way),
       .slc_req_line           (flow_slc_req_line),
-      .slc_done_valid         (slc_done_valid),
+      .slc_done_valid         (flow_slc_done_valid),
       .slc_done_line          (slc_done_line),
       .slc_done_uncorrectable (slc_done_uncorrectable),
       .victim_release_valid   (victim_release_valid),
@@ -896,6 +907,18 @@ module jun_hn
   assign victim_read_ready  = slc_req_ready && select_victim;
   assign flow_slc_req_ready = slc_req_ready && !select_victim;
 
+  // The cache write of a put-back for a tracker or victim-buffer line is answered to the
+  // eviction queue, not to the flows, whose own writes of that buffer line are all done.
+  always_comb begin
+    for (int slot = 0; slot < SlcDoneSlots; slot++) begin
+      owner_store_done[slot] = owner_putback_storing && slc_done_valid[slot]
+          && slc_done_write[slot] && slc_done_line[slot] == sn_put_back_owner;
+    end
+  end
+
+  assign owner_putback_write_done = (owner_store_done != '0);
+  assign flow_slc_done_valid      = slc_done_valid & ~owner_store_done;
+
   always_comb begin
     victim_read_done_valid         = 1'b0;
     victim_read_done_buffer_line   = '0;
@@ -916,16 +939,21 @@ module jun_hn
   end
 
   // Eviction lines are written into the cache only by a put-back, whose words are all stored
-  // poisoned. The buffer answers a fetch two cycles after it is taken.
-  logic [1:0] putback_fetch_q;
-  dbuf_beat_t slc_store_data;
+  // poisoned, as are those of a tracker or victim-buffer line put back. The buffer answers a
+  // fetch two cycles after it is taken.
+  logic             putback_fetch;
+  logic       [1:0] putback_fetch_q;
+  dbuf_beat_t       slc_store_data;
+
+  assign putback_fetch = slc_store_req_valid && slc_store_req_ready
+      && (slc_store_req_line >= DBUF_LINE_W'(DBUF_EVICT_BASE)
+          || (owner_putback_storing && slc_store_req_line == sn_put_back_owner));
 
   always_ff @(posedge clk or negedge sync_rst_n) begin
     if (!sync_rst_n) begin
       putback_fetch_q <= '0;
     end else begin
-      putback_fetch_q <= {putback_fetch_q[0], slc_store_req_valid && slc_store_req_ready
-          && slc_store_req_line >= DBUF_LINE_W'(DBUF_EVICT_BASE)};
+      putback_fetch_q <= {putback_fetch_q[0], putback_fetch};
     end
   end
 
@@ -1186,7 +1214,7 @@ module jun_hn
       .put_back_valid        (sn_put_back_valid),
       .put_back_owner        (sn_put_back_owner),
       .put_back_line         (sn_put_back_line),
-      .put_back_done         (1'b0),
+      .put_back_done         (owner_putback_done),
       .wait_start            (sn_wait_start),
       .wait_stop             (sn_wait_stop),
       .wait_abort            (sn_wait_abort),

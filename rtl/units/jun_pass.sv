@@ -93,6 +93,7 @@ module jun_pass
     TAG_HIT_DIRTY,
     TAG_HIT_INVALID,
     TAG_HIT_CLEAN,
+    TAG_HIT_POISON,
     TAG_ALLOCATE      // victim way, state from alloc_state
   } tag_action_e;
 
@@ -399,7 +400,7 @@ module jun_pass
       end
     end
     if (kind == PASS_PUTBACK) begin
-      want_alloc  = 1'b1;
+      want_alloc  = !slc_hit;
       alloc_state = SLC_POISONED;
     end
   end
@@ -701,11 +702,14 @@ module jun_pass
         end
       end
 
-      // A twice-failed eviction line takes a way as poisoned, and the eviction queue writes it
+      // A twice-failed line takes the way holding it, or else a new one, as poisoned
       PASS_PUTBACK: begin
         flow.expect_ack = 1'b0;
         tag_action      = TAG_KEEP;
-        if (allocate) begin
+        if (slc_hit) begin
+          flow.place = PLACE_SLC;
+          tag_action = TAG_HIT_POISON;
+        end else if (allocate) begin
           flow.place     = PLACE_SLC;
           flow.allocated = 1'b1;
           tag_action     = TAG_ALLOCATE;
@@ -760,7 +764,7 @@ module jun_pass
   logic tag_write;
 
   assign tag_write = tag_action inside {TAG_HIT_DIRTY, TAG_HIT_INVALID, TAG_HIT_CLEAN,
-                                        TAG_ALLOCATE};
+                                        TAG_HIT_POISON, TAG_ALLOCATE};
 
   assign sf_cmd_write = p3_live && !replay && sf_write;
   assign sf_cmd_touch = p3_live && !replay && sf_write && sf_new.valid;
@@ -784,6 +788,7 @@ module jun_pass
       TAG_HIT_DIRTY:   tag_cmd_state = SLC_DIRTY;
       TAG_HIT_INVALID: tag_cmd_state = SLC_INVALID;
       TAG_HIT_CLEAN:   tag_cmd_state = SLC_CLEAN;
+      TAG_HIT_POISON:  tag_cmd_state = SLC_POISONED;
       TAG_ALLOCATE:    tag_cmd_state = alloc_state;
       default:         tag_cmd_state = tag_lookup.hit_state;
     endcase

@@ -79,7 +79,15 @@ module jun_slc_tag
     input logic [EvictIndexWidth-1:0] putback_grant_index,
     output logic data_read_putback,  // writes the line into the cache
     input logic data_putback_done_valid,
-    input logic [DBUF_LINE_W-1:0] data_putback_done_buffer_line
+    input logic [DBUF_LINE_W-1:0] data_putback_done_buffer_line,
+
+    // Return of a twice-failed tracker or SF victim-buffer line as poisoned
+    input  logic                   owner_putback_valid,
+    input  logic [DBUF_LINE_W-1:0] owner_putback_buffer_line,
+    input  logic [LINE_ADDR_W-1:0] owner_putback_line,
+    output logic                   owner_putback_storing,
+    input  logic                   owner_putback_write_done,
+    output logic                   owner_putback_done
 );
 
   localparam int unsigned Copies = 2;
@@ -469,6 +477,7 @@ module jun_slc_tag
   // PUT-BACK OUTCOME
   // A put-back pass that writes no tag replays, unless every way it could take is poisoned,
   // in which case the line is dropped.
+  logic [EvictDepth-1:0] evict_owner;
   logic putback_done;
   logic putback_dropped;
 
@@ -522,7 +531,14 @@ module jun_slc_tag
       .putback_done_way              (cmd_way),
       .read_putback                  (data_read_putback),
       .putback_write_done_valid      (data_putback_done_valid),
-      .putback_write_done_buffer_line(data_putback_done_buffer_line)
+      .putback_write_done_buffer_line(data_putback_done_buffer_line),
+      .owner_valid                   (owner_putback_valid),
+      .owner_buffer_line             (owner_putback_buffer_line),
+      .owner_line                    (owner_putback_line),
+      .entry_owner                   (evict_owner),
+      .owner_storing                 (owner_putback_storing),
+      .owner_write_done              (owner_putback_write_done),
+      .owner_done                    (owner_putback_done)
   );
 
   // ASSERTIONS
@@ -592,9 +608,10 @@ module jun_slc_tag
                    && lookup_q.victim_state == SLC_DIRTY && write_command
                    && cmd_way == lookup_q.victim_way)
   else $error("jun_slc_tag: eviction push without a write over dirty way %0d", lookup_q.victim_way);
-  // The eviction queue entry blocks its line, so the line cannot be back in the cache
+  // The eviction queue entry blocks its line, so the line cannot be back in the cache. An
+  // owner's line can be, and is then poisoned in its way.
   a_putback_misses :
-  assert property (putback_done |-> !lookup_q.hit)
+  assert property (putback_done && !evict_owner[p3_evict_index_q] |-> !lookup_q.hit)
   else $error("jun_slc_tag: put-back of line %h found it cached", lookup_q.victim_line_addr);
 
   // verilator lint_on SYNCASYNCNET

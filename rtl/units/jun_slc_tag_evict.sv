@@ -63,7 +63,16 @@ module jun_slc_tag_evict
     input logic [SLC_WAY_W-1:0] putback_done_way,
     output logic read_putback,  // the data request writes the cache
     input logic putback_write_done_valid,
-    input logic [DBUF_LINE_W-1:0] putback_write_done_buffer_line
+    input logic [DBUF_LINE_W-1:0] putback_write_done_buffer_line,
+
+    // Put-back of a tracker or SF victim-buffer line, one at a time
+    input  logic                   owner_valid,
+    input  logic [DBUF_LINE_W-1:0] owner_buffer_line,
+    input  logic [LINE_ADDR_W-1:0] owner_line,
+    output logic [      Depth-1:0] entry_owner,        // entry puts back an owner's line
+    output logic                   owner_storing,      // its cache write taken, not yet done
+    input  logic                   owner_write_done,
+    output logic                   owner_done
 );
 
   typedef enum logic [3:0] {
@@ -78,15 +87,29 @@ module jun_slc_tag_evict
     EVICT_PUTBACK_WAIT  = 4'd8
   } evict_state_e;
 
-  evict_state_e [Depth-1:0]                state_q;
-  logic         [Depth-1:0][SLC_SET_W-1:0] set_q;
-  logic         [Depth-1:0][SLC_WAY_W-1:0] way_q;
-  logic         [Depth-1:0]                reissued_q;
-  logic         [Depth-1:0]                free_q;
+  evict_state_e [      Depth-1:0]                state_q;
+  logic         [      Depth-1:0][SLC_SET_W-1:0] set_q;
+  logic         [      Depth-1:0][SLC_WAY_W-1:0] way_q;
+  logic         [      Depth-1:0]                reissued_q;
+  logic         [      Depth-1:0]                free_q;
+  logic         [      Depth-1:0]                owner_q;
+  logic                                          owner_taken_q;
+  logic                                          owner_done_q;
 
   // ALLOCATION AND LINE COMPARE
-  logic         [Depth-1:0]                free_entries;
-  logic         [Depth-1:0]                push_onehot;
+  // An owner's put-back takes a free entry in a cycle with no victim push. A pass checks for a
+  // free entry before it pushes, so the victim cannot be refused.
+  logic         [      Depth-1:0]                free_entries;
+  logic         [      Depth-1:0]                push_onehot;
+  logic                                          owner_push;
+  logic                                          queue_push;
+  logic         [LINE_ADDR_W-1:0]                queue_push_line;
+  logic         [  SLC_SET_W-1:0]                owner_set;
+
+  assign owner_push = owner_valid && !owner_taken_q && !owner_done_q && !push_valid && !full;
+  assign queue_push = push_valid || owner_push;
+  assign queue_push_line = push_valid ? push_line : owner_line;
+  assign owner_set = owner_line[SLC_SET_W-1:0] & SLC_SET_W'(CFG.slc_sets - 1);
 
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
@@ -103,8 +126,8 @@ module jun_slc_tag_evict
       .rst_n             (rst_n),
       .entry_free        (free_entries),
       .entry_valid       (entry_valid),
-      .push_valid        (push_valid),
-      .push_line         (push_line),
+      .push_valid        (queue_push),
+      .push_line         (queue_push_line),
       .push_onehot       (push_onehot),
       .count             (count),
       .full              (full),
@@ -150,10 +173,11 @@ module jun_slc_tag_evict
       .take      (read_take)
   );
 
-  assign read_set         = set_q[read_index];
-  assign read_way         = way_q[read_index];
-  assign read_buffer_line = DBUF_LINE_W'(DBUF_EVICT_BASE) + DBUF_LINE_W'(read_index);
-  assign read_putback     = (state_q[read_index] == EVICT_PUTBACK_STORE);
+  assign read_set = set_q[read_index];
+  assign read_way = way_q[read_index];
+  assign read_buffer_line = owner_q[read_index] ? owner_buffer_line
+      : DBUF_LINE_W'(DBUF_EVICT_BASE) + DBUF_LINE_W'(read_index);
+  assign read_putback = (state_q[read_index] == EVICT_PUTBACK_STORE);
 
   // WRITE ISSUE
   logic [        Depth-1:0] write_candidates;
@@ -201,16 +225,19 @@ module jun_slc_tag_evict
       way_q      <= '0;
       reissued_q <= '0;
       free_q     <= '0;
+      owner_q    <= '0;
     end else begin
       free_q <= '0;
       for (int k = 0; k < Depth; k++) begin
         unique case (state_q[k])
           EVICT_FREE: begin
+            owner_q[k] <= 1'b0;
             if (push_onehot[k]) begin
-              state_q[k]    <= EVICT_READ;
-              set_q[k]      <= push_set;
+              state_q[k]    <= owner_push ? EVICT_PUTBACK : EVICT_READ;
+              set_q[k]      <= owner_push ? owner_set : push_set;
               way_q[k]      <= push_way;
               reissued_q[k] <= 1'b0;
+              owner_q[k]    <= owner_push;
             end
           end
           EVICT_READ: begin
@@ -270,7 +297,8 @@ module jun_slc_tag_evict
           end
           // The buffer line is read by the cache write, so the entry is kept until it is done
           EVICT_PUTBACK_WAIT: begin
-            if (putback_write_done_valid && store_offset == DBUF_LINE_W'(k)) begin
+            if (owner_q[k] ? owner_write_done
+                : putback_write_done_valid && store_offset == DBUF_LINE_W'(k)) begin
               state_q[k] <= EVICT_FREE;
               free_q[k]  <= 1'b1;
             end
@@ -278,6 +306,33 @@ module jun_slc_tag_evict
           default: state_q[k] <= EVICT_FREE;
         endcase
       end
+    end
+  end
+
+  // OWNER ANSWER
+  // The owner is answered the cycle after its entry leaves and drops its request a cycle
+  // later, so no new put-back is taken in between.
+  logic owner_leaves;
+
+  assign owner_leaves = |(free_q & owner_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_taken_q <= 1'b0;
+      owner_done_q  <= 1'b0;
+    end else begin
+      owner_done_q <= owner_leaves;
+      if (owner_push) owner_taken_q <= 1'b1;
+      else if (owner_leaves) owner_taken_q <= 1'b0;
+    end
+  end
+
+  assign owner_done = owner_done_q;
+
+  always_comb begin
+    owner_storing = 1'b0;
+    for (int k = 0; k < Depth; k++) begin
+      if (owner_q[k] && state_q[k] == EVICT_PUTBACK_WAIT) owner_storing = 1'b1;
     end
   end
 
@@ -289,9 +344,10 @@ module jun_slc_tag_evict
     end
   end
 
-  assign entry_set = set_q;
-  assign entry_way = way_q;
-  assign free      = free_q;
+  assign entry_owner = owner_q;
+  assign entry_set   = set_q;
+  assign entry_way   = way_q;
+  assign free        = free_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -340,6 +396,18 @@ module jun_slc_tag_evict
         "jun_slc_tag_evict: cache write completion for line %0d not awaited",
         putback_write_done_buffer_line
     );
+
+  a_owner_write_done_expected :
+  assert property (owner_write_done |-> owner_storing)
+  else $error("jun_slc_tag_evict: owner cache write completion not awaited");
+
+  a_owner_held :
+  assert property (owner_taken_q |-> owner_valid && $stable(owner_buffer_line))
+  else $error("jun_slc_tag_evict: owner put-back request dropped while served");
+
+  a_one_owner :
+  assert property ($onehot0(owner_q))
+  else $error("jun_slc_tag_evict: entries %b put back owners' lines", owner_q);
 
   a_line_in_set :
   assert property (push_valid |-> push_line[$clog2(
