@@ -335,7 +335,7 @@ jun_pocq and the pipeline
    * - ``putback_request``
      - slc_tag to pocq
      - per queue entry
-     - Level, while a twice-failed eviction line waits for its put-back pass.
+     - Level, while a twice-failed line in the queue waits for its put-back pass.
    * - ``putback_grant_valid``, ``_index``
      - pocq to slc_tag
      - queue index
@@ -380,11 +380,12 @@ jun_sf, jun_slc_tag and jun_pass
 A replayed pass sends no write command. An array that found an error still
 rewrites the corrected row in P3.
 
-A put-back pass allocates a way in the ``SLC_POISONED`` state among the ways
-that are neither held nor poisoned, and a dirty victim goes to the eviction queue.
-It replays while every way is held or the eviction queue is full. When no way can
-take the line it is dropped, and the eviction entry is freed. A put-back pass sends
-no result to ``jun_wflow``.
+A put-back pass writes the line in the ``SLC_POISONED`` state into the way that
+hits it, if any. Otherwise it allocates a way among the ways that are neither held
+nor poisoned, and a dirty victim goes to the eviction queue. It replays while every
+way is held or the eviction queue is full. When no way can take the line it is
+dropped, and the eviction entry is freed. A put-back pass sends no result to
+``jun_wflow``.
 
 jun_pass, jun_pocq and jun_wflow
 --------------------------------
@@ -614,11 +615,15 @@ jun_wflow and jun_sn
      - owner
      - Slot report of the first failure of a write of Home's data. No unit
        reads it.
-   * - ``put_back_valid``, ``_owner``, ``_line``, ``put_back_done``
-     - sn
+   * - ``put_back_valid``, ``_owner``, ``_line``
+     - sn to slc_tag
      - owner, line
-     - Level request after the second failure. No unit reads it, and
-       ``put_back_done`` is tied low.
+     - Level request after the second failure, held until ``put_back_done``.
+   * - ``put_back_done``
+     - slc_tag to sn
+     - pulse
+     - The cycle after the line's eviction-queue entry leaves, written or
+       dropped.
    * - ``victim_release_valid``, ``_index``
      - wflow to sf
      - buffer index
@@ -741,6 +746,15 @@ put-back pass from ``jun_pocq``. After the pass has allocated a way the entry
 writes its line into ``jun_slc_data`` (``data_read_putback``), and the top forces
 the poison bit of every word the data array fetches for lines 72 to 79. The entry
 blocks its line until the write completes (``data_putback_done_*``).
+
+A tracker or victim-buffer line that ``jun_sn`` parks (``put_back_valid``) takes a
+free eviction-queue entry in a cycle with no victim push, straight in the put-back
+state, and then follows the same path. Its cache write reads the owner's buffer
+line, whose fetched words the top also forces poisoned, and its completion goes to
+the entry (``owner_putback_write_done``) instead of ``jun_wflow``. The entry's way is
+held in ``jun_pocq_held`` until the entry leaves, and ``jun_sn`` then gets
+``put_back_done`` and releases the slot and the owner. One such line is served at a
+time.
 
 jun_sn, jun_ras and jun_regs
 ----------------------------
@@ -988,11 +1002,8 @@ Differences from the specification
 
 The following departures were found by reading the built units and the top.
 
-* A write of Home's own data (from a tracker entry or an SF victim-buffer entry)
-  that fails twice parks its ``jun_sn`` slot and raises ``put_back_valid``, but no
-  unit answers it (``put_back_done`` is tied low). The line is not written into the
-  SLC, the slot is never freed and the entry that owns the data is never released.
-  Only eviction-queue lines are put back.
+* A put-back line that no way can take is dropped without an error record of
+  severity uncontained.
 * The first failure of such a write is reported on ``retry_*``, which no unit reads.
   A failure that brought a Comp reaches ``jun_wflow`` as an SN event with its
   RespErr, but a first attempt whose wait was aborted does not, because an aborted
