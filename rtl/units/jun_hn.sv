@@ -963,9 +963,14 @@ module jun_hn
     end
   end
 
+  // A parked line of a partial write holds only its own bytes. Every word goes in poisoned, so
+  // the bytes it lacks are never read as data and the line counts as whole.
   always_comb begin
     slc_store_data = slc_store_rsp;
-    if (putback_fetch_q[1]) slc_store_data.poison = '1;
+    if (putback_fetch_q[1]) begin
+      slc_store_data.poison      = '1;
+      slc_store_data.byte_enable = '1;
+    end
   end
 
   jun_slc_data #(
