@@ -20,10 +20,14 @@ def rows():
 
 def apply(row, tree):
     path = tree / row["file"]
-    lines = path.read_text().split("\n")
+    lines = path.read_text().split("\n") if path.exists() else []
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+        # A moved line is found by its text, when exactly one line holds it
+        moved = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(moved) != 1:
+            return "line gone"
+        index = moved[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     path.write_text("\n".join(lines))
