@@ -85,10 +85,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
     parser.add_argument("--count", type=int, required=True)
-    parser.add_argument("--test", required=True, help="test that must kill these faults")
+    parser.add_argument("--test", required=True, help="test that must kill them, top:NAME for a top-level test")
     args = parser.parse_args()
 
-    files = sorted((ROOT / "rtl/units").glob(f"jun_{args.unit}*.sv"))
+    units = ROOT / "rtl/units"
+    files = sorted([*units.glob(f"jun_{args.unit}.sv"), *units.glob(f"jun_{args.unit}_*.sv")])
     if not files:
         sys.exit(f"no RTL for unit {args.unit}")
     pool = []

@@ -52,6 +52,8 @@ def run_one(row, work, seeds):
                             cwd=tree, capture_output=True, text=True)
     if linted.returncode != 0:
         return "does not build"
+    if row["test"].startswith("top:"):
+        return run_top(tree, row["test"][4:], seeds)
     built = make(tree, f"build/sim-build/{row['test']}.result")
     if built.returncode != 0 or not (tree / f"build/sim-build/{row['test']}.result").read_text().startswith("PASS"):
         return "does not build"
@@ -66,6 +68,26 @@ def run_one(row, work, seeds):
     if all("timed out" in line for line in failures):
         return "timed out"
     return "killed"
+
+
+# A top-level run that never printed the testbench's opening line did not build.
+# The first failing seed kills, the cycle watchdog included.
+def run_top(tree, name, seeds):
+    outcome = "survived"
+    for seed in seeds.split():
+        stem = tree / f"build/top/{name}/seed{seed}"
+        tested = make(tree, f"{stem.relative_to(tree)}.result")
+        result = stem.with_suffix(".result")
+        if result.exists() and result.read_text().startswith("PASS"):
+            continue
+        if "timed out" in tested.stdout:
+            outcome = "timed out"
+            continue
+        log = stem.with_suffix(".log")
+        if not log.exists() or not re.search(rf"^test {name}, seed", log.read_text(), re.MULTILINE):
+            return "does not build"
+        return "killed"
+    return outcome
 
 
 def main():
