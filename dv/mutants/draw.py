@@ -106,9 +106,11 @@ def main():
     taken = {tuple(row.split("\t")[2:4]) for row in existing}
     pool = [entry for entry in pool if tuple(entry.split(":")[:2]) not in taken]
 
-    # Half control, half data, each half drawn with shuf
+    # Each kind drawn with shuf, control taking what keeps the table at half
+    kinds = [row.split("\t")[4] for row in existing]
+    control = min(max((len(existing) + args.count) // 2 - kinds.count("control"), 0), args.count)
     rows = []
-    for kind, wanted in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
+    for kind, wanted in (("control", control), ("data", args.count - control)):
         subset = "\n".join(entry for entry in pool if entry.endswith(kind))
         drawn = subprocess.run(["shuf", "-n", str(wanted)], input=subset, text=True,
                                capture_output=True, check=True).stdout.split()
