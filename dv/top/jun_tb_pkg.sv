@@ -9,7 +9,9 @@ package jun_tb_pkg;
   `include "jun_tb_agents.svh"
   `include "jun_scoreboard.svh"
   typedef class jun_reach_tests;
+  typedef class jun_register_tests;
   `include "jun_tb_tests.svh"
   `include "jun_tb_tests_reach.svh"
   `include "jun_tb_tests_coherence.svh"
+  `include "jun_tb_tests_mutants.svh"
 endpackage

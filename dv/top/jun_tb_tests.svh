@@ -396,12 +396,14 @@ class jun_tests;
   bit carried_only;  // random traffic without CMOs, Write Zero or mode changes
 
   jun_coherence_tests coherence;
+  jun_register_tests registers;
 
   function new(jun_env env);
     this.env = env;
     cfg = env.cfg;
     reach = new(env, this);
     coherence = new(env, this);
+    registers = new(env, this);
   endfunction
 
   function logic [ADDR_W-1:0] line_address(int index);
@@ -492,6 +494,7 @@ class jun_tests;
       default: begin
         bit found;
         coherence.run(name, found);
+        if (!found) registers.run(name, found);
         if (!found) env.error($sformatf("no test named %s", name));
       end
     endcase
