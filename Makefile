@@ -101,7 +101,7 @@ VERILATOR_TEST_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps
   $(if $(COVERAGE),--coverage-line --coverage-user)
 
 # Units whose own tests pass; their rows of the mutant table run
-MUTANT_UNITS ?= rxreq pocq dbuf
+MUTANT_UNITS ?= rxreq pocq dbuf pass wflow snp sn slc_data tx ras regs
 
 MODELS = $(wildcard dv/murphi/*.m)
 MODEL_RESULTS = $(patsubst dv/murphi/%.m,$(BUILD)/model/%.result,$(MODELS))
