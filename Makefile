@@ -62,7 +62,7 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
   excl_write_no_snp excl_monitor_full excl_local_load_store excl_race shared_line_cmo \
   copy_back_cmo_race persist_copy_back_lost_line observed_cmo_cancel sf_victim_slc_meet \
   flow_write_zero late_dbid_dead_slot ram_flip_sweep reset_mid_traffic own_write_fail \
-  lost_write_after_comp
+  lost_write_after_comp event_counter_hold error_record_fill
 TOP_KNOWN_FAIL ?= victim_write_fail random random_small recovery \
   back_invalidation_evict_queue
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
