@@ -2164,8 +2164,18 @@ class jun_ref_model;
     if (failed_writes.exists(line) && flit.opcode == (line_full(failed_writes[line].data) ?
                                                        WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL))
       return observe_reissue(flit, failed_writes[line]);
+    down = new();
+    down.sn_txn_id = flit.txn_id;
+    down.opcode = flit.opcode;
+    down.line = line;
     txn = active_on_line(line);
-    if (txn == null) txn = resolve_by_line(line);
+    if (txn == null) begin
+      // A request waits while its line is in the SF victim buffer, so a write there is the
+      // victim's and no sign that a waiting request was accepted
+      if (lines.exists(line) && lines[line].victim_write_due && observe_victim_write(flit, down))
+        return 1;
+      txn = resolve_by_line(line);
+    end
     item = null;
     if (txn != null) item = find_expect(txn, CH_SN_TXREQ, flit.opcode, why);
     if (item == null && lines.exists(line)) begin
@@ -2180,10 +2190,6 @@ class jun_ref_model;
         break;
       end
     end
-    down = new();
-    down.sn_txn_id = flit.txn_id;
-    down.opcode = flit.opcode;
-    down.line = line;
     if (item == null) begin
       // Eviction of a dirty SLC line, or a reissue
       if (observe_victim_write(flit, down)) return 1;
