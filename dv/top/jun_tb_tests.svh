@@ -981,6 +981,14 @@ class jun_tests;
           end
           wait (!env.traffic_hold);
           env.traffic_active++;
+
+          // A snoop may have taken the line during the hold, so the store and the
+          // opcode follow the state the RN has now
+          if (env.rns[node].line_state(line) != current) begin
+            current = env.rns[node].line_state(line);
+            opcode = pick_opcode(current);
+            while (carried_only && !reach.carried(opcode)) opcode = pick_opcode(current);
+          end
           if (current == RN_UC && tb_random::chance(40)) begin
             env.rns[node].state[line] = RN_UD;
             env.rns[node].cache[line] = tb_random::line();
