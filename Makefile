@@ -61,8 +61,9 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
   poison_policy sf_double_bit flow_writes excl_clean_unique excl_make_read_unique \
   excl_write_no_snp excl_monitor_full excl_local_load_store excl_race shared_line_cmo \
   copy_back_cmo_race persist_copy_back_lost_line observed_cmo_cancel sf_victim_slc_meet \
-  flow_write_zero late_dbid_dead_slot ram_flip_sweep back_invalidation_evict_queue
-TOP_KNOWN_FAIL ?= victim_write_fail random random_small \
+  flow_write_zero late_dbid_dead_slot ram_flip_sweep back_invalidation_evict_queue \
+  random
+TOP_KNOWN_FAIL ?= victim_write_fail random_small \
   reset_mid_traffic recovery own_write_fail \
   lost_write_after_comp
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
