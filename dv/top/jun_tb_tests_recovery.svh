@@ -99,6 +99,9 @@
     flipped = 0;
     wait (handle.data_sent || handle.done);
 
+    // With DWT the DBID is the SN's and the data never enters the write buffer
+    if (!handle.dbid_seen || handle.data_target != cfg.hn_node_id) return;
+
     // The flip waits a few cycles after the beat lands, so a later write of the same
     // row (a merge) cannot undo it unseen
     for (int wait_cycles = 0; wait_cycles < 200; wait_cycles++) begin
