@@ -208,6 +208,10 @@ class jun_scoreboard;
     key = model.requester_key(flit.tgt_id, flit.txn_id);
     txn = model.by_requester.exists(key) ? model.by_requester[key] : null;
     if (txn == null) return;
+
+    // A Persist with DERR or NDERR reports that the line was not persisted (an aborted
+    // wait on the SN, say), and the model checks its RespErr
+    if (flit.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) return;
     line = txn.line;
     if (!sn.persisted.exists(line)) begin
       error($sformatf("%s: Persist before the SN persisted the line", txn.describe()));
