@@ -41,8 +41,8 @@ First review
      - Subordinate contract: answer within a bound below the watchdog limit or send
        nothing more, check parity on direct data and flag it in Comp. On an abort Home
        sends the owed messages. A late DBIDResp on a dead slot gets WriteDataCancel.
-     - top-level ``silent_sn_after_dbid``, ``silent_sn_dwt``, ``silent_sn_dmt`` and
-       ``dwt_persist_poison`` (passing), ``late_dbid_dead_slot`` and ``recovery``
+     - top-level ``silent_sn_after_dbid``, ``silent_sn_dwt``, ``silent_sn_dmt``,
+       ``dwt_persist_poison`` and ``late_dbid_dead_slot`` (passing), ``recovery``
        (known failing)
    * - R3
      - An ordered write gets DBIDRespOrd at allocation, then takes DWT, and the SN
@@ -166,8 +166,8 @@ Second review
        line stays in the SLC as poisoned and barred from eviction, and reads return
        DERR with poison until a full-line write replaces it.
      - sn unit test (writes and eviction writes that fail once or twice); top-level
-       ``victim_write_fail``, ``own_write_fail`` and ``lost_write_after_comp`` (known
-       failing)
+       ``own_write_fail`` and ``lost_write_after_comp`` (passing),
+       ``victim_write_fail`` (known failing)
    * - S5
      - A bit flip in the write buffer RAM is sealed into the SLC under fresh SECDED
        and later read as good data.

@@ -187,7 +187,7 @@ Flows and Home choices
      - WriteNoSnpZero, WriteUniqueZero
      - no data, zero line read back
      - Write Zero
-     - KF
+     - P
    * - ``flow_copy_back``
      - Every CopyBack and CopyBack with CMO from UD, WriteEvictFull from UC,
        WriteEvictOrEvict from SC, then every CopyBack form from each state it may be
@@ -320,7 +320,7 @@ Shared lines and races
        evicts it from the SF and one write from the SLC at varying gaps
      - the back-invalidation meets the SLC victim, memory ends with RN0's data
      - Snoop filter, System level cache
-     - KF
+     - P
    * - ``persist_copy_back_lost_line``
      - WriteBackFullCleanShPerSep racing another RN's ReadUnique, both orders
      - the persisted line is the CopyBack's dirty data
@@ -440,6 +440,16 @@ Errors and recovery
      - RespErr of each completion
      - RespErr of a completion (I)
      - P
+   * - ``event_counter_hold``
+     - Event counters disabled and cleared, then traffic, then enabled again
+     - no count while disabled, counts once enabled
+     - Event counters (I)
+     - P
+   * - ``error_record_fill``
+     - One parity fault per line until every error record is full, then one more
+     - records filled in order, overflow set in every record
+     - Error records (I)
+     - P
    * - ``dbuf_bit_flip``
      - Single and double flips in the buffered data of a WriteNoSnpFull that waits
        for the SN's DBIDResp
@@ -484,7 +494,7 @@ Errors and recovery
      - The SN answers a write past the watchdog (R2)
      - write reissued, the late DBIDResp answered with WriteDataCancel
      - Silent subordinate, Failed downstream writes
-     - KF
+     - P
    * - ``rn_timeout``
      - Slow RNs past a short watchdog
      - RN_TIMEOUT logged, never aborted, the line goes on
@@ -500,17 +510,17 @@ Errors and recovery
      - A WriteNoSnpFull that Home writes down itself fails twice after OK
      - line parked poisoned, POISON RespErr until a full write
      - Writes after the requester's completion
-     - KF
+     - P
    * - ``lost_write_after_comp``
      - A downstream write of Home's own data fails after Comp went with OK
      - reissued once, then parked poisoned
      - Writes after the requester's completion
-     - KF
+     - P
    * - ``ram_flip_sweep``
      - SRAM flips in every array at random times on a quiet slice
      - every flip recorded, requests it hits end within 4,096 cycles
      - Recovery bound (I)
-     - KF
+     - P
    * - ``recovery``
      - 2,000 random requests on 64 lines with faults on about 1% of write data,
        snoop data and SN requests, and SRAM flips in every array. A background
@@ -536,7 +546,7 @@ Random, reset and targets
        cancels, CAH, mode changes between transactions, exclusive pairs and
        non-snoopable lines.
      - all flows
-     - KF
+     - P
    * - ``random_small``
      - The same on 16 lines.
      - all flows
@@ -550,7 +560,7 @@ Random, reset and targets
      - Reset at a random cycle under random traffic, then a write and a read as soon
        as the init sweep ends.
      - Reset and initialization (I)
-     - KF
+     - P
    * - ``reset_first_cycle``
      - Reset with the slice idle. An APB write in the first cycle after ``rst_n``
        rises and reads during the sweep, requests queued at the mesh before the
