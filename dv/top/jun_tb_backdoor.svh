@@ -8,7 +8,7 @@ typedef enum int {
   RAM_DBUF
 } tb_ram_e;
 
-typedef logic [1023:0] tb_ram_row_t;
+typedef logic [2047:0] tb_ram_row_t;
 
 // Raw rows of the arrays behind the RAM wrappers, given by a module that can name
 // their instances

@@ -147,24 +147,7 @@ module tb_jun_hn;
   localparam int unsigned SfCodeWidth = SfDataWidth + secded_check_width(SfDataWidth);
 
   function automatic logic [2047:0] sf_row(input int bank, input int row);
-    case (bank)
-      0: return 2048'(dut.u_sf.gen_bank[0].u_ram.gen_array.peek(row));
-      1: return 2048'(dut.u_sf.gen_bank[1].u_ram.gen_array.peek(row));
-      2: return 2048'(dut.u_sf.gen_bank[2].u_ram.gen_array.peek(row));
-      3: return 2048'(dut.u_sf.gen_bank[3].u_ram.gen_array.peek(row));
-      4: return 2048'(dut.u_sf.gen_bank[4].u_ram.gen_array.peek(row));
-      5: return 2048'(dut.u_sf.gen_bank[5].u_ram.gen_array.peek(row));
-      6: return 2048'(dut.u_sf.gen_bank[6].u_ram.gen_array.peek(row));
-      7: return 2048'(dut.u_sf.gen_bank[7].u_ram.gen_array.peek(row));
-      8: return 2048'(dut.u_sf.gen_bank[8].u_ram.gen_array.peek(row));
-      9: return 2048'(dut.u_sf.gen_bank[9].u_ram.gen_array.peek(row));
-      10: return 2048'(dut.u_sf.gen_bank[10].u_ram.gen_array.peek(row));
-      11: return 2048'(dut.u_sf.gen_bank[11].u_ram.gen_array.peek(row));
-      12: return 2048'(dut.u_sf.gen_bank[12].u_ram.gen_array.peek(row));
-      13: return 2048'(dut.u_sf.gen_bank[13].u_ram.gen_array.peek(row));
-      14: return 2048'(dut.u_sf.gen_bank[14].u_ram.gen_array.peek(row));
-      default: return 2048'(dut.u_sf.gen_bank[15].u_ram.gen_array.peek(row));
-    endcase
+    return 2048'(u_ram_backdoor.rows.peek(RAM_SF, bank, row));
   endfunction
 
   class tb_sf_peek extends tb_sf_backdoor;
