@@ -823,6 +823,11 @@ downstream.
 Home sends a downstream write only after the requester's data has arrived, so a
 cancelled write sends nothing downstream.
 
+A write-through case that hits the SLC keeps the copy, clean or dirty, until its data
+has arrived. The copy is invalidated then, and a dirty copy is merged under the data.
+After WriteDataCancel the copy stays as it was, still dirty where it was dirty, so a
+later write to the line sees newer data at Home and does not take DWT.
+
 DWT
 ---
 
