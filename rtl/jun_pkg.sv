@@ -861,7 +861,8 @@ package jun_pkg;
     PLACE_SLC_MERGE  = 3'd2,  // SLC line read first, then the merged line written back
     PLACE_DOWN       = 3'd3,  // downstream write
     PLACE_DOWN_MERGE = 3'd4,  // dirty SLC copy read first, then the merged line written down
-    PLACE_SECOND     = 3'd5   // place pass once the data is in
+    PLACE_SECOND     = 3'd5,  // place pass once the data is in
+    PLACE_THROUGH    = 3'd6   // place pass once the data is in, which writes the line down
   } place_e;
 
   // Pass result, one a cycle from P3

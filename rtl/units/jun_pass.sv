@@ -31,6 +31,7 @@ module jun_pass
     // Data buffer lines whose bytes are all valid, and entries holding full dirty snoop data
     input logic [DBUF_LINES_MAX-1:0] dbuf_full,
     input logic [   TRACKER_MAX-1:0] snoop_full,
+    input logic [   TRACKER_MAX-1:0] place_through,
 
     // Lookups, valid in P3. Their error flags are reported by the arrays themselves.
     input logic                               sf_lookup_valid,
@@ -120,6 +121,7 @@ module jun_pass
   mode_t         p3_mode_q;
   logic          p3_full_q;
   logic          p3_snoop_full_q;
+  logic          p3_through_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,6 +145,7 @@ module jun_pass
       p3_alloc_q      <= alloc_policy;
       p3_full_q       <= full_lines[p2_q.owner];
       p3_snoop_full_q <= snoop_full[p2_q.owner[ENTRY_W-1:0]];
+      p3_through_q    <= place_through[p2_q.owner[ENTRY_W-1:0]];
     end
   end
 
@@ -601,9 +604,9 @@ module jun_pass
             flow.cmo_slc_clean  = slc_valid_copy && !cmo_invalidating;
             if (slc_valid_copy) tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
           end else if (write_through) begin
-            flow.place        = (slc_dirty && !info.full_line) ? PLACE_DOWN_MERGE : PLACE_DOWN;
-            flow.slc_read_now = slc_dirty && !info.full_line;
-            tag_action        = slc_hit ? TAG_HIT_INVALID : TAG_KEEP;
+            // A copy is invalidated by a place pass once the data is in, so that a cancelled
+            // write leaves a dirty copy in place.
+            flow.place = slc_hit ? PLACE_THROUGH : PLACE_DOWN;
           end else if (slc_valid_copy && !slc_dirty) begin
             // A clean copy is marked dirty by a place pass once the data is in, so that a
             // cancelled write leaves it clean.
@@ -688,7 +691,11 @@ module jun_pass
       // data and victim data can be partial whatever the opcode.
       PASS_PLACE: begin
         flow.expect_ack = 1'b0;
-        if (slc_hit) begin
+        if (p3_through_q) begin
+          flow.place        = (slc_dirty && !p3_full_q) ? PLACE_DOWN_MERGE : PLACE_DOWN;
+          flow.slc_read_now = slc_dirty && !p3_full_q;
+          tag_action        = slc_hit ? TAG_HIT_INVALID : TAG_KEEP;
+        end else if (slc_hit) begin
           flow.place        = p3_full_q ? PLACE_SLC : PLACE_SLC_MERGE;
           flow.slc_read_now = !p3_full_q;
           tag_action        = (slc_poisoned && !p3_full_q) ? TAG_TOUCH : TAG_HIT_DIRTY;
@@ -808,7 +815,7 @@ module jun_pass
   logic slc_held;
 
   assign slc_held = flow.slc_read_now || flow.allocated || flow.fill || flow.cmo_slc_clean
-      || flow.place inside {PLACE_SLC, PLACE_SLC_MERGE, PLACE_DOWN_MERGE};
+      || flow.place inside {PLACE_SLC, PLACE_SLC_MERGE, PLACE_DOWN_MERGE, PLACE_THROUGH};
 
   assign pass_done_valid = p3_live;
   assign pass_done_kind = kind;

@@ -96,6 +96,7 @@ module jun_wflow_entry
     input  logic                     snoop_partial,
     input  logic                     snoop_poisoned,
     output logic                     snoop_full,
+    output logic                     place_through,
 
     // SLC data requests and completions
     output logic                 slc_request,
@@ -263,6 +264,7 @@ module jun_wflow_entry
       && (state_q.second_placing || (state_q.expect_data && data_in) || zero_ready);
   assign fill_now = state_q.active && state_q.fill && state_q.read_in && !state_q.placed;
   assign cancelled = state_q.beat_cancel != 2'b00;
+  assign place_through = state_q.place == PLACE_THROUGH && !cancelled;
   assign mismatch = state_q.beat_cancel != 2'b00 && state_q.beat_cancel != 2'b11;
 
   always_comb begin
@@ -401,10 +403,13 @@ module jun_wflow_entry
           state_d.allocated        = 1'b0;
           state_d.slc_set          = result.slc_set;
           state_d.slc_way          = result.slc_way;
-          state_d.sn_opcode        = WRITE_NO_SNP_FULL;
           state_d.sn_dwt           = 1'b0;
-          state_d.sn_direct        = 1'b0;
           state_d.act_slc          = result.slc_read_now;
+          // A write-through keeps the opcode and target of its first pass
+          if (!place_through) begin
+            state_d.sn_opcode = WRITE_NO_SNP_FULL;
+            state_d.sn_direct = 1'b0;
+          end
           state_d.act_slc_write    = 1'b0;
         end
         default: begin
@@ -481,7 +486,7 @@ module jun_wflow_entry
         state_d.act_slc_write = 1'b1;
       end
       PLACE_DOWN, PLACE_DOWN_MERGE: state_d.act_sn = 1'b1;
-      PLACE_SECOND: begin
+      PLACE_SECOND, PLACE_THROUGH: begin
         state_d.act_second   = 1'b1;
         state_d.second_place = 1'b1;
       end
