@@ -865,6 +865,13 @@ package jun_pkg;
     PLACE_THROUGH    = 3'd6   // place pass once the data is in, which writes the line down
   } place_e;
 
+  // What a place pass places, as its entry tells the pass
+  typedef enum logic [1:0] {
+    PLACE_PASS_DIRTY   = 2'd0,  // kept or unplanned data, marked dirty
+    PLACE_PASS_THROUGH = 2'd1,  // write-through data, written down and the copy invalidated
+    PLACE_PASS_CLEAN   = 2'd2   // clean CopyBack data into the way it allocated
+  } place_pass_e;
+
   // Pass result, one a cycle from P3
   typedef struct packed {
     pass_kind_e             kind;

@@ -399,7 +399,7 @@ module jun_hn
   logic snoop_done_partial;
   logic snoop_done_poisoned;
   logic [TRACKER_MAX-1:0] snoop_full;
-  logic [TRACKER_MAX-1:0] place_through;
+  place_pass_e [TRACKER_MAX-1:0] place_pass;
   // The responder, the states left and the Resp check are reported by the snoop engine itself.
   // verilator lint_off UNUSEDSIGNAL
   logic [RN_ID_W-1:0] snoop_done_data_rn;
@@ -721,7 +721,7 @@ module jun_hn
       .resperr_map              (flow_resperr_map),
       .dbuf_full                (dbuf_full),
       .snoop_full               (snoop_full),
-      .place_through            (place_through),
+      .place_pass               (place_pass),
       .sf_lookup_valid          (sf_lookup_valid),
       .sf_lookup                (sf_lookup),
       .sf_victim_match          (sf_victim_match),
@@ -856,7 +856,7 @@ module jun_hn
       .snoop_done_partial     (snoop_done_partial),
       .snoop_done_poisoned    (snoop_done_poisoned),
       .snoop_full             (snoop_full),
-      .place_through          (place_through),
+      .place_pass             (place_pass),
       .slc_req_valid          (flow_slc_req_valid),
       .slc_req_ready          (flow_slc_req_ready),
       .slc_req_write          (flow_slc_req_write),

@@ -31,7 +31,7 @@ module jun_pass
     // Data buffer lines whose bytes are all valid, and entries holding full dirty snoop data
     input logic [DBUF_LINES_MAX-1:0] dbuf_full,
     input logic [   TRACKER_MAX-1:0] snoop_full,
-    input logic [   TRACKER_MAX-1:0] place_through,
+    input place_pass_e [TRACKER_MAX-1:0] place_pass,
 
     // Lookups, valid in P3. Their error flags are reported by the arrays themselves.
     input logic                               sf_lookup_valid,
@@ -121,7 +121,7 @@ module jun_pass
   mode_t         p3_mode_q;
   logic          p3_full_q;
   logic          p3_snoop_full_q;
-  logic          p3_through_q;
+  place_pass_e   p3_place_pass_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,7 +145,7 @@ module jun_pass
       p3_alloc_q      <= alloc_policy;
       p3_full_q       <= full_lines[p2_q.owner];
       p3_snoop_full_q <= snoop_full[p2_q.owner[ENTRY_W-1:0]];
-      p3_through_q    <= place_through[p2_q.owner[ENTRY_W-1:0]];
+      p3_place_pass_q <= place_pass[p2_q.owner[ENTRY_W-1:0]];
     end
   end
 
@@ -691,10 +691,13 @@ module jun_pass
       // data and victim data can be partial whatever the opcode.
       PASS_PLACE: begin
         flow.expect_ack = 1'b0;
-        if (p3_through_q) begin
+        if (p3_place_pass_q == PLACE_PASS_THROUGH) begin
           flow.place        = (slc_dirty && !p3_full_q) ? PLACE_DOWN_MERGE : PLACE_DOWN;
           flow.slc_read_now = slc_dirty && !p3_full_q;
           tag_action        = slc_hit ? TAG_HIT_INVALID : TAG_KEEP;
+        end else if (p3_place_pass_q == PLACE_PASS_CLEAN && slc_hit) begin
+          flow.place = PLACE_SLC;
+          tag_action = TAG_HIT_CLEAN;
         end else if (slc_hit) begin
           flow.place        = p3_full_q ? PLACE_SLC : PLACE_SLC_MERGE;
           flow.slc_read_now = !p3_full_q;

@@ -122,7 +122,7 @@ module jun_wflow
     input  logic                          snoop_done_partial,
     input  logic                          snoop_done_poisoned,
     output logic        [TRACKER_MAX-1:0] snoop_full,
-    output logic        [TRACKER_MAX-1:0] place_through,
+    output place_pass_e [TRACKER_MAX-1:0] place_pass,
 
     // SLC data array
     output logic                                     slc_req_valid,
@@ -587,7 +587,7 @@ module jun_wflow
           .snoop_partial         (snoop_done_partial),
           .snoop_poisoned        (snoop_done_poisoned),
           .snoop_full            (snoop_full[e]),
-          .place_through         (place_through[e]),
+          .place_pass            (place_pass[e]),
           .slc_request           (entry_slc_wants[e]),
           .slc_write             (entry_slc_write[e]),
           .slc_set               (entry_slc_set[e]),
@@ -632,7 +632,7 @@ module jun_wflow
       assign entry_snoop_targets[e] = '0;
       assign entry_snoop_ret[e]     = 1'b0;
       assign snoop_full[e]          = 1'b0;
-      assign place_through[e]       = 1'b0;
+      assign place_pass[e]          = PLACE_PASS_DIRTY;
       assign entry_slc_wants[e]     = 1'b0;
       assign entry_slc_write[e]     = 1'b0;
       assign entry_slc_set[e]       = '0;

@@ -96,7 +96,7 @@ module jun_wflow_entry
     input  logic                     snoop_partial,
     input  logic                     snoop_poisoned,
     output logic                     snoop_full,
-    output logic                     place_through,
+    output place_pass_e              place_pass,
 
     // SLC data requests and completions
     output logic                 slc_request,
@@ -264,7 +264,16 @@ module jun_wflow_entry
       && (state_q.second_placing || (state_q.expect_data && data_in) || zero_ready);
   assign fill_now = state_q.active && state_q.fill && state_q.read_in && !state_q.placed;
   assign cancelled = state_q.beat_cancel != 2'b00;
-  assign place_through = state_q.place == PLACE_THROUGH && !cancelled;
+
+  always_comb begin
+    place_pass = PLACE_PASS_DIRTY;
+    if (state_q.place == PLACE_THROUGH && !cancelled) begin
+      place_pass = PLACE_PASS_THROUGH;
+    end else if (state_q.copy_back && state_q.allocated
+                 && state_q.copy_back_resp inside {RESP_UC, RESP_SC}) begin
+      place_pass = PLACE_PASS_CLEAN;
+    end
+  end
   assign mismatch = state_q.beat_cancel != 2'b00 && state_q.beat_cancel != 2'b11;
 
   always_comb begin
@@ -290,8 +299,9 @@ module jun_wflow_entry
       end else begin
         unique case (state_q.copy_back_resp)
           RESP_UD_PD: place_go = state_q.place;
+          // The way was allocated dirty, so a place pass marks it clean
           RESP_UC, RESP_SC: begin
-            place_go = state_q.allocated ? state_q.place : PLACE_DROP;
+            place_go = state_q.allocated ? PLACE_SECOND : PLACE_DROP;
           end
           RESP_I: undo_go = state_q.allocated;
           default: begin
@@ -406,7 +416,7 @@ module jun_wflow_entry
           state_d.sn_dwt           = 1'b0;
           state_d.act_slc          = result.slc_read_now;
           // A write-through keeps the opcode and target of its first pass
-          if (!place_through) begin
+          if (place_pass != PLACE_PASS_THROUGH) begin
             state_d.sn_opcode = WRITE_NO_SNP_FULL;
             state_d.sn_direct = 1'b0;
           end
