@@ -1020,5 +1020,3 @@ The following departures were found by reading the built units and the top.
 * A Write Zero always sends WriteNoSnpZero downstream at its pass and invalidates
   an SLC copy. It never allocates a zero line under ``ALLOC.write_zero``, which the
   flows specification gives in section SLC allocation.
-* ReadReceipt is decided at the pass (``rsp_read_receipt``), not at allocation in
-  the tracker as section Reads of the flows specification gives.

@@ -881,7 +881,6 @@ package jun_pkg;
     logic                   field_error;       // TagOp Match on a request that may not carry it
     resp_err_e              resp_err;          // RespErr of every completion Home sends
     // Responses
-    logic                   rsp_read_receipt;
     logic                   rsp_dbid;          // DBIDResp
     logic                   rsp_comp_dbid;     // CompDBIDResp
     logic                   rsp_comp;
@@ -1102,6 +1101,8 @@ package jun_pkg;
     logic                 comp_persist;
     logic                 cmo_persist;
     logic                 sn_failed;          // SN error or aborted wait, so nothing is filled
+    logic                 receipt_noted;      // ReadReceipt owed or sent for this allocation
+    logic                 leaving;            // released, tracker entry not yet free
   } flow_state_t;
 
   // Messages a request waits for

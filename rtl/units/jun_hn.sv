@@ -775,6 +775,7 @@ module jun_hn
       .clk                    (clk),
       .rst_n                  (sync_rst_n),
       .entry_info             (entry_info),
+      .entry_valid            (entry_valid),
       .dbid_ord_request       (dbid_ord_request),
       .dbid_ord_sent_valid    (dbid_ord_sent_valid),
       .dbid_ord_sent_entry    (dbid_ord_sent_entry),

@@ -483,7 +483,6 @@ module jun_pass
           // With a snoop, the SLC or memory read waits for the last snoop response and is
           // skipped when a whole line of snoop data came.
           flow.comp_data = 1'b1;
-          flow.rsp_read_receipt = (op_read_no_snp || op_read_once) && p3_info_q.order != ORDER_NONE;
           flow.snoop = snoop_send;
           flow.snoop_pass_dirty = op_read_unique;
           if (op_read_shared && sf_others) begin

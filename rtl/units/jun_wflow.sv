@@ -19,6 +19,7 @@ module jun_wflow
 
     // Tracker
     input  req_info_t [TRACKER_MAX-1:0] entry_info,
+    input  logic      [TRACKER_MAX-1:0] entry_valid,
     input  logic      [TRACKER_MAX-1:0] dbid_ord_request,
     output logic                        dbid_ord_sent_valid,
     output logic      [    ENTRY_W-1:0] dbid_ord_sent_entry,
@@ -502,6 +503,7 @@ module jun_wflow
       logic own_dat_done;
       logic own_beat;
       logic own_snoop_done;
+      logic receipt_due;
 
       assign own_result       = result_valid_q && result_q.owner == DBUF_LINE_W'(e)
           && result_q.kind != PASS_SF_VICTIM;
@@ -512,6 +514,8 @@ module jun_wflow
       assign own_dat_done = dat_done_valid && dat_done_entry == ENTRY_W'(e);
       assign own_beat = beat_valid_q && beat_entry_q == ENTRY_W'(e);
       assign own_snoop_done = snoop_done_valid && snoop_done_entry == ENTRY_W'(e);
+      assign receipt_due = entry_info[e].opcode inside {READ_NO_SNP, READ_ONCE}
+          && entry_info[e].order != ORDER_NONE;
 
       jun_wflow_entry #(
           .pass_result_t(pass_result_t)
@@ -523,6 +527,8 @@ module jun_wflow
           .stream_pred_observed  (stream_pred_observed[e]),
           .line_full             (dbuf_full[e]),
           .line_poisoned         (dbuf_poisoned[e]),
+          .tracker_valid         (entry_valid[e]),
+          .receipt_due           (receipt_due),
           .result_valid          (own_result),
           .result                (result_q),
           .second_replay         (own_replay),

@@ -13,6 +13,8 @@ module jun_wflow_entry
     input logic  stream_pred_observed,
     input logic  line_full,
     input logic  line_poisoned,
+    input logic  tracker_valid,
+    input logic  receipt_due,  // ordered ReadNoSnp or ReadOnce
 
     // Pass results and second-pass handling
     input  logic         result_valid,
@@ -352,7 +354,6 @@ module jun_wflow_entry
           state_d.active           = 1'b1;
           state_d.resp_err         = result.resp_err;
           state_d.sn_err           = RESP_ERR_OK;
-          state_d.owe_receipt      = result.rsp_read_receipt;
           state_d.owe_dbid         = result.rsp_dbid;
           state_d.owe_comp_dbid    = result.rsp_comp_dbid;
           state_d.owe_comp         = result.rsp_comp;
@@ -697,7 +698,18 @@ module jun_wflow_entry
       end
     end
 
-    if (release_grant) state_d = '0;
+    // ReadReceipt as soon as the tracker holds the request. A released entry stays leaving
+    // until the tracker has freed it, so that the old request is not taken as a new one.
+    if (!tracker_valid) state_d.leaving = 1'b0;
+    if (tracker_valid && receipt_due && !state_q.leaving && !state_q.receipt_noted) begin
+      state_d.owe_receipt   = 1'b1;
+      state_d.receipt_noted = 1'b1;
+    end
+
+    if (release_grant) begin
+      state_d         = '0;
+      state_d.leaving = 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

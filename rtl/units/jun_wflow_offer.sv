@@ -67,10 +67,10 @@ module jun_wflow_offer
     offer       = OFFER_DBID_ORD;
     if (ord_pending) begin
       offer = OFFER_DBID_ORD;
-    end else if (!state.active) begin
-      offer_valid = 1'b0;
     end else if (state.owe_receipt) begin
       offer = OFFER_RECEIPT;
+    end else if (!state.active) begin
+      offer_valid = 1'b0;
     end else if (state.owe_dbid) begin
       offer = OFFER_DBID;
     end else if (state.owe_comp_dbid && !state.wait_snoop) begin
