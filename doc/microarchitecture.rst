@@ -69,7 +69,8 @@ a whole unit.
      - ``jun_pocq_pick`` (PK arbiter, hazard filter, init sweep), ``jun_pocq_held``
        (held SF and SLC ways of tracker entries, SF victim lines and put-back lines)
    * - ``jun_pass``
-     - ``jun_pass_sf`` (SF way value, write and replay of a full set)
+     - ``jun_pass_sf`` (SF way value, write and replay of a full set), ``jun_pass_flow``
+       (flow table: pass result, SF and tag changes of each pass kind)
    * - ``jun_sf``
      - ``jun_sf_victim`` (victim buffer), ``jun_lookup_check``
    * - ``jun_slc_tag``
@@ -78,8 +79,11 @@ a whole unit.
      - ``jun_slc_scrub`` (patrol scrubber)
    * - ``jun_wflow``
      - ``jun_wflow_entry`` per tracker entry with its ``jun_wflow_offer`` (response
-       choice), ``jun_wflow_rx`` (write data and CompAck checks), ``jun_wflow_victim``
-       (SF victim line moves), ``jun_wflow_errors`` (protocol error reports)
+       choice), ``jun_wflow_place`` (placement and CMO write choice) and
+       ``jun_wflow_sn_next`` (SN events), ``jun_wflow_rx`` (write data and CompAck
+       checks), ``jun_wflow_down`` (SN and SLC request ports), ``jun_wflow_snoop_req``
+       (snoop and zero-line requests), ``jun_wflow_victim`` (SF victim line moves),
+       ``jun_wflow_errors`` (protocol error reports)
    * - ``jun_snp``
      - ``jun_snp_collect`` (snoop response rows per snoop id)
    * - ``jun_sn``

@@ -23,12 +23,17 @@ rtl/units/jun_sf.sv
 rtl/units/jun_slc_tag_evict.sv
 rtl/units/jun_slc_tag.sv
 rtl/units/jun_pass_sf.sv
+rtl/units/jun_pass_flow.sv
 rtl/units/jun_pass.sv
 rtl/units/jun_wflow_offer.sv
 rtl/units/jun_wflow_victim.sv
 rtl/units/jun_wflow_errors.sv
 rtl/units/jun_wflow_rx.sv
+rtl/units/jun_wflow_place.sv
+rtl/units/jun_wflow_sn_next.sv
 rtl/units/jun_wflow_entry.sv
+rtl/units/jun_wflow_down.sv
+rtl/units/jun_wflow_snoop_req.sv
 rtl/units/jun_wflow.sv
 rtl/units/jun_slc_scrub.sv
 rtl/units/jun_slc_data.sv

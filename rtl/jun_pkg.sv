@@ -1005,6 +1005,17 @@ package jun_pkg;
     SF_REMOVE_ENTRY
   } sf_action_e;
 
+  // SLC tag change a pass makes
+  typedef enum logic [2:0] {
+    TAG_KEEP,
+    TAG_TOUCH,
+    TAG_HIT_DIRTY,
+    TAG_HIT_INVALID,
+    TAG_HIT_CLEAN,
+    TAG_HIT_POISON,
+    TAG_ALLOCATE      // victim way, state from alloc_state
+  } tag_action_e;
+
   // Responses a flow entry offers to TXRSP, one at a time
   typedef enum logic [2:0] {
     OFFER_DBID_ORD,

@@ -1,3 +1,4 @@
 rtl/jun_pkg.sv
 rtl/units/jun_pass_sf.sv
+rtl/units/jun_pass_flow.sv
 rtl/units/jun_pass.sv

@@ -88,16 +88,6 @@ module jun_pass
     output pass_result_t result
 );
 
-  typedef enum logic [2:0] {
-    TAG_KEEP,
-    TAG_TOUCH,
-    TAG_HIT_DIRTY,
-    TAG_HIT_INVALID,
-    TAG_HIT_CLEAN,
-    TAG_HIT_POISON,
-    TAG_ALLOCATE      // victim way, state from alloc_state
-  } tag_action_e;
-
   localparam logic [RN_MAX-1:0] RnMask = RN_MAX'((33'd1 << CFG.rn_count) - 33'd1);
 
   // Padded to every owner value, so that the lookup cannot read past the end
@@ -433,314 +423,76 @@ module jun_pass
   tag_action_e  tag_action;
   pass_result_t flow;
 
-  always_comb begin
-    flow                  = '0;
-    flow.kind             = kind;
-    flow.owner            = p3_q.owner;
-    flow.line_addr        = p3_q.line_addr;
-    flow.resp_err         = excl_resp_err;
-    flow.comp_resp        = RESP_I;
-    flow.data_resp        = RESP_I;
-    flow.read_source      = READ_NONE;
-    flow.place            = PLACE_DROP;
-    flow.slc_set          = p3_q.slc_set;
-    flow.slc_way          = slc_hit ? tag_lookup.hit_way : tag_lookup.victim_way;
-    flow.sn_opcode        = WRITE_NO_SNP_FULL;
-    flow.field_error      = p3_info_q.tag_op == TAG_OP_MATCH && !tag_match_ok;
-    flow.ordered          = ordered;
-    flow.expect_ack       = p3_info_q.exp_comp_ack;
-    flow.snoop_opcode     = snoop_opcode;
-    flow.snoop_targets    = snoop_targets;
-    flow.snoop_ret_to_src = snoop_ret_to_src;
-    flow.cmo_opcode       = cmo_opcode;
-    sf_action             = SF_KEEP;
-    tag_action            = slc_hit ? TAG_TOUCH : TAG_KEEP;
-
-    unique case (kind)
-      PASS_REQUEST: begin
-        if (unsupported || excl_fail_write) begin
-          // Complete with NDERR, or with OK for a failed exclusive store, and change nothing.
-          // Dirty CopyBack data is still placed, so that no data is lost.
-          flow.unsupported = unsupported;
-          flow.resp_err = (unsupported && !copy_back_cmo) ? RESP_ERR_NDERR : RESP_ERR_OK;
-          tag_action = TAG_KEEP;
-          flow.rsp_comp_cmo = info.cmo != CMO_NONE && info.flow != FLOW_DATALESS;
-          flow.rsp_persist   = (info.cmo == CMO_PERSIST_SEP && info.flow != FLOW_DATALESS)
-              || opcode == CLEAN_SHARED_PERSIST_SEP;
-          if (info.flow == FLOW_READ) begin
-            flow.comp_data = 1'b1;
-          end else if (info.flow inside {FLOW_DATALESS, FLOW_ILLEGAL}) begin
-            flow.rsp_comp = 1'b1;
-          end else begin
-            flow.rsp_dbid      = !ordered && !p3_mode_q.rsp_combined;
-            flow.rsp_comp_dbid = !ordered && p3_mode_q.rsp_combined;
-            flow.rsp_comp      = ordered || !p3_mode_q.rsp_combined;
-            flow.expect_data   = !op_write_zero;
-            flow.copy_back     = op_copy_back;
-            flow.place         = op_copy_back ? PLACE_SECOND : PLACE_DROP;
-          end
-        end else if (op_read_no_snp || op_read_once || op_read_shared || op_read_unique) begin
-          // With a snoop, the SLC or memory read waits for the last snoop response and is
-          // skipped when a whole line of snoop data came.
-          flow.comp_data = 1'b1;
-          flow.snoop = snoop_send;
-          flow.snoop_pass_dirty = op_read_unique;
-          if (op_read_shared && sf_others) begin
-            flow.data_resp = RESP_SC;
-            sf_action      = SF_ADD;
-          end else if (op_read_shared || op_read_unique) begin
-            flow.data_resp = RESP_UC;
-            sf_action      = SF_OWNER;
-          end
-          if (slc_hit) begin
-            flow.read_source  = READ_SLC;
-            flow.slc_read_now = !snoop_send;
-            flow.slc_poisoned = slc_poisoned;
-            flow.resp_err     = (slc_poisoned && !snoop_send) ? resperr_map.poison : excl_resp_err;
-          end else if (allocate) begin
-            flow.read_source = READ_MEMORY;
-            flow.fill        = 1'b1;
-            flow.allocated   = 1'b1;
-            tag_action       = TAG_ALLOCATE;
-          end else begin
-            // The SN cannot give EXOKAY, so an exclusive read comes through Home
-            flow.read_source = (flow.data_resp == RESP_SC || excl_okay) ? READ_MEMORY : READ_DIRECT;
-          end
-          flow.sn_now    = flow.read_source inside {READ_MEMORY, READ_DIRECT} && !snoop_send;
-          flow.sn_opcode = READ_NO_SNP;
-          flow.sn_direct = flow.read_source == READ_DIRECT;
-        end else if (excl_fail_dataless) begin
-          // MakeReadUnique with the requester absent is taken above as ReadShared
-          flow.rsp_comp  = 1'b1;
-          flow.comp_resp = requester_present ? RESP_SC : RESP_I;
-          tag_action     = TAG_KEEP;
-        end else if (op_make_unique || op_clean_unique) begin
-          flow.rsp_comp  = 1'b1;
-          flow.comp_resp = RESP_UC;
-          flow.snoop     = snoop_send;
-          sf_action      = SF_OWNER;
-          tag_action     = (op_make_unique && slc_hit) ? TAG_HIT_INVALID : TAG_KEEP;
-        end else if (op_make_invalid) begin
-          flow.rsp_comp = 1'b1;
-          flow.snoop    = snoop_send;
-          sf_action     = SF_REMOVE_ENTRY;
-          tag_action    = slc_hit ? TAG_HIT_INVALID : TAG_KEEP;
-        end else if (op_cmo) begin
-          // A CMO that reaches memory writes the dirty data at Home down first. The SLC copy is
-          // read under any partial snoop data and ends clean, or invalid for CleanInvalid.
-          flow.rsp_comp = 1'b1;
-          flow.snoop    = snoop_send;
-          sf_action     = cmo_invalidating ? SF_REMOVE_ENTRY : SF_KEEP;
-          if (cmo_down) begin
-            flow.cmo_down = 1'b1;
-            flow.cmo_gather = 1'b1;
-            flow.cmo_skip = slc_poisoned;
-            flow.cmo_poisoned = slc_poisoned;
-            flow.cmo_dirty_home = slc_dirty && !slc_poisoned;
-            flow.resp_err = slc_poisoned ? resperr_map.poison : RESP_ERR_OK;
-            flow.comp_wait_write = 1'b1;
-            // Comp goes last, after Persist from Home or after the SN has finished the CMO and
-            // noticed its Persist, so that the requester has every message once it sees Comp.
-            flow.comp_wait_cmo = 1'b1;
-            flow.comp_persist    = opcode == CLEAN_SHARED_PERSIST_SEP && persist_home
-                && p3_mode_q.rsp_combined;
-            flow.rsp_persist     = opcode == CLEAN_SHARED_PERSIST_SEP && persist_home
-                && !p3_mode_q.rsp_combined;
-            if (slc_valid_copy) begin
-              flow.slc_read_now  = slc_dirty || snoop_send;
-              flow.cmo_slc_clean = !cmo_invalidating && snoop_send;
-              tag_action         = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
-            end
-          end
-        end else if (op_evict) begin
-          flow.rsp_comp = 1'b1;
-          sf_action     = SF_REMOVE_SELF;
-          tag_action    = TAG_KEEP;
-        end else if (op_immediate && dwt_path) begin
-          flow.snoop = snoop_send;
-          flow.rsp_comp = 1'b1;
-          flow.comp_after_sn = 1'b1;
-          flow.sn_now = 1'b1;
-          flow.sn_dwt = 1'b1;
-          flow.sn_direct = 1'b1;
-          flow.sn_opcode     = op_def ? WRITE_NO_SNP_DEF
-                                      : (info.full_line ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL);
-          sf_action = info.snoopable ? SF_REMOVE_ENTRY : SF_KEEP;
-          tag_action = slc_hit ? TAG_HIT_INVALID : TAG_KEEP;
-          if (cmo_down) begin
-            flow.cmo_down      = 1'b1;
-            flow.cmo_write_now = 1'b1;
-            flow.cmo_combined  = cmo_combined;
-            if (cmo_combined) flow.sn_opcode = write_with_cmo(cmo_opcode, info.full_line);
-          end
-        end else if (op_immediate || op_write_zero) begin
-          // Separate responses whenever Comp has to wait for the SN
-          flow.rsp_dbid      = !ordered && separate;
-          flow.rsp_comp_dbid = !ordered && !separate;
-          flow.rsp_comp      = ordered || separate;
-          flow.comp_after_sn = !ewa || op_def;
-          flow.expect_data   = op_immediate;
-          flow.sn_direct     = tag_op == TAG_OP_MATCH;
-          flow.sn_opcode     = op_def ? WRITE_NO_SNP_DEF : WRITE_NO_SNP_FULL;
-          flow.snoop         = snoop_send;
-          sf_action          = info.snoopable ? SF_REMOVE_ENTRY : SF_KEEP;
-          if (op_write_zero && !zero_through && (slc_hit || allocate)) begin
-            // The zero line is built in the buffer line and written whole into the way.
-            flow.place     = PLACE_SLC;
-            flow.zero_fill = 1'b1;
-            flow.allocated = !slc_hit;
-            tag_action     = slc_hit ? TAG_HIT_DIRTY : TAG_ALLOCATE;
-          end else if (op_write_zero) begin
-            flow.sn_now    = 1'b1;
-            flow.sn_opcode = WRITE_NO_SNP_ZERO;
-            tag_action     = slc_hit ? TAG_HIT_INVALID : TAG_KEEP;
-          end else if (cmo_down) begin
-            flow.cmo_down       = 1'b1;
-            flow.cmo_gather     = 1'b1;
-            flow.cmo_combined   = cmo_combined;
-            flow.cmo_dirty_home = slc_dirty && !slc_poisoned;
-            flow.slc_read_now   = slc_hit;
-            flow.cmo_slc_clean  = slc_valid_copy && !cmo_invalidating;
-            if (slc_valid_copy) tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
-          end else if (write_through) begin
-            // A copy is invalidated by a place pass once the data is in, so that a cancelled
-            // write leaves a dirty copy in place.
-            flow.place = slc_hit ? PLACE_THROUGH : PLACE_DOWN;
-          end else if (slc_valid_copy && !slc_dirty) begin
-            // A clean copy is marked dirty by a place pass once the data is in, so that a
-            // cancelled write leaves it clean.
-            flow.place = PLACE_SECOND;
-          end else if (slc_hit) begin
-            flow.place        = info.full_line ? PLACE_SLC : PLACE_SLC_MERGE;
-            flow.slc_read_now = !info.full_line;
-            tag_action        = (slc_poisoned && !info.full_line) ? TAG_TOUCH : TAG_HIT_DIRTY;
-          end else if (allocate) begin
-            flow.place     = PLACE_SLC;
-            flow.allocated = 1'b1;
-            tag_action     = TAG_ALLOCATE;
-          end else begin
-            flow.place = PLACE_DOWN;
-          end
-        end else if (op_copy_back) begin
-          flow.snoop = snoop_send;
-          if (cmo_invalidating) begin
-            sf_action = SF_REMOVE_ENTRY;
-          end else if (opcode inside {WRITE_CLEAN_FULL, WRITE_CLEAN_FULL_CLEAN_SH,
-                                      WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP}) begin
-            sf_action = SF_KEEP;
-          end else begin
-            sf_action = SF_REMOVE_SELF;
-          end
-          if (cmo_down) begin
-            flow.cmo_down       = 1'b1;
-            flow.cmo_gather     = 1'b1;
-            flow.cmo_combined   = cmo_combined;
-            flow.cmo_dirty_home = slc_dirty && !slc_poisoned;
-            flow.slc_read_now   = slc_hit;
-            flow.cmo_slc_clean  = slc_valid_copy && !cmo_invalidating;
-            if (slc_valid_copy) tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
-          end
-          if (comp_alone) begin
-            flow.rsp_comp   = 1'b1;
-            flow.expect_ack = 1'b1;
-          end else if (cmo_down) begin
-            flow.rsp_comp_dbid = !ordered;
-            flow.rsp_comp      = ordered;
-            flow.expect_data   = 1'b1;
-            flow.copy_back     = 1'b1;
-          end else begin
-            flow.rsp_comp_dbid = !ordered;
-            flow.rsp_comp      = ordered;
-            flow.expect_data   = 1'b1;
-            flow.copy_back     = 1'b1;
-            if (!sf_owner_self || (slc_valid_copy && !slc_dirty)) begin
-              // A clean copy stays clean unless the data comes dirty, so a place pass marks it.
-              flow.place = PLACE_SECOND;
-            end else if (slc_hit) begin
-              // A dirty or poisoned tag is marked before the data arrives, so that a
-              // WriteBackFull hit needs one pass.
-              flow.place        = info.full_line ? PLACE_SLC : PLACE_SLC_MERGE;
-              flow.slc_read_now = !info.full_line;
-              tag_action        = slc_poisoned ? TAG_TOUCH : TAG_HIT_DIRTY;
-            end else if (allocate) begin
-              flow.place     = PLACE_SLC;
-              flow.allocated = 1'b1;
-              tag_action     = TAG_ALLOCATE;
-            end else begin
-              flow.place = PLACE_DOWN;
-            end
-          end
-        end
-
-        // CompCMO of a write, with Persist from Home or both as one CompPersist
-        if (!unsupported && !excl_fail_write && cmo_any && info.flow != FLOW_DATALESS) begin
-          flow.rsp_comp_cmo = 1'b1;
-          flow.cmo_poisoned = slc_poisoned;
-          flow.cmo_persist  = persist_home && p3_mode_q.rsp_combined;
-          flow.rsp_persist  = persist_home && !p3_mode_q.rsp_combined;
-        end
-      end
-
-      PASS_UNDO: begin
-        flow.expect_ack = 1'b0;
-        tag_action      = slc_hit ? TAG_HIT_INVALID : TAG_KEEP;
-      end
-
-      // The buffer line decides between a whole-line write and a merge, because dirty snoop
-      // data and victim data can be partial whatever the opcode.
-      PASS_PLACE: begin
-        flow.expect_ack = 1'b0;
-        if (p3_place_pass_q == PLACE_PASS_THROUGH) begin
-          flow.place        = (slc_dirty && !p3_full_q) ? PLACE_DOWN_MERGE : PLACE_DOWN;
-          flow.slc_read_now = slc_dirty && !p3_full_q;
-          tag_action        = slc_hit ? TAG_HIT_INVALID : TAG_KEEP;
-        end else if (p3_place_pass_q == PLACE_PASS_CLEAN && slc_hit) begin
-          flow.place = PLACE_SLC;
-          tag_action = TAG_HIT_CLEAN;
-        end else if (slc_hit) begin
-          flow.place        = p3_full_q ? PLACE_SLC : PLACE_SLC_MERGE;
-          flow.slc_read_now = !p3_full_q;
-          tag_action        = (slc_poisoned && !p3_full_q) ? TAG_TOUCH : TAG_HIT_DIRTY;
-        end else if (allocate) begin
-          flow.place     = PLACE_SLC;
-          flow.allocated = 1'b1;
-          tag_action     = TAG_ALLOCATE;
-        end else begin
-          flow.place = PLACE_DOWN;
-        end
-      end
-
-      PASS_SF_VICTIM: begin
-        flow.expect_ack = 1'b0;
-        if (slc_hit) begin
-          flow.place        = p3_full_q ? PLACE_SLC : PLACE_SLC_MERGE;
-          flow.slc_read_now = !p3_full_q;
-          tag_action        = (slc_poisoned && !p3_full_q) ? TAG_TOUCH : TAG_HIT_DIRTY;
-        end else begin
-          flow.place = PLACE_DOWN;
-        end
-      end
-
-      // A twice-failed line takes the way holding it, or else a new one, as poisoned
-      PASS_PUTBACK: begin
-        flow.expect_ack = 1'b0;
-        tag_action      = TAG_KEEP;
-        if (slc_hit) begin
-          flow.place = PLACE_SLC;
-          tag_action = TAG_HIT_POISON;
-        end else if (allocate) begin
-          flow.place     = PLACE_SLC;
-          flow.allocated = 1'b1;
-          tag_action     = TAG_ALLOCATE;
-        end
-      end
-
-      default: begin
-        flow.expect_ack = 1'b0;
-        tag_action      = TAG_KEEP;
-      end
-    endcase
-  end
+  jun_pass_flow #(
+      .req_info_t   (req_info_t),
+      .pass_result_t(pass_result_t)
+  ) u_flow (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .live              (p3_live),
+      .kind              (kind),
+      .owner             (p3_q.owner),
+      .line_addr         (p3_q.line_addr),
+      .slc_set           (p3_q.slc_set),
+      .request           (p3_info_q),
+      .opcode            (opcode),
+      .info              (info),
+      .mode              (p3_mode_q),
+      .line_full         (p3_full_q),
+      .place_pass        (p3_place_pass_q),
+      .poison_err        (resperr_map.poison),
+      .op_read_no_snp    (op_read_no_snp),
+      .op_read_once      (op_read_once),
+      .op_read_shared    (op_read_shared),
+      .op_read_unique    (op_read_unique),
+      .op_make_unique    (op_make_unique),
+      .op_make_invalid   (op_make_invalid),
+      .op_clean_unique   (op_clean_unique),
+      .op_evict          (op_evict),
+      .op_immediate      (op_immediate),
+      .op_write_zero     (op_write_zero),
+      .op_copy_back      (op_copy_back),
+      .op_def            (op_def),
+      .op_cmo            (op_cmo),
+      .unsupported       (unsupported),
+      .copy_back_cmo     (copy_back_cmo),
+      .tag_match_ok      (tag_match_ok),
+      .ordered           (ordered),
+      .ewa               (ewa),
+      .separate          (separate),
+      .excl_fail_dataless(excl_fail_dataless),
+      .excl_fail_write   (excl_fail_write),
+      .excl_okay         (excl_okay),
+      .sf_others         (sf_others),
+      .sf_owner_self     (sf_owner_self),
+      .requester_present (requester_present),
+      .slc_hit           (slc_hit),
+      .slc_valid_copy    (slc_valid_copy),
+      .slc_dirty         (slc_dirty),
+      .slc_poisoned      (slc_poisoned),
+      .snoop_send        (snoop_send),
+      .cmo_any           (cmo_any),
+      .cmo_invalidating  (cmo_invalidating),
+      .cmo_down          (cmo_down),
+      .cmo_combined      (cmo_combined),
+      .persist_home      (persist_home),
+      .comp_alone        (comp_alone),
+      .dwt_path          (dwt_path),
+      .write_through     (write_through),
+      .zero_through      (zero_through),
+      .allocate          (allocate),
+      .snoop_opcode      (snoop_opcode),
+      .snoop_targets     (snoop_targets),
+      .snoop_ret_to_src  (snoop_ret_to_src),
+      .cmo_opcode        (cmo_opcode),
+      .tag_op            (tag_op),
+      .excl_resp_err     (excl_resp_err),
+      .hit_way           (tag_lookup.hit_way),
+      .victim_way        (tag_lookup.victim_way),
+      .flow              (flow),
+      .sf_action         (sf_action),
+      .tag_action        (tag_action)
+  );
 
   // SF WRITE
   logic    sf_read;

@@ -53,7 +53,10 @@ module jun_wflow
     // verilator lint_on UNUSEDSIGNAL
     output logic                             dbuf_write_valid,
     output dbuf_write_t                      dbuf_write,
+    // The eviction-queue lines are not read here.
+    // verilator lint_off UNUSEDSIGNAL
     input  logic        [DBUF_LINES_MAX-1:0] dbuf_full,
+    // verilator lint_on UNUSEDSIGNAL
     // Only the poison of the tracker lines is read here.
     // verilator lint_off UNUSEDSIGNAL
     input  logic        [DBUF_LINES_MAX-1:0] dbuf_poisoned,
@@ -152,9 +155,6 @@ module jun_wflow
 
   localparam int unsigned Depth = CFG.tracker_depth;
   localparam int unsigned Requesters = TRACKER_MAX + SF_VICTIM_MAX;
-  localparam int unsigned RequesterWidth = $clog2(Requesters);
-  localparam logic [NODE_ID_W-1:0] HnNodeId = NODE_ID_W'(CFG.hn_node_id);
-  localparam logic [SIZE_W-1:0] LineSize = SIZE_W'(LINE_OFFSET_W);
 
   // PASS RESULT REGISTER
   logic                       result_valid_q;
@@ -291,72 +291,13 @@ module jun_wflow
     end
   end
 
-  // ARBITERS
-  // Requesters are the tracker entries followed by the victim-buffer lines. The one-hot grants
-  // select the request fields, so the grant indices are not read.
-  logic [    Requesters-1:0] sn_wants;
-  logic [    Requesters-1:0] sn_grant;
-  logic                      sn_grant_valid;
-  logic                      sn_take;
-  logic [    Requesters-1:0] slc_wants;
-  logic [    Requesters-1:0] slc_grant;
-  logic                      slc_grant_valid;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [RequesterWidth-1:0] sn_grant_index;
-  logic [RequesterWidth-1:0] slc_grant_index;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                      slc_take;
-
-  // A request that waits keeps its grant, because a new requester ahead of the pointer would
-  // otherwise take over the port before the waiting one is accepted.
-  logic                      sn_hold_q;
-  logic [    Requesters-1:0] sn_held_q;
-  logic                      slc_hold_q;
-  logic [    Requesters-1:0] slc_held_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sn_hold_q  <= 1'b0;
-      slc_hold_q <= 1'b0;
-    end else begin
-      sn_hold_q  <= sn_grant_valid && !sn_req_ready;
-      slc_hold_q <= slc_grant_valid && !slc_req_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sn_grant_valid) sn_held_q <= sn_grant;
-    if (slc_grant_valid) slc_held_q <= slc_grant;
-  end
-
-  jun_rr_arb #(
-      .N(Requesters)
-  ) u_sn_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (sn_hold_q ? (sn_wants & sn_held_q) : sn_wants),
-      .advance    (sn_take),
-      .grant      (sn_grant),
-      .grant_index(sn_grant_index),
-      .grant_valid(sn_grant_valid)
-  );
-
-  jun_rr_arb #(
-      .N(Requesters)
-  ) u_slc_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (slc_hold_q ? (slc_wants & slc_held_q) : slc_wants),
-      .advance    (slc_take),
-      .grant      (slc_grant),
-      .grant_index(slc_grant_index),
-      .grant_valid(slc_grant_valid)
-  );
-
-  assign sn_take       = sn_grant_valid && sn_req_ready;
-  assign slc_take      = slc_grant_valid && slc_req_ready;
-  assign sn_req_valid  = sn_grant_valid;
-  assign slc_req_valid = slc_grant_valid;
+  // SN AND SLC PORTS
+  logic [ Requesters-1:0] sn_wants;
+  logic [ Requesters-1:0] sn_grant;
+  logic                   sn_take;
+  logic [ Requesters-1:0] slc_wants;
+  logic [ Requesters-1:0] slc_grant;
+  logic                   slc_take;
 
   logic [TRACKER_MAX-1:0] release_wants;
   logic [TRACKER_MAX-1:0] release_grant;
@@ -375,107 +316,41 @@ module jun_wflow
       .grant_valid(release_grant_valid)
   );
 
-  // SNOOP ARBITER
-  // A waiting request keeps its grant, as on the SN port, because the snoop engine may take a
-  // back-invalidation first.
+  // SNOOP AND ZERO-LINE REQUESTS
   logic        [TRACKER_MAX-1:0]             snoop_wants;
   logic        [TRACKER_MAX-1:0]             snoop_grant;
-  logic        [    ENTRY_W-1:0]             snoop_grant_index;
-  logic                                      snoop_grant_valid;
   logic                                      snoop_take;
-  logic                                      snoop_hold_q;
-  logic        [TRACKER_MAX-1:0]             snoop_held_q;
   snp_opcode_e [TRACKER_MAX-1:0]             entry_snoop_opcode;
   logic        [TRACKER_MAX-1:0][RN_MAX-1:0] entry_snoop_targets;
   logic        [TRACKER_MAX-1:0]             entry_snoop_ret;
+  logic        [TRACKER_MAX-1:0]             zero_wants;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snoop_hold_q <= 1'b0;
-    end else begin
-      snoop_hold_q <= snoop_grant_valid && !snoop_req_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (snoop_grant_valid) snoop_held_q <= snoop_grant;
-  end
-
-  jun_rr_arb #(
-      .N(TRACKER_MAX)
-  ) u_snoop_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (snoop_hold_q ? (snoop_wants & snoop_held_q) : snoop_wants),
-      .advance    (snoop_take),
-      .grant      (snoop_grant),
-      .grant_index(snoop_grant_index),
-      .grant_valid(snoop_grant_valid)
+  jun_wflow_snoop_req #(
+      .req_info_t(req_info_t)
+  ) u_snoop_req (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .entry_info          (entry_info),
+      .snoop_wants         (snoop_wants),
+      .snoop_grant         (snoop_grant),
+      .snoop_take          (snoop_take),
+      .entry_snoop_opcode  (entry_snoop_opcode),
+      .entry_snoop_targets (entry_snoop_targets),
+      .entry_snoop_ret     (entry_snoop_ret),
+      .snoop_req_valid     (snoop_req_valid),
+      .snoop_req_ready     (snoop_req_ready),
+      .snoop_req_entry     (snoop_req_entry),
+      .snoop_req_opcode    (snoop_req_opcode),
+      .snoop_req_targets   (snoop_req_targets),
+      .snoop_req_line      (snoop_req_line),
+      .snoop_req_ns        (snoop_req_ns),
+      .snoop_req_qos       (snoop_req_qos),
+      .snoop_req_ret_to_src(snoop_req_ret_to_src),
+      .zero_wants          (zero_wants),
+      .zero_valid          (zero_valid),
+      .zero_line           (zero_line),
+      .zero_done           (zero_done)
   );
-
-  assign snoop_take      = snoop_grant_valid && snoop_req_ready;
-  assign snoop_req_valid = snoop_grant_valid;
-  assign snoop_req_entry = snoop_grant_index;
-
-  always_comb begin
-    logic [$bits(snp_opcode_e)-1:0] opcode;
-    opcode               = '0;
-    snoop_req_targets    = '0;
-    snoop_req_line       = '0;
-    snoop_req_ns         = 1'b0;
-    snoop_req_qos        = '0;
-    snoop_req_ret_to_src = 1'b0;
-    for (int e = 0; e < TRACKER_MAX; e++) begin
-      if (snoop_grant[e]) begin
-        opcode |= entry_snoop_opcode[e];
-        snoop_req_targets |= entry_snoop_targets[e];
-        snoop_req_line |= entry_info[e].addr[ADDR_W-1:LINE_OFFSET_W];
-        snoop_req_ns |= entry_info[e].ns;
-        snoop_req_qos |= entry_info[e].qos;
-        snoop_req_ret_to_src |= entry_snoop_ret[e];
-      end
-    end
-    snoop_req_opcode = snp_opcode_e'(opcode);
-  end
-
-  // ZERO LINE ARBITER
-  // One line at a time is registered for the snoop engine, which writes its two beats and
-  // answers with zero_done. An entry drops its request in the cycle after that.
-  logic [TRACKER_MAX-1:0] zero_wants;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [TRACKER_MAX-1:0] zero_grant;  // the index is used instead
-  // verilator lint_on UNUSEDSIGNAL
-  logic [    ENTRY_W-1:0] zero_grant_index;
-  logic                   zero_grant_valid;
-  logic                   zero_pick;
-
-  jun_rr_arb #(
-      .N(TRACKER_MAX)
-  ) u_zero_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (zero_valid ? '0 : zero_wants),
-      .advance    (zero_pick),
-      .grant      (zero_grant),
-      .grant_index(zero_grant_index),
-      .grant_valid(zero_grant_valid)
-  );
-
-  assign zero_pick = zero_grant_valid && !zero_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zero_valid <= 1'b0;
-    end else if (zero_pick) begin
-      zero_valid <= 1'b1;
-    end else if (zero_done) begin
-      zero_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (zero_pick) zero_line <= zero_grant_index;
-  end
 
   // ENTRIES
   logic          [  TRACKER_MAX-1:0]                entry_sn_wants;
@@ -692,69 +567,42 @@ module jun_wflow
   assign sn_wants  = {victim_sn_wants, entry_sn_wants};
   assign slc_wants = {victim_slc_wants, entry_slc_wants};
 
-  // SN REQUEST
-  // One-hot AND-OR select of the granted requester's fields
-  always_comb begin
-    logic [$bits(req_opcode_e)-1:0] opcode;
-    logic                           tag_match;
-    sn_req    = '0;
-    opcode    = '0;
-    tag_match = 1'b0;
-    for (int e = 0; e < TRACKER_MAX; e++) begin
-      if (sn_grant[e]) begin
-        sn_req.owner |= DBUF_LINE_W'(e);
-        opcode |= entry_sn_opcode[e];
-        sn_req.do_dwt |= entry_sn_dwt[e];
-        sn_req.direct |= entry_sn_direct[e];
-        sn_req.size   |= (entry_sn_opcode[e] == READ_NO_SNP || entry_sn_dwt[e])
-            ? entry_info[e].size : LineSize;
-        sn_req.addr |= entry_info[e].addr;
-        sn_req.ns |= entry_info[e].ns;
-        sn_req.mem_attr |= entry_info[e].mem_attr;
-        sn_req.qos |= entry_info[e].qos;
-        sn_req.return_nid |= entry_sn_direct[e] ? entry_info[e].src_id : HnNodeId;
-        sn_req.return_txn_id |= entry_sn_direct[e] ? entry_info[e].txn_id : '0;
-        tag_match |= entry_info[e].tag_op == TAG_OP_MATCH && entry_sn_direct[e]
-            && entry_sn_opcode[e] inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL, WRITE_NO_SNP_DEF};
-      end
-    end
-    for (int k = 0; k < SF_VICTIM_MAX; k++) begin
-      if (sn_grant[TRACKER_MAX+k]) begin
-        sn_req.owner |= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
-        opcode |= dbuf_full[DBUF_SF_VICTIM_BASE+k] ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL;
-        sn_req.size |= LineSize;
-        sn_req.addr |= {victim_line[k], LINE_OFFSET_W'(0)};
-        sn_req.mem_attr.cacheable |= 1'b1;
-        sn_req.return_nid |= HnNodeId;
-      end
-    end
-    sn_req.opcode = req_opcode_e'(opcode);
-    sn_req.tag_op = tag_match ? TAG_OP_MATCH : TAG_OP_INVALID;
-  end
-
-  // SLC REQUEST
-  always_comb begin
-    slc_req_write = 1'b0;
-    slc_req_set   = '0;
-    slc_req_way   = '0;
-    slc_req_line  = '0;
-    for (int e = 0; e < TRACKER_MAX; e++) begin
-      if (slc_grant[e]) begin
-        slc_req_write |= entry_slc_write[e];
-        slc_req_set |= entry_slc_set[e];
-        slc_req_way |= entry_slc_way[e];
-        slc_req_line |= DBUF_LINE_W'(e);
-      end
-    end
-    for (int k = 0; k < SF_VICTIM_MAX; k++) begin
-      if (slc_grant[TRACKER_MAX+k]) begin
-        slc_req_write |= !victim_slc_merge[k];
-        slc_req_set |= victim_set[k];
-        slc_req_way |= victim_way[k];
-        slc_req_line |= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
-      end
-    end
-  end
+  // SN AND SLC REQUESTS
+  jun_wflow_down #(
+      .CFG       (CFG),
+      .req_info_t(req_info_t),
+      .sn_req_t  (sn_req_t)
+  ) u_down (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .entry_info      (entry_info),
+      .sn_wants        (sn_wants),
+      .sn_grant        (sn_grant),
+      .sn_take         (sn_take),
+      .entry_sn_opcode (entry_sn_opcode),
+      .entry_sn_dwt    (entry_sn_dwt),
+      .entry_sn_direct (entry_sn_direct),
+      .victim_line     (victim_line),
+      .victim_full     (dbuf_full[DBUF_SF_VICTIM_BASE+:SF_VICTIM_MAX]),
+      .sn_req_valid    (sn_req_valid),
+      .sn_req_ready    (sn_req_ready),
+      .sn_req          (sn_req),
+      .slc_wants       (slc_wants),
+      .slc_grant       (slc_grant),
+      .slc_take        (slc_take),
+      .entry_slc_write (entry_slc_write),
+      .entry_slc_set   (entry_slc_set),
+      .entry_slc_way   (entry_slc_way),
+      .victim_slc_merge(victim_slc_merge),
+      .victim_set      (victim_set),
+      .victim_way      (victim_way),
+      .slc_req_valid   (slc_req_valid),
+      .slc_req_ready   (slc_req_ready),
+      .slc_req_write   (slc_req_write),
+      .slc_req_set     (slc_req_set),
+      .slc_req_way     (slc_req_way),
+      .slc_req_line    (slc_req_line)
+  );
 
   // TRACKER NOTICES
   always_ff @(posedge clk or negedge rst_n) begin
@@ -816,29 +664,9 @@ module jun_wflow
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_sn_request_held :
-  assert property (sn_req_valid && !sn_req_ready |=> sn_req_valid && $stable(sn_req))
-  else $error("jun_wflow: SN request changed before it was taken");
-
-  a_snoop_request_held :
-  assert property (snoop_req_valid && !snoop_req_ready |=> snoop_req_valid && $stable(
-      {snoop_req_entry, snoop_req_opcode, snoop_req_targets, snoop_req_line, snoop_req_ret_to_src}
-  ))
-  else $error("jun_wflow: snoop request changed before it was taken");
-
-  a_snoop_done_live :
+  default disable iff (!rst_n); a_snoop_done_live :
   assert property (snoop_done_valid |-> int'(snoop_done_entry) < Depth)
   else $error("jun_wflow: snoop completion for entry %0d beyond the tracker", snoop_done_entry);
-
-  a_slc_request_held :
-  assert property (slc_req_valid && !slc_req_ready |=> slc_req_valid && $stable(
-      {slc_req_write, slc_req_set, slc_req_way, slc_req_line}
-  ))
-  else $error("jun_wflow: SLC request changed before it was taken");
-
-  a_zero_done_requested :
-  assert property (zero_done |-> zero_valid)
-  else $error("jun_wflow: zero line done with no request outstanding");
 
   a_one_observed :
   assert property ($onehot0(entry_observed | entry_dbid_ord_sent))

@@ -124,7 +124,8 @@ module jun_wflow_entry
 
   // STATE
   flow_state_t state_q;
-  flow_state_t state_d;
+  flow_state_t state_d;  // next state before the SN events
+  flow_state_t state_next;
 
   // RESPONSE CHOICE
   logic        data_in;
@@ -170,15 +171,6 @@ module jun_wflow_entry
   assign direct_ack_allowed = state_q.active && state_q.expect_ack && !state_q.ack_seen
       && state_q.read_source == READ_DIRECT && state_q.sn_sent;
   assign sn_txn_id = state_q.sn_txn_id;
-
-  // SN ERROR MAPPING
-  function automatic resp_err_e sn_mapped(input resp_err_e resp_err);
-    unique case (resp_err)
-      RESP_ERR_NDERR: return resperr_map.sn_nderr;
-      RESP_ERR_DERR:  return resperr_map.sn_derr;
-      default:        return RESP_ERR_OK;
-    endcase
-  endfunction
 
   assign sn_read_wait = state_q.wait_sn_read || state_q.wait_direct;
 
@@ -246,96 +238,36 @@ module jun_wflow_entry
       && !state_q.cmo_alone_pending && !state_q.cmo_alone_wait;
 
   // PLACEMENT
-  // Write data is placed once both beats and the snoop responses are in and any SLC line it
-  // merges with has been read. A fill is written into the SLC once the memory data is in, or
-  // undone if the read failed. A place pass result is carried out as it stands.
-  logic   merge_pending;
-  logic   zero_ready;
   logic   place_now;
   logic   fill_now;
   logic   cancelled;
-  logic   mismatch;
   place_e place_go;
   logic   undo_go;
+  logic   cmo_own_data;
+  logic   cmo_write;
+  logic   cmo_go;
+  logic   cmo_combine_now;
 
-  assign merge_pending = state_q.place inside {PLACE_SLC_MERGE, PLACE_DOWN_MERGE}
-      && (state_q.act_slc || state_q.wait_slc);
-  assign zero_ready = state_q.zero_fill && state_q.zero_in && line_full;
-  assign place_now     = state_q.active && !state_q.placed && !merge_pending
-      && !state_q.wait_snoop
-      && (state_q.second_placing || (state_q.expect_data && data_in) || zero_ready);
-  assign fill_now = state_q.active && state_q.fill && state_q.read_in && !state_q.placed;
-  assign cancelled = state_q.beat_cancel != 2'b00;
-
-  always_comb begin
-    place_pass = PLACE_PASS_DIRTY;
-    if (state_q.place == PLACE_THROUGH && !cancelled) begin
-      place_pass = PLACE_PASS_THROUGH;
-    end else if (state_q.copy_back && state_q.allocated
-                 && state_q.copy_back_resp inside {RESP_UC, RESP_SC}) begin
-      place_pass = PLACE_PASS_CLEAN;
-    end
-  end
-  assign mismatch = state_q.beat_cancel != 2'b00 && state_q.beat_cancel != 2'b11;
-
-  always_comb begin
-    place_go     = PLACE_DROP;
-    undo_go      = 1'b0;
-    fault_valid  = 1'b0;
-    fault_reason = PROTO_UNEXPECTED;
-    if (place_now && state_q.second_placing) begin
-      place_go = state_q.place;
-    end else if (place_now) begin
-      if (mismatch) begin
-        fault_valid  = 1'b1;
-        fault_reason = PROTO_BEAT_MISMATCH;
-      end
-      if (cancelled) begin
-        // Dirty snoop data keeps the line value of before the write. An allocated way is
-        // undone first, so that the place pass does not merge over a stale way.
-        undo_go = state_q.allocated;
-        if (state_q.snoop_kept && !state_q.allocated) place_go = PLACE_SECOND;
-        if (state_q.copy_back) fault_valid = 1'b1;
-      end else if (!state_q.copy_back) begin
-        place_go = state_q.place;
-      end else begin
-        unique case (state_q.copy_back_resp)
-          RESP_UD_PD: place_go = state_q.place;
-          // The way was allocated dirty, so a place pass marks it clean
-          RESP_UC, RESP_SC: begin
-            place_go = state_q.allocated ? PLACE_SECOND : PLACE_DROP;
-          end
-          RESP_I: undo_go = state_q.allocated;
-          default: begin
-            undo_go      = state_q.allocated;
-            fault_valid  = 1'b1;
-            fault_reason = PROTO_BAD_FIELD;
-          end
-        endcase
-      end
-    end else if (fill_now) begin
-      if (!state_q.sn_failed) place_go = PLACE_SLC;
-      else undo_go = 1'b1;
-    end
-  end
-
-  // CMO TO MEMORY
-  // Once the snoops, the write data and any SLC read are in, the merged line goes down if it
-  // holds the requester's data or dirty data of Home, and the CMO follows alone after the
-  // write's completion. A cancelled write never uses the combined form.
-  logic cmo_own_data;
-  logic cmo_write;
-  logic cmo_go;
-  logic cmo_combine_now;
-
-  assign cmo_own_data = state_q.expect_data && !cancelled
-      && (!state_q.copy_back || state_q.copy_back_resp == RESP_UD_PD);
-  assign cmo_write = !state_q.cmo_skip
-      && (cmo_own_data || state_q.cmo_snoop_dirty || state_q.cmo_dirty_home);
-  assign cmo_go = state_q.active && state_q.cmo_gather && !state_q.act_snoop
-      && !state_q.wait_snoop && !state_q.act_slc && !state_q.wait_slc
-      && (state_q.expect_data ? data_in : (flow != FLOW_COPY_BACK || state_q.ack_seen));
-  assign cmo_combine_now = state_q.cmo_combined && !cancelled;
+  jun_wflow_place u_place (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flow           (flow),
+      .state          (state_q),
+      .line_full      (line_full),
+      .data_in        (data_in),
+      .place_now      (place_now),
+      .fill_now       (fill_now),
+      .cancelled      (cancelled),
+      .place_go       (place_go),
+      .undo_go        (undo_go),
+      .place_pass     (place_pass),
+      .fault_valid    (fault_valid),
+      .fault_reason   (fault_reason),
+      .cmo_own_data   (cmo_own_data),
+      .cmo_write      (cmo_write),
+      .cmo_go         (cmo_go),
+      .cmo_combine_now(cmo_combine_now)
+  );
 
   // NEXT STATE
   // CompData comes from Home unless the read goes straight to memory, and with a snoop that is
@@ -571,144 +503,71 @@ module jun_wflow_entry
       if (beat_with_ack && state_q.expect_ack) state_d.ack_seen = 1'b1;
     end
     if (ack_valid) state_d.ack_seen = 1'b1;
+  end
 
-    // SN requests and events
-    if (sn_accept) begin
-      state_d.act_sn = 1'b0;
-      if (state_q.sn_opcode == READ_NO_SNP) begin
-        state_d.wait_direct  = state_q.sn_direct;
-        state_d.wait_sn_read = !state_q.sn_direct;
-        state_d.sn_sent      = 1'b1;
-        state_d.sn_txn_id    = sn_accept_txn_id;
-      end else begin
-        state_d.wait_sn_comp = 1'b1;
-        state_d.wait_sn_data = !state_q.sn_dwt && state_q.sn_opcode != WRITE_NO_SNP_ZERO;
-      end
-    end
-    // A Comp that Home answers with data frees the requester's Comp only once the data has left.
-    if (sn_comp_valid) begin
-      state_d.wait_sn_comp = 1'b0;
-      if (!state_q.wait_sn_data) state_d.comp_after_sn = 1'b0;
-      state_d.sn_err = worse_resp_err(state_d.sn_err, sn_mapped(sn_resp_err));
-    end
-    if (sn_notice_valid) state_d.wait_direct = 1'b0;
-    if (sn_read_done) begin
-      state_d.wait_sn_read = 1'b0;
-      state_d.read_in      = 1'b1;
-      state_d.sn_err       = worse_resp_err(state_d.sn_err, sn_mapped(sn_read_resp_err));
-      state_d.sn_failed    = state_d.sn_failed
-          || sn_read_resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR};
-    end
-    // The SN reports each request complete once all its messages are in and any write data has
-    // left, so a CompDBIDResp counts for the steps below only after the data.
-    if (sn_write_read && state_q.wait_reissue) begin
-      state_d.wait_reissue = 1'b0;
-    end else if (sn_write_read) begin
-      state_d.wait_sn_data  = 1'b0;
-      state_d.comp_after_sn = 1'b0;
-      if (state_q.cmo_write_wait) begin
-        state_d.cmo_write_wait  = 1'b0;
-        state_d.write_down_done = 1'b1;
-        state_d.sn_err          = worse_resp_err(state_d.sn_err, sn_mapped(sn_done_resp_err));
-        if (state_q.cmo_combined) state_d.cmo_down_done = 1'b1;
-        else state_d.cmo_alone_pending = 1'b1;
-      end else if (state_q.cmo_alone_wait) begin
-        state_d.cmo_alone_wait = 1'b0;
-        state_d.cmo_down_done  = 1'b1;
-        state_d.sn_err         = worse_resp_err(state_d.sn_err, sn_mapped(sn_done_resp_err));
-      end
-    end
+  // SN EVENTS
+  flow_state_t state_sn;
 
-    // Aborted SN wait
-    // Home sends what the SN still owed. A direct read gets CompData from Home, whose buffer line
-    // reads as poisoned. A DWT write without a DBIDResp notice gets DBIDResp from Home, and its
-    // data is taken and dropped before Comp. A CMO that waited on the aborted request is not sent
-    // alone afterwards, and its responses go with the error.
-    if (sn_abort && !state_q.wait_reissue) begin
-      state_d.sn_failed         = 1'b1;
-      state_d.sn_err            = worse_resp_err(state_d.sn_err, resperr_map.sn_timeout);
-      state_d.wait_sn_comp      = 1'b0;
-      state_d.wait_sn_data      = 1'b0;
-      state_d.comp_after_sn     = 1'b0;
-      state_d.cmo_write_wait    = 1'b0;
-      state_d.cmo_alone_wait    = 1'b0;
-      state_d.cmo_alone_pending = 1'b0;
-      if (state_q.cmo_write_wait || state_q.cmo_alone_wait) begin
-        state_d.write_down_done = 1'b1;
-        state_d.cmo_down_done   = 1'b1;
-      end
-      if (state_q.wait_sn_read) begin
-        state_d.wait_sn_read = 1'b0;
-        state_d.read_in      = 1'b1;
-        state_d.sn_err       = worse_resp_err(state_d.sn_err, resperr_map.poison);
-      end
-      if (state_q.wait_direct && !sn_abort_data_notice) begin
-        state_d.sn_err      = worse_resp_err(state_d.sn_err, resperr_map.poison);
-        state_d.wait_direct = 1'b0;
-        state_d.read_source = READ_MEMORY;
-        state_d.sn_direct   = 1'b0;
-        state_d.read_in     = 1'b1;
-        state_d.owe_data    = 1'b1;
-      end
-      if (state_q.wait_sn_comp && state_q.sn_dwt && !sn_abort_dbid_notice) begin
-        state_d.resp_err      = worse_resp_err(state_q.resp_err, resperr_map.sn_timeout);
-        state_d.owe_dbid      = 1'b1;
-        state_d.expect_data   = 1'b1;
-        state_d.place         = PLACE_DROP;
-        state_d.comp_after_sn = 1'b1;
-      end
-    end
-    if (state_q.sn_failed && state_q.sn_dwt && data_in) state_d.comp_after_sn = 1'b0;
+  jun_wflow_sn_next u_sn_next (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .state               (state_q),
+      .state_in            (state_d),
+      .state_out           (state_sn),
+      .data_in             (data_in),
+      .resperr_map         (resperr_map),
+      .sn_accept           (sn_accept),
+      .sn_accept_txn_id    (sn_accept_txn_id),
+      .sn_comp_valid       (sn_comp_valid),
+      .sn_resp_err         (sn_resp_err),
+      .sn_notice_valid     (sn_notice_valid),
+      .sn_read_done        (sn_read_done),
+      .sn_read_resp_err    (sn_read_resp_err),
+      .sn_write_read       (sn_write_read),
+      .sn_done_resp_err    (sn_done_resp_err),
+      .sn_abort            (sn_abort),
+      .sn_abort_dbid_notice(sn_abort_dbid_notice),
+      .sn_abort_data_notice(sn_abort_data_notice),
+      .sn_retry            (sn_retry),
+      .sn_retry_resp_err   (sn_retry_resp_err),
+      .sn_retry_aborted    (sn_retry_aborted)
+  );
 
-    // First failure of a write of Home's data
-    // What the requester is still owed goes now with the error, and the entry keeps the line
-    // until the SN has taken the reissue or the line is parked in the SLC. A CMO that the write
-    // carried or was to follow is not sent.
-    if (sn_retry) begin
-      state_d.wait_reissue    = 1'b1;
-      state_d.wait_sn_comp    = 1'b0;
-      state_d.wait_sn_data    = 1'b0;
-      state_d.comp_after_sn   = 1'b0;
-      state_d.sn_err          = worse_resp_err(state_d.sn_err, sn_retry_aborted ?
-                                               resperr_map.sn_timeout :
-                                               sn_mapped(sn_retry_resp_err));
-      if (state_q.cmo_write_wait) begin
-        state_d.cmo_write_wait  = 1'b0;
-        state_d.write_down_done = 1'b1;
-        state_d.cmo_down_done   = 1'b1;
-      end
-    end
+  // Zero line, SLC data, ReadReceipt and release come after the SN events
+  always_comb begin
+    state_next = state_sn;
+
 
     // Zero line
     if (zero_done) begin
-      state_d.act_zero = 1'b0;
-      state_d.zero_in  = 1'b1;
+      state_next.act_zero = 1'b0;
+      state_next.zero_in  = 1'b1;
     end
 
     // SLC data
     if (slc_accept) begin
-      state_d.act_slc  = 1'b0;
-      state_d.wait_slc = 1'b1;
+      state_next.act_slc  = 1'b0;
+      state_next.wait_slc = 1'b1;
     end
     if (slc_done) begin
-      state_d.wait_slc = 1'b0;
-      if (state_q.read_source == READ_SLC) state_d.read_in = 1'b1;
+      state_next.wait_slc = 1'b0;
+      if (state_q.read_source == READ_SLC) state_next.read_in = 1'b1;
       if (slc_done_uncorrectable && state_q.read_source == READ_SLC) begin
-        state_d.sn_err = worse_resp_err(state_d.sn_err, resperr_map.poison);
+        state_next.sn_err = worse_resp_err(state_next.sn_err, resperr_map.poison);
       end
     end
 
     // ReadReceipt as soon as the tracker holds the request. A released entry stays leaving
     // until the tracker has freed it, so that the old request is not taken as a new one.
-    if (!tracker_valid) state_d.leaving = 1'b0;
+    if (!tracker_valid) state_next.leaving = 1'b0;
     if (tracker_valid && receipt_due && !state_q.leaving && !state_q.receipt_noted) begin
-      state_d.owe_receipt   = 1'b1;
-      state_d.receipt_noted = 1'b1;
+      state_next.owe_receipt   = 1'b1;
+      state_next.receipt_noted = 1'b1;
     end
 
     if (release_grant) begin
-      state_d         = '0;
-      state_d.leaving = 1'b1;
+      state_next         = '0;
+      state_next.leaving = 1'b1;
     end
   end
 
@@ -716,7 +575,7 @@ module jun_wflow_entry
     if (!rst_n) begin
       state_q <= '0;
     end else begin
-      state_q <= state_d;
+      state_q <= state_next;
     end
   end
 
@@ -762,10 +621,6 @@ module jun_wflow_entry
   assert property (release_grant |-> !beat_valid && !ack_valid && !sn_comp_valid
                    && !sn_read_done && !slc_done)
   else $error("jun_wflow_entry: message for an entry in its release cycle");
-
-  a_retry_of_own_write :
-  assert property (sn_retry |-> state_q.wait_sn_data && !state_q.wait_reissue)
-  else $error("jun_wflow_entry: first failure reported with no write of Home's data waiting");
   // verilator lint_on SYNCASYNCNET
 `endif
 

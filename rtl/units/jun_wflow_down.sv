@@ -1,0 +1,196 @@
+// SN and SLC request ports of the flow sequencer: held round-robin grants and field selects.
+module jun_wflow_down
+  import jun_pkg::*;
+#(
+    parameter jun_cfg_t CFG = JUN_CFG_DEFAULT,
+    parameter type req_info_t = jun_pkg::req_info_t,
+    parameter type sn_req_t = jun_pkg::sn_req_t,
+    localparam int unsigned Requesters = TRACKER_MAX + SF_VICTIM_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Only the address, attribute and return fields are read here.
+    // verilator lint_off UNUSEDSIGNAL
+    input req_info_t [TRACKER_MAX-1:0] entry_info,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // SN requests of the entries and the victim-buffer lines
+    input  logic        [   Requesters-1:0]                  sn_wants,
+    output logic        [   Requesters-1:0]                  sn_grant,
+    output logic                                             sn_take,
+    input  req_opcode_e [  TRACKER_MAX-1:0]                  entry_sn_opcode,
+    input  logic        [  TRACKER_MAX-1:0]                  entry_sn_dwt,
+    input  logic        [  TRACKER_MAX-1:0]                  entry_sn_direct,
+    input  logic        [SF_VICTIM_MAX-1:0][LINE_ADDR_W-1:0] victim_line,
+    input  logic        [SF_VICTIM_MAX-1:0]                  victim_full,
+    output logic                                             sn_req_valid,
+    input  logic                                             sn_req_ready,
+    output sn_req_t                                          sn_req,
+
+    // SLC data requests
+    input  logic [   Requesters-1:0]                slc_wants,
+    output logic [   Requesters-1:0]                slc_grant,
+    output logic                                    slc_take,
+    input  logic [  TRACKER_MAX-1:0]                entry_slc_write,
+    input  logic [  TRACKER_MAX-1:0][SLC_SET_W-1:0] entry_slc_set,
+    input  logic [  TRACKER_MAX-1:0][SLC_WAY_W-1:0] entry_slc_way,
+    input  logic [SF_VICTIM_MAX-1:0]                victim_slc_merge,
+    input  logic [SF_VICTIM_MAX-1:0][SLC_SET_W-1:0] victim_set,
+    input  logic [SF_VICTIM_MAX-1:0][SLC_WAY_W-1:0] victim_way,
+    output logic                                    slc_req_valid,
+    input  logic                                    slc_req_ready,
+    output logic                                    slc_req_write,
+    output logic [    SLC_SET_W-1:0]                slc_req_set,
+    output logic [    SLC_WAY_W-1:0]                slc_req_way,
+    output logic [  DBUF_LINE_W-1:0]                slc_req_line
+);
+
+  localparam int unsigned RequesterWidth = $clog2(Requesters);
+  localparam logic [NODE_ID_W-1:0] HnNodeId = NODE_ID_W'(CFG.hn_node_id);
+  localparam logic [SIZE_W-1:0] LineSize = SIZE_W'(LINE_OFFSET_W);
+
+  // ARBITERS
+  // Requesters are the tracker entries followed by the victim-buffer lines. The one-hot grants
+  // select the request fields, so the grant indices are not read.
+  logic                      sn_grant_valid;
+  logic                      slc_grant_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [RequesterWidth-1:0] sn_grant_index;
+  logic [RequesterWidth-1:0] slc_grant_index;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // A request that waits keeps its grant, because a new requester ahead of the pointer would
+  // otherwise take over the port before the waiting one is accepted.
+  logic                      sn_hold_q;
+  logic [    Requesters-1:0] sn_held_q;
+  logic                      slc_hold_q;
+  logic [    Requesters-1:0] slc_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sn_hold_q  <= 1'b0;
+      slc_hold_q <= 1'b0;
+    end else begin
+      sn_hold_q  <= sn_grant_valid && !sn_req_ready;
+      slc_hold_q <= slc_grant_valid && !slc_req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sn_grant_valid) sn_held_q <= sn_grant;
+    if (slc_grant_valid) slc_held_q <= slc_grant;
+  end
+
+  jun_rr_arb #(
+      .N(Requesters)
+  ) u_sn_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (sn_hold_q ? (sn_wants & sn_held_q) : sn_wants),
+      .advance    (sn_take),
+      .grant      (sn_grant),
+      .grant_index(sn_grant_index),
+      .grant_valid(sn_grant_valid)
+  );
+
+  jun_rr_arb #(
+      .N(Requesters)
+  ) u_slc_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (slc_hold_q ? (slc_wants & slc_held_q) : slc_wants),
+      .advance    (slc_take),
+      .grant      (slc_grant),
+      .grant_index(slc_grant_index),
+      .grant_valid(slc_grant_valid)
+  );
+
+  assign sn_take       = sn_grant_valid && sn_req_ready;
+  assign slc_take      = slc_grant_valid && slc_req_ready;
+  assign sn_req_valid  = sn_grant_valid;
+  assign slc_req_valid = slc_grant_valid;
+
+  // SN REQUEST
+  // One-hot AND-OR select of the granted requester's fields
+  always_comb begin
+    logic [$bits(req_opcode_e)-1:0] opcode;
+    logic                           tag_match;
+    sn_req    = '0;
+    opcode    = '0;
+    tag_match = 1'b0;
+    for (int e = 0; e < TRACKER_MAX; e++) begin
+      if (sn_grant[e]) begin
+        sn_req.owner |= DBUF_LINE_W'(e);
+        opcode |= entry_sn_opcode[e];
+        sn_req.do_dwt |= entry_sn_dwt[e];
+        sn_req.direct |= entry_sn_direct[e];
+        sn_req.size   |= (entry_sn_opcode[e] == READ_NO_SNP || entry_sn_dwt[e])
+            ? entry_info[e].size : LineSize;
+        sn_req.addr |= entry_info[e].addr;
+        sn_req.ns |= entry_info[e].ns;
+        sn_req.mem_attr |= entry_info[e].mem_attr;
+        sn_req.qos |= entry_info[e].qos;
+        sn_req.return_nid |= entry_sn_direct[e] ? entry_info[e].src_id : HnNodeId;
+        sn_req.return_txn_id |= entry_sn_direct[e] ? entry_info[e].txn_id : '0;
+        tag_match |= entry_info[e].tag_op == TAG_OP_MATCH && entry_sn_direct[e]
+            && entry_sn_opcode[e] inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL, WRITE_NO_SNP_DEF};
+      end
+    end
+    for (int k = 0; k < SF_VICTIM_MAX; k++) begin
+      if (sn_grant[TRACKER_MAX+k]) begin
+        sn_req.owner |= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
+        opcode |= victim_full[k] ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL;
+        sn_req.size |= LineSize;
+        sn_req.addr |= {victim_line[k], LINE_OFFSET_W'(0)};
+        sn_req.mem_attr.cacheable |= 1'b1;
+        sn_req.return_nid |= HnNodeId;
+      end
+    end
+    sn_req.opcode = req_opcode_e'(opcode);
+    sn_req.tag_op = tag_match ? TAG_OP_MATCH : TAG_OP_INVALID;
+  end
+
+  // SLC REQUEST
+  always_comb begin
+    slc_req_write = 1'b0;
+    slc_req_set   = '0;
+    slc_req_way   = '0;
+    slc_req_line  = '0;
+    for (int e = 0; e < TRACKER_MAX; e++) begin
+      if (slc_grant[e]) begin
+        slc_req_write |= entry_slc_write[e];
+        slc_req_set |= entry_slc_set[e];
+        slc_req_way |= entry_slc_way[e];
+        slc_req_line |= DBUF_LINE_W'(e);
+      end
+    end
+    for (int k = 0; k < SF_VICTIM_MAX; k++) begin
+      if (slc_grant[TRACKER_MAX+k]) begin
+        slc_req_write |= !victim_slc_merge[k];
+        slc_req_set |= victim_set[k];
+        slc_req_way |= victim_way[k];
+        slc_req_line |= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // Reset only disables the properties below. Verilator counts that as a synchronous use of rst_n.
+  // verilator lint_off SYNCASYNCNET
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_sn_request_held :
+  assert property (sn_req_valid && !sn_req_ready |=> sn_req_valid && $stable(sn_req))
+  else $error("jun_wflow_down: SN request changed before it was taken");
+
+  a_slc_request_held :
+  assert property (slc_req_valid && !slc_req_ready |=> slc_req_valid && $stable(
+      {slc_req_write, slc_req_set, slc_req_way, slc_req_line}
+  ))
+  else $error("jun_wflow_down: SLC request changed before it was taken");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,131 @@
+// Placement choice of one flow entry: when its data is placed, undone or sent down with a CMO.
+module jun_wflow_place
+  import jun_pkg::*;
+#(
+    parameter type state_t = jun_pkg::flow_state_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Entry state
+    input flow_e  flow,
+    // Only the placement, data and CMO flags are read here.
+    // verilator lint_off UNUSEDSIGNAL
+    input state_t state,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic   line_full,
+    input logic   data_in,
+
+    // Placement
+    output logic          place_now,
+    output logic          fill_now,
+    output logic          cancelled,
+    output place_e        place_go,
+    output logic          undo_go,
+    output place_pass_e   place_pass,
+    output logic          fault_valid,
+    output proto_reason_e fault_reason,
+
+    // CMO to memory
+    output logic cmo_own_data,
+    output logic cmo_write,
+    output logic cmo_go,
+    output logic cmo_combine_now
+);
+
+  // PLACEMENT
+  // Write data is placed once both beats and the snoop responses are in and any SLC line it
+  // merges with has been read. A fill is written into the SLC once the memory data is in, or
+  // undone if the read failed. A place pass result is carried out as it stands.
+  logic merge_pending;
+  logic zero_ready;
+  logic mismatch;
+
+  assign merge_pending = state.place inside {PLACE_SLC_MERGE, PLACE_DOWN_MERGE}
+      && (state.act_slc || state.wait_slc);
+  assign zero_ready = state.zero_fill && state.zero_in && line_full;
+  assign place_now     = state.active && !state.placed && !merge_pending
+      && !state.wait_snoop
+      && (state.second_placing || (state.expect_data && data_in) || zero_ready);
+  assign fill_now = state.active && state.fill && state.read_in && !state.placed;
+  assign cancelled = state.beat_cancel != 2'b00;
+
+  always_comb begin
+    place_pass = PLACE_PASS_DIRTY;
+    if (state.place == PLACE_THROUGH && !cancelled) begin
+      place_pass = PLACE_PASS_THROUGH;
+    end else if (state.copy_back && state.allocated
+                 && state.copy_back_resp inside {RESP_UC, RESP_SC}) begin
+      place_pass = PLACE_PASS_CLEAN;
+    end
+  end
+  assign mismatch = state.beat_cancel != 2'b00 && state.beat_cancel != 2'b11;
+
+  always_comb begin
+    place_go     = PLACE_DROP;
+    undo_go      = 1'b0;
+    fault_valid  = 1'b0;
+    fault_reason = PROTO_UNEXPECTED;
+    if (place_now && state.second_placing) begin
+      place_go = state.place;
+    end else if (place_now) begin
+      if (mismatch) begin
+        fault_valid  = 1'b1;
+        fault_reason = PROTO_BEAT_MISMATCH;
+      end
+      if (cancelled) begin
+        // Dirty snoop data keeps the line value of before the write. An allocated way is
+        // undone first, so that the place pass does not merge over a stale way.
+        undo_go = state.allocated;
+        if (state.snoop_kept && !state.allocated) place_go = PLACE_SECOND;
+        if (state.copy_back) fault_valid = 1'b1;
+      end else if (!state.copy_back) begin
+        place_go = state.place;
+      end else begin
+        unique case (state.copy_back_resp)
+          RESP_UD_PD: place_go = state.place;
+          // The way was allocated dirty, so a place pass marks it clean
+          RESP_UC, RESP_SC: begin
+            place_go = state.allocated ? PLACE_SECOND : PLACE_DROP;
+          end
+          RESP_I: undo_go = state.allocated;
+          default: begin
+            undo_go      = state.allocated;
+            fault_valid  = 1'b1;
+            fault_reason = PROTO_BAD_FIELD;
+          end
+        endcase
+      end
+    end else if (fill_now) begin
+      if (!state.sn_failed) place_go = PLACE_SLC;
+      else undo_go = 1'b1;
+    end
+  end
+
+  // CMO TO MEMORY
+  // Once the snoops, the write data and any SLC read are in, the merged line goes down if it
+  // holds the requester's data or dirty data of Home, and the CMO follows alone after the
+  // write's completion. A cancelled write never uses the combined form.
+
+  assign cmo_own_data = state.expect_data && !cancelled
+      && (!state.copy_back || state.copy_back_resp == RESP_UD_PD);
+  assign cmo_write = !state.cmo_skip
+      && (cmo_own_data || state.cmo_snoop_dirty || state.cmo_dirty_home);
+  assign cmo_go = state.active && state.cmo_gather && !state.act_snoop
+      && !state.wait_snoop && !state.act_slc && !state.wait_slc
+      && (state.expect_data ? data_in : (flow != FLOW_COPY_BACK || state.ack_seen));
+  assign cmo_combine_now = state.cmo_combined && !cancelled;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // Reset only disables the properties below. Verilator counts that as a synchronous use of rst_n.
+  // verilator lint_off SYNCASYNCNET
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_undo_places_nothing :
+  assert property (undo_go |-> place_go == PLACE_DROP)
+  else $error("jun_wflow_place: undo pass together with a placement");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
