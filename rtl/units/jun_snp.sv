@@ -125,13 +125,21 @@ module jun_snp
   // popped beat reaches the data buffer two cycles later, as a snoop beat or as the flow
   // sequencer's own write. A zero line beat takes the place of a pop.
   logic      dat_in_ready;
-  logic      rsp_in_valid;
-  rsp_flit_t rsp_in;
-  logic      dat_in_valid;
-  logic      dat_in_pop;
-  dat_flit_t dat_in;
+  logic      rsp_valid_q;
+  rsp_flit_t rsp_q;
+  logic      dat_valid_q;
+  dat_flit_t dat_q;
+  // Only the registered flits are read here.
+  // verilator lint_off UNUSEDSIGNAL
+  logic      rsp_head_valid;
+  rsp_flit_t rsp_head;
+  logic      rsp_pop;
+  logic      dat_head_valid;
+  dat_flit_t dat_head;
+  logic      dat_pop;
+  // verilator lint_on UNUSEDSIGNAL
 
-  jun_link_rx #(
+  jun_link_rx_stage #(
       .FLIT_T(rsp_flit_t),
       .DEPTH (CFG.link_depth)
   ) u_rxrsp (
@@ -141,12 +149,15 @@ module jun_snp
       .flit_valid   (rxrsp_flit_valid),
       .flit         (rxrsp_flit),
       .credit_return(rxrsp_credit_return),
-      .out_valid    (rsp_in_valid),
-      .out_ready    (1'b1),
-      .out_flit     (rsp_in)
+      .ready        (1'b1),
+      .head_valid   (rsp_head_valid),
+      .head_flit    (rsp_head),
+      .pop          (rsp_pop),
+      .taken_valid  (rsp_valid_q),
+      .taken_flit   (rsp_q)
   );
 
-  jun_link_rx #(
+  jun_link_rx_stage #(
       .FLIT_T(dat_flit_t),
       .DEPTH (CFG.link_depth)
   ) u_rxdat (
@@ -156,61 +167,47 @@ module jun_snp
       .flit_valid   (rxdat_flit_valid),
       .flit         (rxdat_flit),
       .credit_return(rxdat_credit_return),
-      .out_valid    (dat_in_valid),
-      .out_ready    (dat_in_ready),
-      .out_flit     (dat_in)
+      .ready        (dat_in_ready),
+      .head_valid   (dat_head_valid),
+      .head_flit    (dat_head),
+      .pop          (dat_pop),
+      .taken_valid  (dat_valid_q),
+      .taken_flit   (dat_q)
   );
 
   assign dat_in_ready = dbuf_write_ready && !zero_valid;
-  assign dat_in_pop   = dat_in_valid && dat_in_ready;
 
   // ROUTING
-  route_e    rsp_in_route;
-  route_e    dat_in_route;
-  logic      rsp_valid_q;
-  route_e    rsp_route_q;
-  rsp_flit_t rsp_q;
-  logic      dat_valid_q;
-  route_e    dat_route_q;
-  dat_flit_t dat_q;
+  // The route is decoded from the buffer head, so the registered flit carries it ready.
+  route_e rsp_head_route;
+  route_e dat_head_route;
+  route_e rsp_route_q;
+  route_e dat_route_q;
 
   always_comb begin
-    unique case (rsp_in.opcode)
-      SNP_RESP:        rsp_in_route = ROUTE_SNOOP;
-      COMP_ACK:        rsp_in_route = ROUTE_FORWARD;
-      RSP_LCRD_RETURN: rsp_in_route = ROUTE_ZERO;
-      default:         rsp_in_route = ROUTE_OTHER;
+    unique case (rsp_head.opcode)
+      SNP_RESP:        rsp_head_route = ROUTE_SNOOP;
+      COMP_ACK:        rsp_head_route = ROUTE_FORWARD;
+      RSP_LCRD_RETURN: rsp_head_route = ROUTE_ZERO;
+      default:         rsp_head_route = ROUTE_OTHER;
     endcase
 
-    unique case (dat_in.opcode)
-      SNP_RESP_DATA, SNP_RESP_DATA_PTL: dat_in_route = ROUTE_SNOOP;
+    unique case (dat_head.opcode)
+      SNP_RESP_DATA, SNP_RESP_DATA_PTL: dat_head_route = ROUTE_SNOOP;
       COPY_BACK_WR_DATA, NON_COPY_BACK_WR_DATA, NCB_WR_DATA_COMP_ACK, WRITE_DATA_CANCEL:
-      dat_in_route = ROUTE_FORWARD;
-      DAT_LCRD_RETURN: dat_in_route = ROUTE_ZERO;
-      default: dat_in_route = ROUTE_OTHER;
+      dat_head_route = ROUTE_FORWARD;
+      DAT_LCRD_RETURN: dat_head_route = ROUTE_ZERO;
+      default: dat_head_route = ROUTE_OTHER;
     endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_valid_q <= 1'b0;
       rsp_route_q <= ROUTE_ZERO;
-      dat_valid_q <= 1'b0;
       dat_route_q <= ROUTE_ZERO;
     end else begin
-      rsp_valid_q <= rsp_in_valid;
-      rsp_route_q <= rsp_in_route;
-      dat_valid_q <= dat_in_pop;
-      dat_route_q <= dat_in_route;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rsp_in_valid) begin
-      rsp_q <= rsp_in;
-    end
-    if (dat_in_pop) begin
-      dat_q <= dat_in;
+      rsp_route_q <= rsp_head_route;
+      dat_route_q <= dat_head_route;
     end
   end
 
@@ -410,8 +407,10 @@ module jun_snp
     end
   end
 
+  // The snoop beat is loaded whether or not it is taken, because dbuf_write_valid alone says
+  // whether the data buffer writes it. That keeps the row check off the data register enables.
   always_ff @(posedge clk) begin
-    if (dat_take) begin
+    if (dat_is_snoop) begin
       dbuf_write <= snoop_write;
     end else if (own_write_valid) begin
       dbuf_write <= own_write;

@@ -106,30 +106,41 @@ module jun_snp_collect
 
   // SNOOP STATE
   logic        [IdSpace-1:0]             busy_q;  // issued, completion not yet reported
-  logic        [IdSpace-1:0]             done;  // every response in
+  logic        [IdSpace-1:0]             done_q;  // every response in
   row_t        [IdSpace-1:0]             row_q;
   snp_opcode_e [IdSpace-1:0]             opcode_q;
   logic        [IdSpace-1:0]             ret_to_src_q;
   logic        [IdSpace-1:0][RN_MAX-1:0] dropping_q;  // a later data message has one beat in
   logic        [IdSpace-1:0]             live;
 
-  // Completion is read off the pending bits a cycle after the last response, which keeps the
-  // zero test off the response path.
-  always_comb begin
-    for (int id = 0; id < IdSpace; id++) begin
-      done[id] = busy_q[id] && (row_q[id].pending == '0);
-    end
-  end
-
-  assign live    = busy_q & ~done;
+  assign live    = busy_q & ~done_q;
   assign waiting = live[Ids-1:0];
 
   // OPEN
-  row_t open_row;
+  // A snoop's row is written a cycle after its issue, which keeps the flow sequencer's grant off
+  // the rows. No response can come back that soon, because the snoop itself leaves through the
+  // issue queue at the earliest in the next cycle.
+  logic                      open_valid_q;
+  logic        [IdWidth-1:0] open_id_q;
+  logic        [ RN_MAX-1:0] open_targets_q;
+  snp_opcode_e               open_opcode_q;
+  logic                      open_ret_to_src_q;
 
-  always_comb begin
-    open_row         = '0;
-    open_row.pending = open_targets;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_q <= 1'b0;
+    end else begin
+      open_valid_q <= open_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (open_valid) begin
+      open_id_q         <= open_id;
+      open_targets_q    <= open_targets;
+      open_opcode_q     <= open_opcode;
+      open_ret_to_src_q <= open_ret_to_src;
+    end
   end
 
   // SNOOP RESPONSES
@@ -139,19 +150,21 @@ module jun_snp_collect
   // Only the first data message of a snoop is kept. Data from a second RN is illegal, and it is
   // dropped and logged but still counts as that RN's response once both its beats are in, so
   // the snoop completes and no late beat can reach a reused id.
+  // The checks below read the named row for the error reports and the data buffer write. Each
+  // row repeats them on its own state in the STATE UPDATE, so no row update waits on a read of
+  // the row array.
   logic               rsp_from_rn;
   logic               dat_from_rn;
   logic [RN_ID_W-1:0] rsp_rn;
   logic [RN_ID_W-1:0] dat_rn;
+  // The checks read only the pending, data and open-beat fields.
+  // verilator lint_off UNUSEDSIGNAL
   row_t               rsp_row;
   row_t               dat_row;
-  logic               same_row;
+  // verilator lint_on UNUSEDSIGNAL
   logic               same_responder;
   logic               dat_drop;
   logic               dat_partial;
-  row_t               dat_new;
-  row_t               rsp_new;
-  logic               dat_closes;
 
   assign rsp_id = rsp_flit.txn_id[IdWidth-1:0];
   assign dat_id = dat_flit.txn_id[IdWidth-1:0];
@@ -164,7 +177,6 @@ module jun_snp_collect
   assign rsp_row = row_q[rsp_id];
   assign dat_row = row_q[dat_id];
   assign dat_partial = (dat_flit.opcode == SNP_RESP_DATA_PTL);
-  assign same_row = dat_apply && (dat_id == rsp_id);
   assign same_responder = dat_valid && (dat_id == rsp_id) && (dat_flit.src_id == rsp_flit.src_id);
 
   assign dat_take = dat_valid && dat_known && dat_from_rn && dat_row.pending[dat_rn] &&
@@ -184,37 +196,6 @@ module jun_snp_collect
   assign rsp_resp_ok = resp_allowed(
       opcode_q[rsp_id], ret_to_src_q[rsp_id], 1'b0, 1'b0, rsp_flit.resp
   );
-  assign dat_closes = (dat_row.beats != '0);
-
-  always_comb begin
-    dat_new = dat_row;
-    if (dat_drop) begin
-      if (dropping_q[dat_id][dat_rn]) begin
-        dat_new.pending[dat_rn] = 1'b0;
-        dat_new.kept[dat_rn]    = (dat_flit.resp[1:0] != 2'b00);
-      end
-      dat_new.error = 1'b1;
-    end else begin
-      if (dat_closes) begin
-        dat_new.pending[dat_rn] = 1'b0;
-        dat_new.kept[dat_rn]    = (dat_flit.resp[1:0] != 2'b00);
-        dat_new.beats           = '0;
-      end else begin
-        dat_new.data_rn              = dat_rn;
-        dat_new.beats[dat_flit.beat] = 1'b1;
-      end
-      dat_new.data     = 1'b1;
-      dat_new.dirty    = dat_row.dirty || dat_flit.resp[2];
-      dat_new.partial  = dat_row.partial || dat_partial;
-      dat_new.poisoned = dat_row.poisoned || (dat_poison != '0);
-      dat_new.error    = dat_row.error || !dat_resp_ok;
-    end
-
-    rsp_new                 = same_row ? dat_new : rsp_row;
-    rsp_new.pending[rsp_rn] = 1'b0;
-    rsp_new.kept[rsp_rn]    = (rsp_flit.resp[1:0] != 2'b00);
-    rsp_new.error           = rsp_new.error || !rsp_resp_ok;
-  end
 
   // COMPLETION REPORT
   logic [    Ids-1:0] report_grant;
@@ -226,7 +207,7 @@ module jun_snp_collect
   ) u_report_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (done[Ids-1:0]),
+      .request    (done_q[Ids-1:0]),
       .advance    (report_valid),
       .grant      (report_grant),
       .grant_index(report_index),
@@ -235,48 +216,128 @@ module jun_snp_collect
 
   // STATE UPDATE
   // A dropped message holds its RN pending, so the dropping bits are clear whenever a snoop
-  // completes and an issue need not clear them.
+  // completes and an issue need not clear them. The done bit is registered from the next state,
+  // so the completion arbiter starts from a register.
   for (genvar id = 0; id < IdSpace; id++) begin : gen_id
     if (id_exists(id)) begin : gen_held
+      row_t row;
+      logic here_live;
       logic open_hit;
       logic rsp_hit;
       logic dat_hit;
       logic report_hit;
+      logic here_take;
+      logic here_drop;
+      logic here_dat_ok;
+      logic here_rsp_ok;
+      logic here_closes;
+      row_t dat_new;
+      row_t rsp_new;
+      row_t row_next;
+      logic busy_next;
 
-      assign open_hit   = open_valid && (open_id == IdWidth'(id));
-      assign dat_hit    = dat_apply && (dat_id == IdWidth'(id));
-      assign rsp_hit    = rsp_take && (rsp_id == IdWidth'(id));
-      assign report_hit = report_valid && (report_index == IdWidth'(id));
+      assign row = row_q[id];
+      assign here_live = busy_q[id] && !done_q[id];
+
+      assign here_take = dat_valid && (dat_flit.txn_id == TXN_ID_W'(id)) && here_live &&
+          dat_from_rn && row.pending[dat_rn] &&
+          (!row.data || ((row.beats != '0) && (row.data_rn == dat_rn) &&
+                         !row.beats[dat_flit.beat]));
+      assign here_drop = dat_valid && (dat_flit.txn_id == TXN_ID_W'(id)) && here_live &&
+          dat_from_rn && row.pending[dat_rn] && row.data &&
+          !((row.beats != '0) && (row.data_rn == dat_rn));
+      assign dat_hit = here_take || here_drop;
+
+      assign rsp_hit = rsp_valid && (rsp_flit.txn_id == TXN_ID_W'(id)) && here_live &&
+          rsp_from_rn && row.pending[rsp_rn] &&
+          !((row.beats != '0) && (row.data_rn == rsp_rn)) && !dropping_q[id][rsp_rn] &&
+          !same_responder;
+
+      assign open_hit = open_valid_q && (open_id_q == IdWidth'(id));
+      assign report_hit = report_valid && report_grant[id];
+
+      assign here_dat_ok = resp_allowed(
+          opcode_q[id], ret_to_src_q[id], 1'b1, dat_partial, dat_flit.resp
+      );
+      assign here_rsp_ok = resp_allowed(opcode_q[id], ret_to_src_q[id], 1'b0, 1'b0, rsp_flit.resp);
+      assign here_closes = (row.beats != '0);
+
+      always_comb begin
+        dat_new = row;
+        if (here_drop) begin
+          if (dropping_q[id][dat_rn]) begin
+            dat_new.pending[dat_rn] = 1'b0;
+            dat_new.kept[dat_rn]    = (dat_flit.resp[1:0] != 2'b00);
+          end
+          dat_new.error = 1'b1;
+        end else begin
+          if (here_closes) begin
+            dat_new.pending[dat_rn] = 1'b0;
+            dat_new.kept[dat_rn]    = (dat_flit.resp[1:0] != 2'b00);
+            dat_new.beats           = '0;
+          end else begin
+            dat_new.data_rn              = dat_rn;
+            dat_new.beats[dat_flit.beat] = 1'b1;
+          end
+          dat_new.data     = 1'b1;
+          dat_new.dirty    = row.dirty || dat_flit.resp[2];
+          dat_new.partial  = row.partial || dat_partial;
+          dat_new.poisoned = row.poisoned || (dat_poison != '0);
+          dat_new.error    = row.error || !here_dat_ok;
+        end
+
+        rsp_new                 = dat_hit ? dat_new : row;
+        rsp_new.pending[rsp_rn] = 1'b0;
+        rsp_new.kept[rsp_rn]    = (rsp_flit.resp[1:0] != 2'b00);
+        rsp_new.error           = rsp_new.error || !here_rsp_ok;
+
+        row_next  = row;
+        busy_next = busy_q[id];
+        if (open_hit) begin
+          busy_next        = 1'b1;
+          row_next         = '0;
+          row_next.pending = open_targets_q;
+        end else if (rsp_hit) begin
+          row_next = rsp_new;
+        end else if (dat_hit) begin
+          row_next = dat_new;
+        end else if (report_hit) begin
+          busy_next = 1'b0;
+        end
+      end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          busy_q[id]       <= 1'b0;
-          row_q[id]        <= '0;
+          busy_q[id] <= 1'b0;
+          done_q[id] <= 1'b0;
+          row_q[id]  <= '0;
+        end else begin
+          busy_q[id] <= busy_next;
+          done_q[id] <= busy_next && (row_next.pending == '0);
+          row_q[id]  <= row_next;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
           opcode_q[id]     <= SNP_LCRD_RETURN;
           ret_to_src_q[id] <= 1'b0;
         end else if (open_hit) begin
-          busy_q[id]       <= 1'b1;
-          row_q[id]        <= open_row;
-          opcode_q[id]     <= open_opcode;
-          ret_to_src_q[id] <= open_ret_to_src;
-        end else if (rsp_hit) begin
-          row_q[id] <= rsp_new;
-        end else if (dat_hit) begin
-          row_q[id] <= dat_new;
-        end else if (report_hit) begin
-          busy_q[id] <= 1'b0;
+          opcode_q[id]     <= open_opcode_q;
+          ret_to_src_q[id] <= open_ret_to_src_q;
         end
       end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           dropping_q[id] <= '0;
-        end else if (dat_hit && dat_drop) begin
+        end else if (here_drop) begin
           dropping_q[id] <= dropping_q[id] ^ (RN_MAX'(1) << dat_rn);
         end
       end
     end else begin : gen_absent
       assign busy_q[id]       = 1'b0;
+      assign done_q[id]       = 1'b0;
       assign row_q[id]        = '0;
       assign opcode_q[id]     = SNP_LCRD_RETURN;
       assign ret_to_src_q[id] = 1'b0;
@@ -364,6 +425,12 @@ module jun_snp_collect
   dropping_is_pending :
   assert property (dat_valid && dat_known |-> (dropping_q[dat_id] & ~dat_row.pending) == '0)
   else $error("jun_snp_collect: id %0d drops data of an RN that is not pending", dat_id);
+
+  for (genvar id = 0; id < Ids; id++) begin : gen_done_check
+    done_from_row :
+    assert property (done_q[id] == (busy_q[id] && row_q[id].pending == '0))
+    else $error("jun_snp_collect: done bit of id %0d disagrees with its row", id);
+  end
 
   drop_after_data :
   assert property (dat_drop |-> dat_row.data && dat_row.pending[dat_rn])
