@@ -171,20 +171,63 @@ module jun_slc_tag
   // BANKS
   logic                                         p3_write;
   logic [BankWidth-1:0]                         p3_bank;
-  logic [ RowWidth-1:0]                         p3_row;
   logic [  RowBits-1:0]                         write_row;
   logic [   Copies-1:0][Banks-1:0][RowBits-1:0] bank_read_data;
 
   assign p3_bank = p3_set_q[BankWidth-1:0];
-  assign p3_row  = p3_set_q[SetWidth-1:BankWidth];
+
+  // P4 WRITE
+  // The row that P3 builds is registered and stored in P4, which keeps the pass decision off
+  // the macro inputs. The P0 read always gets its bank. A P4 write that meets it waits in the
+  // held slot and is stored in the first cycle its bank is free. Because a pass never shares a
+  // tag bank with the pass three ahead of it, at most one write waits, for at most three cycles.
+  logic                 p4_write_q;
+  logic [SetWidth-1:0]  p4_set_q;
+  logic [ RowBits-1:0]  p4_row_q;
+  logic                 held_write_q;
+  logic [SetWidth-1:0]  held_set_q;
+  logic [ RowBits-1:0]  held_row_q;
+  logic [BankWidth-1:0] p4_bank;
+  logic [BankWidth-1:0] held_bank;
+  logic                 p4_stored;
+  logic                 held_stored;
+
+  assign p4_bank     = p4_set_q[BankWidth-1:0];
+  assign held_bank   = held_set_q[BankWidth-1:0];
+  assign held_stored = held_write_q && !(p0_read && p0_bank == held_bank);
+  assign p4_stored   = p4_write_q && !(p0_read && p0_bank == p4_bank)
+      && !(held_write_q && held_bank == p4_bank);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p4_write_q   <= 1'b0;
+      held_write_q <= 1'b0;
+    end else begin
+      p4_write_q   <= p3_write;
+      held_write_q <= (p4_write_q && !p4_stored) || (held_write_q && !held_stored);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p3_write) begin
+      p4_set_q <= p3_set_q;
+      p4_row_q <= write_row;
+    end
+    if (p4_write_q && !p4_stored) begin
+      held_set_q <= p4_set_q;
+      held_row_q <= p4_row_q;
+    end
+  end
 
   for (genvar copy = 0; copy < Copies; copy++) begin : gen_copy
     for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
       logic read_here;
+      logic held_here;
       logic write_here;
 
       assign read_here  = p0_read && p0_bank == BankWidth'(bank);
-      assign write_here = p3_write && p3_bank == BankWidth'(bank);
+      assign held_here  = held_stored && held_bank == BankWidth'(bank);
+      assign write_here = held_here || (p4_stored && p4_bank == BankWidth'(bank));
 
       jun_ram_sp #(
           .WIDTH(RowBits),
@@ -194,8 +237,9 @@ module jun_slc_tag
           .rst_n       (rst_n),
           .enable      (read_here || write_here),
           .write_enable(write_here),
-          .address     (write_here ? p3_row : p0_row),
-          .write_data  (write_row),
+          .address     (write_here ? (held_here ? held_set_q[SetWidth-1:BankWidth]
+                                                : p4_set_q[SetWidth-1:BankWidth]) : p0_row),
+          .write_data  (held_here ? held_row_q : p4_row_q),
           .read_data   (bank_read_data[copy][bank])
       );
     end
@@ -207,7 +251,12 @@ module jun_slc_tag
   // line in it is gone. Everything read is zeroed for an init pass.
   logic                                                  p1_read;
   logic                                                  p2_read;
-  logic        [TreeWidth-1:0]                           p2_tree_q;
+  logic        [TreeWidth-1:0]                           checked_tree;
+  stored_way_t [   Copies-1:0][Ways-1:0]                 checked_raw;
+  stored_way_t [   Copies-1:0][Ways-1:0]                 checked_data;
+  logic        [   Copies-1:0][Ways-1:0]                 checked_single;
+  logic        [   Copies-1:0][Ways-1:0]                 checked_double;
+  logic        [TreeWidth-1:0]                           read_tree;
   // Only the first copy's raw ways choose the victim.
   // verilator lint_off UNUSEDSIGNAL
   stored_way_t [   Copies-1:0][Ways-1:0]                 raw_data;
@@ -237,13 +286,53 @@ module jun_slc_tag
       .p1_read       (p1_read),
       .p1_bank       (p1_q.set[BankWidth-1:0]),
       .bank_read_data(bank_read_data),
-      .raw_data      (raw_data),
-      .corrected_data(corrected_data),
-      .single_error  (single_error),
-      .double_error  (double_error),
+      .raw_data      (checked_raw),
+      .corrected_data(checked_data),
+      .single_error  (checked_single),
+      .double_error  (checked_double),
       .syndrome      (syndrome),
-      .extra         (p2_tree_q)
+      .extra         (checked_tree)
   );
+
+  // P1 AND P2 BYPASS
+  // A pass on a set is picked only once the pass ahead on that set has left P3, so the one write
+  // that its read can miss is in the held slot during its P1. That row then replaces both copies.
+  logic                        p1_bypass;
+  logic                        p2_bypass_q;
+  stored_way_t [Ways-1:0]      p2_bypass_data_q;
+  logic        [TreeWidth-1:0] p2_bypass_tree_q;
+
+  assign p1_bypass = p1_read && held_write_q && held_set_q == p1_q.set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_bypass_q <= 1'b0;
+    end else begin
+      p2_bypass_q <= p1_bypass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_bypass) begin
+      for (int way = 0; way < Ways; way++) begin
+        p2_bypass_data_q[way] <= held_row_q[way*CodeWidth+:DataWidth];
+      end
+      p2_bypass_tree_q <= held_row_q[TreeBase+:TreeWidth];
+    end
+  end
+
+  always_comb begin
+    for (int copy = 0; copy < Copies; copy++) begin
+      for (int way = 0; way < Ways; way++) begin
+        raw_data[copy][way]       = p2_bypass_q ? p2_bypass_data_q[way] : checked_raw[copy][way];
+        corrected_data[copy][way] = p2_bypass_q ? p2_bypass_data_q[way] : checked_data[copy][way];
+        single_error[copy][way]   = !p2_bypass_q && checked_single[copy][way];
+        double_error[copy][way]   = !p2_bypass_q && checked_double[copy][way];
+      end
+    end
+  end
+
+  assign read_tree = p2_bypass_q ? p2_bypass_tree_q : checked_tree;
 
   for (genvar copy = 0; copy < Copies; copy++) begin : gen_check_copy
     for (genvar way = 0; way < Ways; way++) begin : gen_check_way
@@ -261,7 +350,7 @@ module jun_slc_tag
 
   logic [TreeWidth-1:0] p2_tree;
 
-  assign p2_tree = p2_read ? p2_tree_q : '0;
+  assign p2_tree = p2_read ? read_tree : '0;
 
   // P2 TAG COMPARE
   // Both copies are compared in parallel and the merge picks the result.
@@ -575,6 +664,14 @@ module jun_slc_tag
   a_no_bank_meet :
   assert property (!(p0_read && p3_write && p0_bank == p3_bank))
   else $error("jun_slc_tag: P0 read and P3 write meet in bank %0d", p0_bank);
+
+  a_one_held_write :
+  assert property (!(p4_write_q && !p4_stored && held_write_q && !held_stored))
+  else $error("jun_slc_tag: a second write waits for bank %0d", p4_bank);
+
+  a_held_write_stored :
+  assert property (held_write_q |-> ##[0:2] held_stored)
+  else $error("jun_slc_tag: the held write of set %h waits past three cycles", held_set_q);
 
   a_no_set_behind_write :
   assert property (p3_write |-> !(p2_valid_q && p2_q.set == p3_set_q)
