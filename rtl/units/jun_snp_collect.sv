@@ -198,6 +198,11 @@ module jun_snp_collect
   );
 
   // COMPLETION REPORT
+  // The grant is registered and its row is read in the next cycle. The id being read is kept
+  // out of the arbitration, because its busy bit clears only at the end of that cycle.
+  logic [    Ids-1:0] arb_grant;
+  logic [IdWidth-1:0] arb_index;
+  logic               arb_valid;
   logic [    Ids-1:0] report_grant;
   logic [IdWidth-1:0] report_index;
   logic               report_valid;
@@ -207,12 +212,24 @@ module jun_snp_collect
   ) u_report_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (done_q[Ids-1:0]),
-      .advance    (report_valid),
-      .grant      (report_grant),
-      .grant_index(report_index),
-      .grant_valid(report_valid)
+      .request    (done_q[Ids-1:0] & ~report_grant),
+      .advance    (arb_valid),
+      .grant      (arb_grant),
+      .grant_index(arb_index),
+      .grant_valid(arb_valid)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_valid <= 1'b0;
+      report_grant <= '0;
+      report_index <= '0;
+    end else begin
+      report_valid <= arb_valid;
+      report_grant <= arb_grant;
+      report_index <= arb_index;
+    end
+  end
 
   // STATE UPDATE
   // A dropped message holds its RN pending, so the dropping bits are clear whenever a snoop
@@ -364,7 +381,7 @@ module jun_snp_collect
   row_t                   report_row;
   // verilator lint_on UNUSEDSIGNAL
 
-  // One-hot select, because the arbiter and this select share a cycle.
+  // One-hot select from the registered grant
   always_comb begin
     report_row = '0;
     for (int id = 0; id < Ids; id++) begin
