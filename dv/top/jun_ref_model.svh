@@ -142,6 +142,8 @@ class tb_txn;
   bit exokay;  // an exclusive load or passing store, EXOKAY unless an error
   req_opcode_e served;  // a failing exclusive MakeReadUnique without a copy runs as ReadShared
   int snoop_opcode = -1;
+  bit snoop_ret_to_src;
+  int snoop_not_allowed;  // responses whose Resp the snoop does not allow
   bit write_through;
   bit allocates;
   bit alloc_if_miss;  // would allocate if a possibly dropped clean copy is gone
@@ -728,6 +730,26 @@ class jun_ref_model;
     void'(expect_snoop(txn, opcode, mask, ret));
     txn.snoop_pending = mask;
     txn.snoop_opcode = opcode;
+    txn.snoop_ret_to_src = ret;
+  endfunction
+
+  // A response that some RN state may give to the snoop, from the table of snoop
+  // responses. Clean data needs RetToSrc, and dirty data goes with I_PD or SC_PD.
+  function bit snoop_response_allowed(int opcode, bit ret_to_src, logic [2:0] resp, bit with_data,
+                                      bit partial);
+    bit sharing;
+    sharing = opcode inside {SNP_CLEAN, SNP_NOT_SHARED_DIRTY, SNP_SHARED, SNP_ONCE};
+    if (opcode == SNP_MAKE_INVALID) return !with_data && resp == RESP_I;
+    if (partial) return resp == RESP_I_PD;
+    if (with_data && resp[2])
+      return resp == RESP_I_PD || (resp == RESP_SC_PD && (sharing || opcode == SNP_CLEAN_SHARED));
+    if (with_data && (!ret_to_src || opcode == SNP_CLEAN_SHARED)) return 0;
+    case (resp)
+      RESP_I: return 1;
+      RESP_SC: return sharing || opcode == SNP_CLEAN_SHARED;
+      RESP_UC: return opcode inside {SNP_ONCE, SNP_CLEAN_SHARED};
+      default: return 0;
+    endcase
   endfunction
 
   // A store clears the entries of other agents on its line
@@ -2062,6 +2084,14 @@ class jun_ref_model;
     if (txn == null || !txn.snoop_pending[rn]) return;  // Home logs it
     txn.snoop_pending[rn] = 1'b0;
     if (coverage != null) coverage.sample_snoop(txn.snoop_opcode, resp, with_data, partial);
+
+    // Home logs a response the snoop does not allow, still counts it, and keeps only
+    // dirty data from it
+    if (!snoop_response_allowed(txn.snoop_opcode, txn.snoop_ret_to_src, resp, with_data, partial))
+    begin
+      txn.snoop_not_allowed++;
+      if (!(resp[2] || partial)) with_data = 0;
+    end
     if (with_data) begin
       if (resp[2] || partial) begin
         txn.snoop_any_pd = 1;

@@ -271,6 +271,15 @@ class jun_mesh_model;
     rxdat_queue.put(beats[1-first]);
   endtask
 
+  // Beat 0 at once and beat 1 after gap cycles, so other messages come between them
+  task automatic send_dat_split(dat_flit_t beats[2], int gap);
+    int start;
+    start = epoch;
+    rxdat_queue.put(beats[0]);
+    repeat (gap) @(vif.cb);
+    if (epoch == start) rxdat_queue.put(beats[1]);
+  endtask
+
   // Direct RN to SN and SN to RN paths, within 64 cycles
   task automatic send_direct(tb_direct_message message);
     int start;
@@ -311,6 +320,24 @@ class tb_rn_request;
   int              done_cycle;
 endclass
 
+// Snoop answers outside the protocol, for the next snoop of one line. Only
+// snoop_data_extra sets them, and no other path of the RN model sends such traffic.
+class tb_bad_snoop;
+  bit clean_data;  // SnpRespData_I of the copy although RetToSrc is clear
+  bit dirty_data;  // SnpRespData_I_PD of dirty_line from a copy that is only SC
+  tb_line_t dirty_line;
+  bit twice;  // the data message again after twice_gap cycles, with other data
+  int twice_gap = 4;
+  int split;  // cycles between the two beats of the first message
+  int delay = -1;  // fixed answer delay, or -1 for the usual random one
+
+  // What the RN sent
+  int snoop_id = -1;
+  logic [2:0] resp;
+  tb_line_t sent_line;
+  int data_messages;
+endclass
+
 class jun_rn_model;
   int id;
   jun_cfg_t cfg;
@@ -331,6 +358,7 @@ class jun_rn_model;
   tb_data_fault_t snoop_fault[line_addr_t];  // taken by the next snoop data of the line
   bit drop_before_data[line_addr_t];  // silent drop before CopyBack data
   int comp_ack_delay;  // extra cycles before each CompAck
+  tb_bad_snoop bad_snoop[line_addr_t];  // misbehaving answer for the next snoop of a line
 
   function new(int id, jun_cfg_t cfg, tb_settings settings, jun_mesh_model mesh,
                virtual jun_hn_if vif);
@@ -757,6 +785,13 @@ class jun_rn_model;
     bit with_data;
     logic [2:0] resp;
     bit partial;
+    if (bad_snoop.exists(flit.line_addr)) begin
+      tb_bad_snoop bad;
+      bad = bad_snoop[flit.line_addr];
+      bad_snoop.delete(flit.line_addr);
+      answer_snoop_badly(flit, bad);
+      return;
+    end
     repeat (tb_random::range(0, settings.rn_delay_max)) @(vif.cb);
     line = flit.line_addr;
     current = line_state(line);
@@ -819,6 +854,72 @@ class jun_rn_model;
       rsp.resp = resp;
       mesh.send_rsp(rsp);
     end
+  endtask
+
+  // MISBEHAVING SNOOP ANSWERS
+
+  // Answers one snoop as bad asks. Beyond what bad asks, the answer is the legal one,
+  // and the copy goes to the state the first message names.
+  task automatic answer_snoop_badly(snp_flit_t flit, tb_bad_snoop bad);
+    line_addr_t line;
+    rn_state_e current;
+    dat_flit_t header;
+    dat_flit_t beats[2];
+    tb_line_t data;
+    line = flit.line_addr;
+    if (bad.delay >= 0) repeat (bad.delay) @(vif.cb);
+    else repeat (tb_random::range(0, settings.rn_delay_max)) @(vif.cb);
+    current = line_state(line);
+    bad.snoop_id = int'(flit.txn_id);
+    header = '0;
+    header.tgt_id = NODE_ID_W'(cfg.hn_node_id);
+    header.src_id = NODE_ID_W'(id);
+    header.txn_id = flit.txn_id;
+    header.opcode = SNP_RESP_DATA;
+    if (bad.dirty_data) begin
+      header.resp = RESP_I_PD;
+      data = bad.dirty_line;
+    end else if (bad.clean_data) begin
+      header.resp = RESP_I;
+      data = cache.exists(line) ? cache[line] : '0;
+      data.valid = '1;
+    end else if (current == RN_UD) begin
+      header.resp = flit.opcode inside {SNP_UNIQUE, SNP_CLEAN_INVALID} ? RESP_I_PD : RESP_SC_PD;
+      data = cache[line];
+    end else if (!bad.twice && flit.opcode inside {SNP_UNIQUE, SNP_CLEAN_INVALID}) begin
+      // Only the delay is asked for, and SnpResp_I is legal from any clean state
+      rsp_flit_t rsp;
+      rsp = '0;
+      rsp.tgt_id = NODE_ID_W'(cfg.hn_node_id);
+      rsp.src_id = NODE_ID_W'(id);
+      rsp.txn_id = flit.txn_id;
+      rsp.opcode = SNP_RESP;
+      rsp.resp = RESP_I;
+      bad.resp = RESP_I;
+      state[line] = RN_I;
+      mesh.send_rsp(rsp);
+      return;
+    end else begin
+      error($sformatf("bad snoop answer asked for line %h in %s", line, current.name()));
+      return;
+    end
+    bad.resp = header.resp;
+    bad.sent_line = data;
+    state[line] = header.resp == RESP_SC_PD ? RN_SC : RN_I;
+    beats[0] = line_to_beat(header, data, 0);
+    beats[1] = line_to_beat(header, data, 1);
+    bad.data_messages++;
+    if (bad.split > 0) mesh.send_dat_split(beats, bad.split);
+    else mesh.send_dat(beats);
+    if (!bad.twice) return;
+
+    // The same message again with other bytes, so a test sees which one Home kept
+    repeat (bad.twice_gap) @(vif.cb);
+    data = tb_random::line();
+    beats[0] = line_to_beat(header, data, 0);
+    beats[1] = line_to_beat(header, data, 1);
+    bad.data_messages++;
+    mesh.send_dat(beats);
   endtask
 
   function void error(string text);

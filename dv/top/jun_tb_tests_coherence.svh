@@ -47,6 +47,7 @@ class jun_coherence_tests;
       "back_invalidation_evict_queue": back_invalidation_evict_queue();
       "persist_copy_back_lost_line": persist_copy_back_lost_line();
       "observed_cmo_cancel": observed_cmo_cancel();
+      "snoop_data_extra": snoop_data_extra();
       default: found = 0;
     endcase
   endtask
@@ -826,5 +827,164 @@ class jun_coherence_tests;
       if (!done.cmo_seen) env.error($sformatf("%s cancelled: no CompCMO", writes[index].name()));
       plain(4, op_info(writes[index]).snoopable ? READ_ONCE : READ_NO_SNP, addr);
     end
+  endtask
+
+  // SNOOP DATA OUT OF THE PROTOCOL
+
+  // RN2 and RN3 share the line and answer RN0's ReadUnique with data although
+  // RetToSrc is clear, one of them claiming dirty data. Later variants split one data
+  // message around the other and send a second data message for one snoop, while
+  // the snoop is open and after it closed. Home keeps only the dirty data of the
+  // first message, logs each response the snoop does not allow and each duplicate,
+  // and finishes the request.
+  task automatic snoop_data_extra();
+    for (int variant = 0; variant < 6; variant++) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      tb_bad_snoop first;
+      tb_bad_snoop second;
+      tb_rn_request done;
+      int sources[$];
+      tb_bad_snoop logged[$];
+      int reasons[$];
+      string why;
+      addr = line_address(560 + variant);
+      line = line_of(addr);
+      env.drain();
+      env.sweep_records();
+      env.records.delete();
+      first = new();
+      second = new();
+      first.dirty_line = tb_random::line();
+      if (variant < 5) begin
+        // RN2 and RN3 end in SC, and RN1 in SC or I
+        plain(1, READ_SHARED, addr);
+        plain(2, READ_SHARED, addr);
+        plain(3, READ_SHARED, addr);
+      end else base.make_dirty(1, addr);
+      case (variant)
+        0: begin
+          first.clean_data = 1;
+          second.clean_data = 1;
+        end
+        1: begin
+          first.dirty_data = 1;
+          second.clean_data = 1;
+          second.delay = 30;
+        end
+        2: begin
+          first.dirty_data = 1;
+          first.delay = 30;
+          second.clean_data = 1;
+        end
+        3: begin
+          first.dirty_data = 1;
+          first.delay = 0;
+          first.split = 24;
+          second.clean_data = 1;
+          second.delay = 6;
+        end
+        4: begin
+          first.dirty_data = 1;
+          first.delay = 0;
+          first.twice = 1;
+          second.delay = 80;
+        end
+        default: begin
+          first.delay = 0;
+          first.twice = 1;
+          first.twice_gap = 40;
+        end
+      endcase
+      if (variant < 5) begin
+        env.rns[2].bad_snoop[line] = first;
+        env.rns[3].bad_snoop[line] = second;
+        issue(0, READ_UNIQUE, addr, 0, 0, done);
+      end else begin
+        // CompAck comes late, so the duplicate names a live transaction
+        env.rns[1].bad_snoop[line] = first;
+        env.rns[0].comp_ack_delay = 300;
+        issue(0, READ_SHARED, addr, 0, 0, done);
+        env.rns[0].comp_ack_delay = 0;
+      end
+      env.drain();
+
+      // The data the requester got, from the first dirty message or from Home
+      if (variant < 5) begin
+        expect_outcome(done, RESP_ERR_OK, variant == 0 ? RESP_UC : RESP_UD_PD,
+                       $sformatf("ReadUnique of variant %0d", variant));
+        if (variant > 0 && !lines_match(first.dirty_line, done.comp_data, why))
+          env.error($sformatf("variant %0d: CompData is not RN2's dirty data: %s", variant, why));
+      end else begin
+        expect_outcome(done, RESP_ERR_OK, RESP_SC, "ReadShared with a duplicate snoop answer");
+        if (!lines_match(first.sent_line, done.comp_data, why))
+          env.error($sformatf("CompData is not the first snoop data: %s", why));
+      end
+      if (first.snoop_id < 0 || (variant < 5 && second.snoop_id < 0))
+        env.error($sformatf("variant %0d: a misbehaving RN was not snooped", variant));
+
+      // One PROTOCOL record on RXDAT for each clean data answer and each duplicate
+      case (variant)
+        0: begin
+          sources = '{2, 3};
+          logged = '{first, second};
+          reasons = '{8, 8};
+        end
+        1, 2, 3: begin
+          sources = '{3};
+          logged = '{second};
+          reasons = '{8};
+        end
+        4: begin
+          sources = '{2};
+          logged = '{first};
+          reasons = '{4};
+        end
+        default: begin
+          sources = '{1};
+          logged = '{first};
+          reasons = '{4};
+        end
+      endcase
+      expect_protocol_records(line, sources, logged, reasons, $sformatf("variant %0d", variant));
+
+      // The owner's data reaches memory, and later readers see it
+      if (env.rns[0].line_state(line) inside {RN_UC, RN_UD}) plain(0, WRITE_BACK_FULL, addr);
+      plain(4, READ_ONCE, addr);
+      env.drain();
+      env.scoreboard.check_ownership();
+    end
+  endtask
+
+  // Every record since the last sweep is one of the PROTOCOL records listed, each
+  // found once with the snoop's line, the RN as source, the snoop ID and RXDAT
+  task automatic expect_protocol_records(line_addr_t line, int sources[$],
+                                         tb_bad_snoop snoops[$], int reasons[$], string what);
+    bit used[int];
+    env.sweep_records();
+    foreach (sources[item]) begin
+      bit found;
+      found = 0;
+      foreach (env.records[index]) begin
+        if (found || used.exists(index) || env.records[index].err_type != ERR_PROTOCOL) continue;
+        if (env.records[index].source != 7'(sources[item])) continue;
+        if (env.records[index].addr != {line, 6'b0}) continue;
+        if (env.records[index].syndrome[7:0] != 8'(snoops[item].snoop_id)) continue;
+        if (env.records[index].syndrome[12:8] != 5'(reasons[item])) continue;
+        if (env.records[index].syndrome[15:13] != 3'd2) continue;
+        used[index] = 1;
+        found = 1;
+      end
+      if (!found)
+        env.error($sformatf("%s: no PROTOCOL record with reason %0d for RN%0d, snoop %0d", what,
+                            reasons[item], sources[item], snoops[item].snoop_id));
+      else env.scoreboard.checks++;
+    end
+    foreach (env.records[index])
+    if (!used.exists(index))
+      env.error($sformatf("%s: unexpected %s record, address %h, source %0d, syndrome %h", what,
+                          env.records[index].err_type.name(), env.records[index].addr,
+                          env.records[index].source, env.records[index].syndrome));
+    env.records.delete();
   endtask
 endclass
