@@ -1459,7 +1459,14 @@ class jun_ref_model;
       state.owner_valid = 0;
     end
     txn.events[EV_DATA] = 1;
-    if ((slc_valid(
+
+    // Device memory or EWA clear: the copy goes and the zero line always goes down
+    txn.write_through = txn.req.mem_attr.device || !txn.req.mem_attr.early_write_ack;
+    if (txn.write_through) begin
+      void'(expect_down(txn, WRITE_NO_SNP_ZERO, DOWN_ZERO, 0));
+      state.slc = SLC_ST_INVALID;
+      state.slc_maybe = 0;
+    end else if ((slc_valid(
             state
         ) && !state.slc_maybe) || (txn.regs.alloc.write_zero && allocatable(
             txn
@@ -1476,11 +1483,15 @@ class jun_ref_model;
       state.slc = SLC_ST_INVALID;
     end
     comp_needs = ev(EV_SNOOPS_DONE, EV_PRED_COMP);
-    if (txn.regs.mode.rsp_combined && !ordered(txn))
+
+    // With EWA clear Comp waits for the SN's Comp, so DBIDResp goes first even when combined
+    if (!txn.req.mem_attr.early_write_ack) comp_needs |= ev(EV_WRITE_DOWN_DONE);
+    if (txn.regs.mode.rsp_combined && !ordered(txn) && txn.req.mem_attr.early_write_ack)
       void'(expect_rsp(txn, COMP_DBID_RESP, -1, RE_OK, comp_needs, ev(EV_DBID_SENT, EV_COMP_SENT)));
     else begin
       if (!ordered(txn)) void'(expect_rsp(txn, DBID_RESP, -1, RE_OK, 0, ev(EV_DBID_SENT)));
-      void'(expect_rsp(txn, COMP, -1, RE_OK, comp_needs | ev(EV_DBID_SENT), ev(EV_COMP_SENT)));
+      void'(expect_rsp(txn, COMP, -1, txn.req.mem_attr.early_write_ack ? RE_OK : RE_SN,
+                       comp_needs | ev(EV_DBID_SENT), ev(EV_COMP_SENT)));
     end
   endfunction
 

@@ -9,6 +9,7 @@ class jun_scoreboard;
   int            checks;
   int            completions;  // Comp, CompDBIDResp and CompData messages seen
   int            sf_checks;
+  int            opcodes_seen   [int];  // requests on RXREQ by opcode
 
   // beats waiting for their partner
   tb_line_t      rxdat_lines[int];
@@ -48,6 +49,7 @@ class jun_scoreboard;
   // MONITOR INPUTS
 
   function void rxreq(req_flit_t flit);
+    opcodes_seen[int'(flit.opcode)]++;
     model.observe_request(flit);
   endfunction
 
@@ -246,6 +248,15 @@ class jun_scoreboard;
     if (!lines_match(expected, sn.read_memory(txn.line), why))
       error($sformatf("%s: %s ahead of the data at memory: %s", txn.describe(),
                       flit.opcode.name(), why));
+
+    // CleanSharedPersist has no Persist, so its Comp says the line is persisted
+    if (txn.req.opcode == CLEAN_SHARED_PERSIST && flit.opcode == COMP) begin
+      if (!sn.persisted.exists(txn.line))
+        error($sformatf("%s: Comp before the SN persisted the line", txn.describe()));
+      else if (!lines_match(expected, sn.persisted[txn.line], why))
+        error($sformatf("%s: Comp ahead of the data at the point of persistence: %s",
+                        txn.describe(), why));
+    end
     checks++;
   endfunction
 

@@ -485,7 +485,10 @@ class jun_tests;
       "poison_policy": poison_policy();
       "own_write_fail": own_write_fail();
       "ram_flip_sweep": ram_flip_sweep();
-      "random": random_traffic(2000, 64);
+      "random": begin
+        random_traffic(2000, 64);
+        check_cmo_mix();
+      end
       "random_small": random_traffic(2000, 16);
       "reset_mid_traffic": reset_mid_traffic();
       "latency": latency();
@@ -948,6 +951,21 @@ class jun_tests;
       RN_UDP: return WRITE_BACK_PTL;
       default: return EVICT;
     endcase
+  endfunction
+
+  // Every standalone CMO and every write or CopyBack with a CMO went to Home
+  function void check_cmo_mix();
+    req_opcode_e opcode;
+    opcode = opcode.first();
+    forever begin
+      if (op_info(opcode).cmo != CMO_NONE || opcode == MAKE_INVALID) begin
+        if (!env.scoreboard.opcodes_seen.exists(int'(opcode)))
+          env.error($sformatf("random traffic sent no %s", opcode.name()));
+        else env.scoreboard.checks++;
+      end
+      if (opcode == opcode.last()) break;
+      opcode = opcode.next();
+    end
   endfunction
 
   // Each RN keeps one request a line, on a small pool of lines

@@ -48,6 +48,8 @@ class jun_coherence_tests;
       "persist_copy_back_lost_line": persist_copy_back_lost_line();
       "observed_cmo_cancel": observed_cmo_cancel();
       "snoop_data_extra": snoop_data_extra();
+      "write_zero_forms": write_zero_forms();
+      "requester_held_flows": requester_held_flows();
       default: found = 0;
     endcase
   endtask
@@ -565,6 +567,73 @@ class jun_coherence_tests;
     end
   endtask
 
+  // Every request RN0 may send while it holds the line itself: SC beside one or two
+  // sharers, SC or UC as the owner after a SnpOnce, UC alone and UCE
+  task automatic requester_held_flows();
+    req_opcode_e requests[$] = '{
+        READ_UNIQUE,
+        READ_PREFER_UNIQUE,
+        MAKE_READ_UNIQUE,
+        CLEAN_UNIQUE,
+        MAKE_UNIQUE,
+        EVICT,
+        CLEAN_SHARED,
+        CLEAN_SHARED_PERSIST,
+        CLEAN_SHARED_PERSIST_SEP
+    };
+    int index;
+    index = 700;
+    for (int holders = 0; holders < 5; holders++)
+    foreach (requests[request]) begin
+      logic [ADDR_W-1:0] addr;
+      rn_state_e current;
+      addr = line_address(index++);
+      hold_with_requester(holders, addr);
+      current = env.rns[0].line_state(line_of(addr));
+
+      // Only the SnpOnce of the third setup leaves a choice to RN0
+      if (holders != 2 && current != (holders < 2 ? RN_SC : holders == 3 ? RN_UC : RN_UCE))
+        env.error($sformatf("setup %0d left RN0 in %s", holders, current.name()));
+      if (!legal_from(requests[request], current)) continue;
+      plain(0, requests[request], addr);
+      if (requests[request] == MAKE_UNIQUE) store_local(0, addr);
+      plain(7, READ_ONCE, addr);
+    end
+  endtask
+
+  // The states each request may be sent from, as the flows list them
+  function bit legal_from(req_opcode_e opcode, rn_state_e current);
+    case (opcode)
+      READ_UNIQUE, READ_PREFER_UNIQUE, MAKE_UNIQUE: return current inside {RN_I, RN_SC};
+      MAKE_READ_UNIQUE, CLEAN_UNIQUE: return current inside {RN_I, RN_SC};
+      EVICT: return current inside {RN_SC, RN_UC, RN_UCE};
+      default: return current inside {RN_I, RN_SC, RN_UC, RN_UCE};
+    endcase
+  endfunction
+
+  // RN0 among the holders: SC beside RN1 (SC or I), the same with RN2 in SC too, the
+  // owner after another RN's ReadOnce, UC alone, and UCE after RN2 took the copy
+  task automatic hold_with_requester(int holders, logic [ADDR_W-1:0] addr);
+    case (holders)
+      0, 1: begin
+        plain(1, READ_SHARED, addr);
+        plain(0, READ_SHARED, addr);
+        if (holders == 1) plain(2, READ_SHARED, addr);
+      end
+      2: begin
+        plain(0, READ_UNIQUE, addr);
+        plain(2, READ_ONCE, addr);
+      end
+      3: plain(0, READ_UNIQUE, addr);
+      default: begin
+        plain(0, READ_SHARED, addr);
+        plain(2, READ_SHARED, addr);
+        plain(2, CLEAN_UNIQUE, addr);
+        plain(0, CLEAN_UNIQUE, addr);
+      end
+    endcase
+  endtask
+
   // Holders: two sharers, UC, UD, UCE, UDP, an owner downgraded by SnpOnce, and three
   // sharers
   task automatic hold_line(int holders, logic [ADDR_W-1:0] addr);
@@ -986,5 +1055,72 @@ class jun_coherence_tests;
                           env.records[index].err_type.name(), env.records[index].addr,
                           env.records[index].source, env.records[index].syndrome));
     env.records.delete();
+  endtask
+
+  // WRITE ZERO
+
+  // Both Write Zero forms to normal memory with EWA set and clear, and WriteNoSnpZero
+  // to device memory as well, each on an SLC hit and a miss, under both values of
+  // write_zero and rsp_combined. A read of every line follows and must return zeros.
+  task automatic write_zero_forms();
+    req_opcode_e forms[$] = '{WRITE_NO_SNP_ZERO, WRITE_UNIQUE_ZERO};
+    int index;
+    index = 600;
+    for (int setting = 0; setting < 4; setting++) begin
+      mode_t mode;
+      alloc_policy_t alloc;
+      env.drain();
+      mode = MODE_RESET;
+      mode.rsp_combined = setting[0];
+      alloc = ALLOC_RESET;
+      alloc.write_zero = setting[1];
+      base.set_mode(mode);
+      env.apb_write(REG_ALLOC, 32'(alloc));
+      foreach (forms[form])
+      for (int memory = 0; memory < 4; memory++)
+      for (int hit = 0; hit < 2; hit++) begin
+        logic [ADDR_W-1:0] addr;
+        mem_attr_t attr;
+        tb_rn_request done;
+        bit snoopable;
+        string why;
+        snoopable = op_info(forms[form]).snoopable;
+        // Device memory is never snoopable
+        if (snoopable && memory >= 2) continue;
+        addr = line_address(index++);
+        attr = '{allocate: 1'b1, cacheable: 1'b1, device: 1'b0, early_write_ack: 1'b1};
+        if (memory >= 2) attr = '{allocate: 1'b0, cacheable: 1'b0, device: 1'b1,
+                                  early_write_ack: 1'b1};
+        attr.early_write_ack = memory % 2 == 0;
+
+        // A dirty SLC copy and an owner to invalidate, or a clean SLC copy
+        if (hit && snoopable) begin
+          base.write_line(1, WRITE_UNIQUE_FULL, addr);
+          plain(2, READ_SHARED, addr);
+        end else if (hit) plain(1, READ_NO_SNP, addr);
+        else if (snoopable) plain(2, READ_UNIQUE, addr);
+        issue_with_attr(0, forms[form], addr, attr, done);
+        if (done.resp_err != RESP_ERR_OK)
+          env.error($sformatf("%s, memory %0d: RespErr %0d", forms[form].name(), memory,
+                              done.resp_err));
+        issue_with_attr(3, snoopable ? READ_ONCE : READ_NO_SNP, addr,
+                        '{allocate: 1'b1, cacheable: 1'b1, device: 1'b0, early_write_ack: 1'b1},
+                        done);
+        if (!lines_match(zero_line(), done.comp_data, why))
+          env.error($sformatf("%s, memory %0d, hit %0d: read after it: %s", forms[form].name(),
+                              memory, hit, why));
+        else env.scoreboard.checks++;
+      end
+    end
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+    base.set_mode(MODE_RESET);
+  endtask
+
+  task automatic issue_with_attr(int rn, req_opcode_e opcode, logic [ADDR_W-1:0] addr,
+                                 mem_attr_t attr, output tb_rn_request done);
+    req_flit_t flit;
+    flit = env.rns[rn].make_request(opcode, addr);
+    flit.mem_attr = attr;
+    env.rns[rn].transact_request(flit, '0, 0, done);
   endtask
 endclass
