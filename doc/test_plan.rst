@@ -27,6 +27,11 @@ Environment
   random. It sends exclusive loads and stores with an LPID when a test asks for them. It chooses WriteDataCancel, CAH, separate or combined CompAck, ExpCompAck
   and the QoS class per request, and re-sends a retried request after its PCrdGrant,
   oldest first for each class.
+* The RN model sends traffic outside the protocol only in one mode, which
+  ``snoop_data_extra`` sets for the next snoop of a line (``tb_bad_snoop``). The RN
+  then answers with clean data although RetToSrc is clear, claims dirty data from an
+  SC copy, sends the two beats of its data message apart so other messages come
+  between them, or sends its data message a second time with other bytes.
 * The SN model holds memory, a poison bit per word and a point of persistence. It
   answers within 4 to 40 cycles (fixed 40 cycles for the bandwidth run), chooses
   separate or combined responses, sends SnNotice with every direct message, checks
@@ -82,6 +87,13 @@ for, so a message that arrives early is reported as early.
   beat, and bad parity on an enabled byte poisons its word while
   ``POISON_POLICY.parity_poison`` is set (RXDAT and SN RXDAT).
 * DWT data is taken as the SN stored it, after its parity check.
+* A snoop response is judged against the table of snoop responses for the snoop's
+  opcode and RetToSrc, over every RN state. Clean data in a response that the table
+  does not allow is not kept, and dirty data always is. A second response from one
+  RN is not counted.
+* A Write Zero to device memory or with EWA clear invalidates the SLC copy and goes
+  downstream as WriteNoSnpZero. With EWA clear its Comp waits for the SN's Comp, so
+  it gets DBIDResp then Comp under ``rsp_combined``.
 
 Checks
 ======
@@ -111,8 +123,11 @@ Checks
    * - Memory equals the last ordered write, cancelled writes leave it unchanged
      - scoreboard at the end, for every line with no dirty copy at Home
    * - CompCMO and Persist never ahead of data at the point of persistence
-     - scoreboard, ``check_persisted`` (the persisted line must equal the model's
-       memory image), and model event order
+     - scoreboard, ``check_persisted`` for Persist and CompPersist and for the Comp
+       of CleanSharedPersist (the SN's persisted copy must equal the model's memory
+       image), ``check_cmo_persisted`` for CompCMO (SN memory), and model event order
+   * - Every standalone CMO and every write or CopyBack with a CMO sent
+     - ``random``, ``check_cmo_mix`` over the requests seen on RXREQ
    * - Every injected fault logged with its type, line, source and SN TxnID
      - ``recovery``, ``env.take_record`` over the records read by the poller
    * - Credits granted in RetryAck order, within 64 grants
@@ -187,6 +202,14 @@ Flows and Home choices
      - WriteNoSnpZero, WriteUniqueZero
      - no data, zero line read back
      - Write Zero
+     - P
+   * - ``write_zero_forms``
+     - Both forms with EWA set and clear, WriteNoSnpZero to device memory too, each
+       on an SLC hit (dirty with an owner for WriteUniqueZero, clean otherwise) and a
+       miss, under both ``write_zero`` and both ``rsp_combined`` values
+     - write-through, Comp after the SN's Comp with EWA clear, zero line allocated,
+       zeros read back
+     - Write Zero, Responses and what they wait for
      - P
    * - ``flow_copy_back``
      - Every CopyBack and CopyBack with CMO from UD, WriteEvictFull from UC,
@@ -283,6 +306,22 @@ Shared lines and races
      - snoops, downstream CMO
      - Dataless requests
      - P
+   * - ``requester_held_flows``
+     - Every read, dataless request and CMO that RN0 may send while it holds the
+       line: SC beside one or two sharers, the owner after a SnpOnce, UC alone, UCE
+     - snoops to the others only, granted state, data
+     - Reads, Dataless requests
+     - P
+   * - ``snoop_data_extra``
+     - Two sharers answer SnpUnique with clean data, or one with clean data and one
+       with dirty data, in both orders and with one message split around the other.
+       A second data message for one snoop while the snoop is open, and after it
+       closed with the transaction waiting for CompAck.
+     - dirty data of the first message kept, one PROTOCOL record (reason 8 or 4) per
+       offending message, the request completes, memory and SF after a WriteBackFull
+       and a ReadOnce
+     - Snoop responses, Error records (I)
+     - KF
    * - ``copy_back_snoop_race``
      - A CopyBack from RN0 racing RN1's sharing or invalidating read, both orders
      - Resp of the data, read sees the right data
@@ -654,6 +693,53 @@ Review cases
      - ``retry_storm``
      - P
 
+Coherence and race items
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Tests and how
+   * - Reads and dataless requests on a line held in each state (UC, UCE, UD, UDP,
+       SC) by other RNs, by the requester, or both
+     - ``shared_line_flows`` and ``shared_line_cmo`` (others hold it),
+       ``requester_held_flows`` (the requester holds it), ``flow_reads`` and
+       ``flow_dataless``. The model checks each snoop's opcode, targets and
+       RetToSrc. SD is never held, because every snoop has DoNotGoToSD set, which the
+       model and the checker assert on each snoop.
+   * - Every snoop type, and SnpResp, SnpRespData and SnpRespDataPtl
+     - SnpOnce, SnpClean, SnpNotSharedDirty, SnpShared and SnpUnique in
+       ``shared_line_flows``, SnpCleanShared in ``shared_line_cmo``, SnpCleanInvalid
+       there and in ``sf_victim_slc_meet`` and ``sf_double_bit``, SnpMakeInvalid in
+       ``shared_line_flows`` and ``write_zero_forms``. SnpRespDataPtl comes from the
+       UDP holder, clean SnpRespData from the UC and SnpOnce holders.
+   * - WriteBackFull, WriteCleanFull and WriteEvictFull racing a sharing or
+       invalidating snoop
+     - ``copy_back_snoop_race`` (ReadShared, ReadUnique, ReadOnce, MakeInvalid, four
+       gaps), ``copy_back_cmo_race``, ``write_back_race``
+   * - Evict racing a snoop
+     - ``evict_snoop_race``
+   * - ReadUnique against a CopyBack in flight
+     - ``read_unique_copy_back``, and ``copy_back_snoop_race`` in both orders
+   * - WriteUniquePtl cancelled after invalidating snoops went out
+     - ``cancel_after_snoop``
+   * - A direct memory read with ExpCompAck whose CompAck comes late
+     - ``dmt_late_comp_ack``. The model expects DMT, because ``read_fill`` is clear,
+       and the next snoop only after the CompAck.
+   * - Every CMO opcode in the random mix
+     - ``random``, where ``check_cmo_mix`` fails the run if any standalone CMO, write
+       with CMO or CopyBack with CMO never reached RXREQ. ``random_small`` draws from
+       the same lists without the check.
+   * - ``mode_sweep`` over the product of the Home choices
+     - Its loop writes every ``MODE`` value with ``cah_policy`` 0 to 2, and 3 once,
+       on every seed. The allocation register is not swept.
+   * - CompCMO and Persist never ahead of data at the point of persistence
+     - Scoreboard, see Checks
+   * - Snoop data from more than one RN, and a second data message for one snoop
+     - ``snoop_data_extra``
+
 Configurations
 --------------
 
@@ -753,3 +839,6 @@ Not yet covered
 * The RN model sends no TagOp Match writes or ordered reads outside the directed
   tests.
 * ``flow_writes`` with ``+backpressure`` is in no Makefile list.
+* The SN model answers WriteNoSnpZero with Comp only, never with CompDBIDResp.
+* Two RNs that both return dirty data for one snoop are not directed, because the
+  specification does not say which data Home keeps.
