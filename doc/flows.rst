@@ -294,6 +294,15 @@ return data. Home handles the three kinds of response as follows:
 A response whose Resp the snoop does not allow is logged as a protocol error. It still
 counts as that RN's response, and data with PD set is kept.
 
+A legal snoop returns at most one data message, from the RN that holds the line
+dirty or was sent RetToSrc. When more than one arrives, Home keeps the first, unless
+it is clean and a later one carries dirty data, which then replaces it. A clean
+message that is replaced while its second beat is still to come drops that beat
+without a record. Every other later data message, a second one from the same RN
+included, is dropped and logged. Each still counts as its RN's response, so the
+snoop completes. When two RNs both return dirty data, the second is lost, because the
+SF can name only one owner.
+
 Read and dataless flows
 =======================
 

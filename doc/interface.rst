@@ -1553,7 +1553,9 @@ A protocol error has one of these reasons:
      - Dropped
    * - 4
      - Message naming a live transaction that does not expect it from that
-       source at that time (early, duplicate or of the wrong kind)
+       source at that time (early, duplicate or of the wrong kind). A snoop
+       response naming a snoop that has completed names the tracker entry
+       behind it, if that entry is still live
      - Dropped
    * - 5
      - TxnID naming no live transaction, snoop or SN slot
@@ -1570,6 +1572,9 @@ A protocol error has one of these reasons:
        response or CopyBack data may not carry, TagOp Match on a request other
        than a plain Immediate write)
      - As the flows give for that message
+
+A snoop data message is one fault. Its protocol record is written at its beat with
+DataID 0, and reason 8 takes precedence over reason 4 when both apply.
 
 Interrupt
 ---------

@@ -1146,6 +1146,7 @@ module jun_hn
       .victim_done_id      (victim_done_id),
       .victim_done_dirty   (victim_done_dirty),
       .entry_info          (entry_info),
+      .entry_valid         (entry_valid),
       .victim_line         (sf_victim_line),
       .waiting             (snoop_waiting),
       .error_valid         (snp_err_valid),

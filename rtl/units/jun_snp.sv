@@ -86,6 +86,7 @@ module jun_snp
     // verilator lint_off UNUSEDSIGNAL
     input req_info_t [TRACKER_MAX-1:0] entry_info,
     // verilator lint_on UNUSEDSIGNAL
+    input logic [TRACKER_MAX-1:0] entry_valid,
     input logic [VictimDepth-1:0][LINE_ADDR_W-1:0] victim_line,
 
     output logic [Ids-1:0] waiting,  // responses outstanding
@@ -324,6 +325,7 @@ module jun_snp
   logic                      dat_known;
   logic                      dat_take;
   logic                      dat_apply;
+  logic                      dat_quiet;
   logic                      dat_resp_ok;
   logic                      done_valid;
   logic [       IdWidth-1:0] done_id;
@@ -360,6 +362,7 @@ module jun_snp
       .dat_known      (dat_known),
       .dat_take       (dat_take),
       .dat_apply      (dat_apply),
+      .dat_quiet      (dat_quiet),
       .dat_resp_ok    (dat_resp_ok),
       .done_valid     (done_valid),
       .done_id        (done_id),
@@ -455,12 +458,23 @@ module jun_snp
   end
 
   // ERROR REPORTS
+  // A snoop response naming a closed snoop of a live tracker entry names a live transaction. A
+  // data message is one fault, so its protocol record is written at its first beat (DataID 0).
+  logic          rsp_entry_live;
+  logic          dat_entry_live;
+  logic          dat_first_beat;
   logic          rsp_error;
   proto_reason_e rsp_reason;
   logic          dat_error;
   proto_reason_e dat_reason;
   logic          poison_error;
   err_report_t   poison_report;
+
+  assign rsp_entry_live = (rsp_q.txn_id < TXN_ID_W'(TRACKER_MAX)) &&
+      entry_valid[rsp_q.txn_id[ENTRY_W-1:0]];
+  assign dat_entry_live = (dat_q.txn_id < TXN_ID_W'(TRACKER_MAX)) &&
+      entry_valid[dat_q.txn_id[ENTRY_W-1:0]];
+  assign dat_first_beat = (dat_q.beat == '0);
 
   always_comb begin
     rsp_error  = rsp_valid_q && (rsp_route_q != ROUTE_FORWARD);
@@ -469,7 +483,7 @@ module jun_snp
       rsp_reason = PROTO_OPCODE_ZERO;
     end else if (rsp_route_q == ROUTE_SNOOP) begin
       if (!rsp_known) begin
-        rsp_reason = PROTO_UNKNOWN_ID;
+        rsp_reason = rsp_entry_live ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID;
       end else if (!rsp_take) begin
         rsp_reason = PROTO_UNEXPECTED;
       end else begin
@@ -483,12 +497,13 @@ module jun_snp
     if (dat_route_q == ROUTE_ZERO) begin
       dat_reason = PROTO_OPCODE_ZERO;
     end else if (dat_route_q == ROUTE_SNOOP) begin
+      dat_error = dat_valid_q && dat_first_beat;
       if (!dat_known) begin
-        dat_reason = PROTO_UNKNOWN_ID;
-      end else if (!dat_take) begin
-        dat_reason = PROTO_UNEXPECTED;
+        dat_reason = dat_entry_live ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID;
+      end else if (!dat_take && !dat_quiet) begin
+        dat_reason = dat_resp_ok ? PROTO_UNEXPECTED : PROTO_BAD_FIELD;
       end else begin
-        dat_error  = dat_valid_q && !dat_resp_ok;
+        dat_error  = dat_valid_q && dat_first_beat && !dat_resp_ok;
         dat_reason = PROTO_BAD_FIELD;
       end
     end
@@ -511,10 +526,12 @@ module jun_snp
 
   always_ff @(posedge clk) begin
     error_report[0] <= protocol_report(
-        rsp_known ? line_of(rsp_id) : '0, rsp_q.src_id, rsp_q.txn_id, rsp_reason, CHAN_RXRSP
+        (rsp_known || rsp_entry_live) ? line_of(rsp_id) : '0, rsp_q.src_id, rsp_q.txn_id,
+        rsp_reason, CHAN_RXRSP
     );
     error_report[1] <= protocol_report(
-        dat_known ? line_of(dat_id) : '0, dat_q.src_id, dat_q.txn_id, dat_reason, CHAN_RXDAT
+        (dat_known || dat_entry_live) ? line_of(dat_id) : '0, dat_q.src_id, dat_q.txn_id,
+        dat_reason, CHAN_RXDAT
     );
     error_report[2] <= poison_report;
   end

@@ -37,6 +37,7 @@ module jun_snp_collect
     output logic               dat_known,
     output logic               dat_take,
     output logic               dat_apply,    // taken or dropped
+    output logic               dat_quiet,    // dropped because dirty data replaced its message
     output logic               dat_resp_ok,
 
     // Completion, one a cycle
@@ -111,6 +112,7 @@ module jun_snp_collect
   snp_opcode_e [IdSpace-1:0]             opcode_q;
   logic        [IdSpace-1:0]             ret_to_src_q;
   logic        [IdSpace-1:0][RN_MAX-1:0] dropping_q;  // a later data message has one beat in
+  logic        [IdSpace-1:0][RN_MAX-1:0] superseded_q;  // its open message lost to dirty data
   logic        [IdSpace-1:0]             live;
 
   assign live    = busy_q & ~done_q;
@@ -147,9 +149,11 @@ module jun_snp_collect
   // A beat and a SnpResp for one snoop can meet here. The beat is applied first and the SnpResp
   // to its result. A SnpResp from the RN whose beat arrives in the same cycle is refused whether
   // or not the beat is taken, which keeps the beat check off the SnpResp path.
-  // Only the first data message of a snoop is kept. Data from a second RN is illegal, and it is
-  // dropped and logged but still counts as that RN's response once both its beats are in, so
-  // the snoop completes and no late beat can reach a reused id.
+  // The first data message of a snoop is kept, unless it is clean and a later one carries
+  // dirty data, which then replaces it. A clean message still open then drops its remaining beat
+  // quietly. Any other second message is illegal, and it is dropped and logged but still counts
+  // as that RN's response once both its beats are in, so the snoop completes and no late beat
+  // can reach a reused id.
   // The checks below read the named row for the error reports and the data buffer write. Each
   // row repeats them on its own state in the STATE UPDATE, so no row update waits on a read of
   // the row array.
@@ -165,6 +169,8 @@ module jun_snp_collect
   logic               same_responder;
   logic               dat_drop;
   logic               dat_partial;
+  logic               dat_dirty;
+  logic               dat_over;
 
   assign rsp_id = rsp_flit.txn_id[IdWidth-1:0];
   assign dat_id = dat_flit.txn_id[IdWidth-1:0];
@@ -177,14 +183,19 @@ module jun_snp_collect
   assign rsp_row = row_q[rsp_id];
   assign dat_row = row_q[dat_id];
   assign dat_partial = (dat_flit.opcode == SNP_RESP_DATA_PTL);
+  assign dat_dirty = dat_flit.resp[2] || dat_partial;
   assign same_responder = dat_valid && (dat_id == rsp_id) && (dat_flit.src_id == rsp_flit.src_id);
 
-  assign dat_take = dat_valid && dat_known && dat_from_rn && dat_row.pending[dat_rn] &&
-      (!dat_row.data || ((dat_row.beats != '0) && (dat_row.data_rn == dat_rn)
-                         && !dat_row.beats[dat_flit.beat]));
+  assign dat_over = dat_valid && dat_known && dat_from_rn && dat_row.pending[dat_rn] &&
+      dat_row.data && !dat_row.dirty && dat_dirty && !dropping_q[dat_id][dat_rn] &&
+      !((dat_row.beats != '0) && (dat_row.data_rn == dat_rn));
+  assign dat_take = dat_over || (dat_valid && dat_known && dat_from_rn &&
+      dat_row.pending[dat_rn] && (!dat_row.data || ((dat_row.beats != '0) &&
+      (dat_row.data_rn == dat_rn) && !dat_row.beats[dat_flit.beat])));
   assign dat_drop = dat_valid && dat_known && dat_from_rn && dat_row.pending[dat_rn] &&
-      dat_row.data && !((dat_row.beats != '0) && (dat_row.data_rn == dat_rn));
+      dat_row.data && !((dat_row.beats != '0) && (dat_row.data_rn == dat_rn)) && !dat_over;
   assign dat_apply = dat_take || dat_drop;
+  assign dat_quiet = dat_drop && superseded_q[dat_id][dat_rn];
 
   assign rsp_take = rsp_valid && rsp_known && rsp_from_rn && rsp_row.pending[rsp_rn] &&
       !((rsp_row.beats != '0) && (rsp_row.data_rn == rsp_rn)) && !dropping_q[rsp_id][rsp_rn] &&
@@ -245,6 +256,7 @@ module jun_snp_collect
       logic report_hit;
       logic here_take;
       logic here_drop;
+      logic here_over;
       logic here_dat_ok;
       logic here_rsp_ok;
       logic here_closes;
@@ -256,13 +268,16 @@ module jun_snp_collect
       assign row = row_q[id];
       assign here_live = busy_q[id] && !done_q[id];
 
-      assign here_take = dat_valid && (dat_flit.txn_id == TXN_ID_W'(id)) && here_live &&
-          dat_from_rn && row.pending[dat_rn] &&
+      assign here_over = dat_valid && (dat_flit.txn_id == TXN_ID_W'(id)) && here_live &&
+          dat_from_rn && row.pending[dat_rn] && row.data && !row.dirty && dat_dirty &&
+          !dropping_q[id][dat_rn] && !((row.beats != '0) && (row.data_rn == dat_rn));
+      assign here_take = here_over || (dat_valid && (dat_flit.txn_id == TXN_ID_W'(id)) &&
+          here_live && dat_from_rn && row.pending[dat_rn] &&
           (!row.data || ((row.beats != '0) && (row.data_rn == dat_rn) &&
-                         !row.beats[dat_flit.beat]));
+                         !row.beats[dat_flit.beat])));
       assign here_drop = dat_valid && (dat_flit.txn_id == TXN_ID_W'(id)) && here_live &&
           dat_from_rn && row.pending[dat_rn] && row.data &&
-          !((row.beats != '0) && (row.data_rn == dat_rn));
+          !((row.beats != '0) && (row.data_rn == dat_rn)) && !here_over;
       assign dat_hit = here_take || here_drop;
 
       assign rsp_hit = rsp_valid && (rsp_flit.txn_id == TXN_ID_W'(id)) && here_live &&
@@ -286,7 +301,16 @@ module jun_snp_collect
             dat_new.pending[dat_rn] = 1'b0;
             dat_new.kept[dat_rn]    = (dat_flit.resp[1:0] != 2'b00);
           end
-          dat_new.error = 1'b1;
+          dat_new.error = row.error || !superseded_q[id][dat_rn];
+        end else if (here_over) begin
+          // Partial dirty data keeps the clean bytes beside it, and their poison with them
+          dat_new.data_rn              = dat_rn;
+          dat_new.beats                = '0;
+          dat_new.beats[dat_flit.beat] = 1'b1;
+          dat_new.dirty                = 1'b1;
+          dat_new.partial              = dat_partial;
+          dat_new.poisoned             = (dat_partial && row.poisoned) || (dat_poison != '0);
+          dat_new.error                = row.error || !here_dat_ok;
         end else begin
           if (here_closes) begin
             dat_new.pending[dat_rn] = 1'b0;
@@ -345,11 +369,30 @@ module jun_snp_collect
         end
       end
 
+      // A clean message still open when dirty data replaces it has one beat left, which is
+      // then dropped like the second beat of an illegal message, but not logged.
+      logic [RN_MAX-1:0] dropping_next;
+      logic [RN_MAX-1:0] superseded_next;
+
+      always_comb begin
+        dropping_next   = dropping_q[id];
+        superseded_next = superseded_q[id];
+        if (here_drop) begin
+          dropping_next[dat_rn] = !dropping_q[id][dat_rn];
+          if (dropping_q[id][dat_rn]) superseded_next[dat_rn] = 1'b0;
+        end else if (here_over && (row.beats != '0)) begin
+          dropping_next[row.data_rn]   = 1'b1;
+          superseded_next[row.data_rn] = 1'b1;
+        end
+      end
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          dropping_q[id] <= '0;
-        end else if (here_drop) begin
-          dropping_q[id] <= dropping_q[id] ^ (RN_MAX'(1) << dat_rn);
+          dropping_q[id]   <= '0;
+          superseded_q[id] <= '0;
+        end else begin
+          dropping_q[id]   <= dropping_next;
+          superseded_q[id] <= superseded_next;
         end
       end
     end else begin : gen_absent
@@ -359,6 +402,7 @@ module jun_snp_collect
       assign opcode_q[id]     = SNP_LCRD_RETURN;
       assign ret_to_src_q[id] = 1'b0;
       assign dropping_q[id]   = '0;
+      assign superseded_q[id] = '0;
     end
   end
 
@@ -448,6 +492,10 @@ module jun_snp_collect
     assert property (done_q[id] == (busy_q[id] && row_q[id].pending == '0))
     else $error("jun_snp_collect: done bit of id %0d disagrees with its row", id);
   end
+
+  superseded_is_dropping :
+  assert property (dat_valid && dat_known |-> (superseded_q[dat_id] & ~dropping_q[dat_id]) == '0)
+  else $error("jun_snp_collect: id %0d holds a replaced message with no beat left", dat_id);
 
   drop_after_data :
   assert property (dat_drop |-> dat_row.data && dat_row.pending[dat_rn])
