@@ -86,6 +86,7 @@ module jun_snp
     // verilator lint_off UNUSEDSIGNAL
     input req_info_t [TRACKER_MAX-1:0] entry_info,
     // verilator lint_on UNUSEDSIGNAL
+    input logic [TRACKER_MAX-1:0] entry_valid,
     input logic [VictimDepth-1:0][LINE_ADDR_W-1:0] victim_line,
 
     output logic [Ids-1:0] waiting,  // responses outstanding
@@ -125,13 +126,21 @@ module jun_snp
   // popped beat reaches the data buffer two cycles later, as a snoop beat or as the flow
   // sequencer's own write. A zero line beat takes the place of a pop.
   logic      dat_in_ready;
-  logic      rsp_in_valid;
-  rsp_flit_t rsp_in;
-  logic      dat_in_valid;
-  logic      dat_in_pop;
-  dat_flit_t dat_in;
+  logic      rsp_valid_q;
+  rsp_flit_t rsp_q;
+  logic      dat_valid_q;
+  dat_flit_t dat_q;
+  // Only the registered flits are read here.
+  // verilator lint_off UNUSEDSIGNAL
+  logic      rsp_head_valid;
+  rsp_flit_t rsp_head;
+  logic      rsp_pop;
+  logic      dat_head_valid;
+  dat_flit_t dat_head;
+  logic      dat_pop;
+  // verilator lint_on UNUSEDSIGNAL
 
-  jun_link_rx #(
+  jun_link_rx_stage #(
       .FLIT_T(rsp_flit_t),
       .DEPTH (CFG.link_depth)
   ) u_rxrsp (
@@ -141,12 +150,15 @@ module jun_snp
       .flit_valid   (rxrsp_flit_valid),
       .flit         (rxrsp_flit),
       .credit_return(rxrsp_credit_return),
-      .out_valid    (rsp_in_valid),
-      .out_ready    (1'b1),
-      .out_flit     (rsp_in)
+      .ready        (1'b1),
+      .head_valid   (rsp_head_valid),
+      .head_flit    (rsp_head),
+      .pop          (rsp_pop),
+      .taken_valid  (rsp_valid_q),
+      .taken_flit   (rsp_q)
   );
 
-  jun_link_rx #(
+  jun_link_rx_stage #(
       .FLIT_T(dat_flit_t),
       .DEPTH (CFG.link_depth)
   ) u_rxdat (
@@ -156,61 +168,47 @@ module jun_snp
       .flit_valid   (rxdat_flit_valid),
       .flit         (rxdat_flit),
       .credit_return(rxdat_credit_return),
-      .out_valid    (dat_in_valid),
-      .out_ready    (dat_in_ready),
-      .out_flit     (dat_in)
+      .ready        (dat_in_ready),
+      .head_valid   (dat_head_valid),
+      .head_flit    (dat_head),
+      .pop          (dat_pop),
+      .taken_valid  (dat_valid_q),
+      .taken_flit   (dat_q)
   );
 
   assign dat_in_ready = dbuf_write_ready && !zero_valid;
-  assign dat_in_pop   = dat_in_valid && dat_in_ready;
 
   // ROUTING
-  route_e    rsp_in_route;
-  route_e    dat_in_route;
-  logic      rsp_valid_q;
-  route_e    rsp_route_q;
-  rsp_flit_t rsp_q;
-  logic      dat_valid_q;
-  route_e    dat_route_q;
-  dat_flit_t dat_q;
+  // The route is decoded from the buffer head, so the registered flit carries it ready.
+  route_e rsp_head_route;
+  route_e dat_head_route;
+  route_e rsp_route_q;
+  route_e dat_route_q;
 
   always_comb begin
-    unique case (rsp_in.opcode)
-      SNP_RESP:        rsp_in_route = ROUTE_SNOOP;
-      COMP_ACK:        rsp_in_route = ROUTE_FORWARD;
-      RSP_LCRD_RETURN: rsp_in_route = ROUTE_ZERO;
-      default:         rsp_in_route = ROUTE_OTHER;
+    unique case (rsp_head.opcode)
+      SNP_RESP:        rsp_head_route = ROUTE_SNOOP;
+      COMP_ACK:        rsp_head_route = ROUTE_FORWARD;
+      RSP_LCRD_RETURN: rsp_head_route = ROUTE_ZERO;
+      default:         rsp_head_route = ROUTE_OTHER;
     endcase
 
-    unique case (dat_in.opcode)
-      SNP_RESP_DATA, SNP_RESP_DATA_PTL: dat_in_route = ROUTE_SNOOP;
+    unique case (dat_head.opcode)
+      SNP_RESP_DATA, SNP_RESP_DATA_PTL: dat_head_route = ROUTE_SNOOP;
       COPY_BACK_WR_DATA, NON_COPY_BACK_WR_DATA, NCB_WR_DATA_COMP_ACK, WRITE_DATA_CANCEL:
-      dat_in_route = ROUTE_FORWARD;
-      DAT_LCRD_RETURN: dat_in_route = ROUTE_ZERO;
-      default: dat_in_route = ROUTE_OTHER;
+      dat_head_route = ROUTE_FORWARD;
+      DAT_LCRD_RETURN: dat_head_route = ROUTE_ZERO;
+      default: dat_head_route = ROUTE_OTHER;
     endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_valid_q <= 1'b0;
       rsp_route_q <= ROUTE_ZERO;
-      dat_valid_q <= 1'b0;
       dat_route_q <= ROUTE_ZERO;
     end else begin
-      rsp_valid_q <= rsp_in_valid;
-      rsp_route_q <= rsp_in_route;
-      dat_valid_q <= dat_in_pop;
-      dat_route_q <= dat_in_route;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rsp_in_valid) begin
-      rsp_q <= rsp_in;
-    end
-    if (dat_in_pop) begin
-      dat_q <= dat_in;
+      rsp_route_q <= rsp_head_route;
+      dat_route_q <= dat_head_route;
     end
   end
 
@@ -218,6 +216,41 @@ module jun_snp
   assign ack_flit    = rsp_q;
   assign wdata_valid = dat_valid_q && (dat_route_q == ROUTE_FORWARD);
   assign wdata_flit  = dat_q;
+
+  // REQUEST REGISTER
+  // A transaction snoop is registered before the issue arbiter, so the flow sequencer's
+  // arbitration ends at this register and not in the snoop queue.
+  logic                          request_valid_q;
+  logic                          request_taken;
+  logic        [    ENTRY_W-1:0] request_entry_q;
+  snp_opcode_e                   request_opcode_q;
+  logic        [     RN_MAX-1:0] request_targets_q;
+  logic        [LINE_ADDR_W-1:0] request_line_q;
+  logic                          request_ns_q;
+  logic        [      QOS_W-1:0] request_qos_q;
+  logic                          request_ret_to_src_q;
+
+  assign snoop_req_ready = !request_valid_q || request_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid_q <= 1'b0;
+    end else if (snoop_req_ready) begin
+      request_valid_q <= snoop_req_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (snoop_req_valid && snoop_req_ready) begin
+      request_entry_q      <= snoop_req_entry;
+      request_opcode_q     <= snoop_req_opcode;
+      request_targets_q    <= snoop_req_targets;
+      request_line_q       <= snoop_req_line;
+      request_ns_q         <= snoop_req_ns;
+      request_qos_q        <= snoop_req_qos;
+      request_ret_to_src_q <= snoop_req_ret_to_src;
+    end
+  end
 
   // ISSUE
   // verilator lint_off UNUSEDSIGNAL
@@ -238,7 +271,7 @@ module jun_snp
   ) u_issue_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    ({victim_snoop_valid, snoop_req_valid} & {2{queue_ready}}),
+      .request    ({victim_snoop_valid, request_valid_q} & {2{queue_ready}}),
       .advance    (issue_grant_valid),
       .grant      (issue_grant),
       .grant_index(issue_grant_index),
@@ -247,22 +280,22 @@ module jun_snp
 
   assign open_valid         = issue_grant_valid;
   assign open_victim        = issue_grant_index;
-  assign snoop_req_ready    = open_valid && !open_victim;
+  assign request_taken      = open_valid && !open_victim;
   assign victim_snoop_ready = open_valid && open_victim;
-  assign open_id            = open_victim ? victim_snoop_id : IdWidth'(snoop_req_entry);
-  assign open_targets       = (open_victim ? victim_snoop_targets : snoop_req_targets) & RnMask;
+  assign open_id            = open_victim ? victim_snoop_id : IdWidth'(request_entry_q);
+  assign open_targets       = (open_victim ? victim_snoop_targets : request_targets_q) & RnMask;
 
   always_comb begin
     open_flit                 = '0;
-    open_flit.qos             = open_victim ? '0 : snoop_req_qos;
+    open_flit.qos             = open_victim ? '0 : request_qos_q;
     open_flit.src_id          = HomeId;
     open_flit.txn_id          = TXN_ID_W'(open_id);
     open_flit.tgt_mask        = open_targets;
-    open_flit.opcode          = open_victim ? victim_snoop_opcode : snoop_req_opcode;
-    open_flit.line_addr       = open_victim ? victim_snoop_line : snoop_req_line;
-    open_flit.ns              = !open_victim && snoop_req_ns;
+    open_flit.opcode          = open_victim ? victim_snoop_opcode : request_opcode_q;
+    open_flit.line_addr       = open_victim ? victim_snoop_line : request_line_q;
+    open_flit.ns              = !open_victim && request_ns_q;
     open_flit.do_not_go_to_sd = 1'b1;
-    open_flit.ret_to_src      = !open_victim && snoop_req_ret_to_src;
+    open_flit.ret_to_src      = !open_victim && request_ret_to_src_q;
   end
 
   jun_fifo #(
@@ -292,6 +325,7 @@ module jun_snp
   logic                      dat_known;
   logic                      dat_take;
   logic                      dat_apply;
+  logic                      dat_quiet;
   logic                      dat_resp_ok;
   logic                      done_valid;
   logic [       IdWidth-1:0] done_id;
@@ -328,6 +362,7 @@ module jun_snp
       .dat_known      (dat_known),
       .dat_take       (dat_take),
       .dat_apply      (dat_apply),
+      .dat_quiet      (dat_quiet),
       .dat_resp_ok    (dat_resp_ok),
       .done_valid     (done_valid),
       .done_id        (done_id),
@@ -410,8 +445,10 @@ module jun_snp
     end
   end
 
+  // The snoop beat is loaded whether or not it is taken, because dbuf_write_valid alone says
+  // whether the data buffer writes it. That keeps the row check off the data register enables.
   always_ff @(posedge clk) begin
-    if (dat_take) begin
+    if (dat_is_snoop) begin
       dbuf_write <= snoop_write;
     end else if (own_write_valid) begin
       dbuf_write <= own_write;
@@ -421,12 +458,23 @@ module jun_snp
   end
 
   // ERROR REPORTS
+  // A snoop response naming a closed snoop of a live tracker entry names a live transaction. A
+  // data message is one fault, so its protocol record is written at its first beat (DataID 0).
+  logic          rsp_entry_live;
+  logic          dat_entry_live;
+  logic          dat_first_beat;
   logic          rsp_error;
   proto_reason_e rsp_reason;
   logic          dat_error;
   proto_reason_e dat_reason;
   logic          poison_error;
   err_report_t   poison_report;
+
+  assign rsp_entry_live = (rsp_q.txn_id < TXN_ID_W'(TRACKER_MAX)) &&
+      entry_valid[rsp_q.txn_id[ENTRY_W-1:0]];
+  assign dat_entry_live = (dat_q.txn_id < TXN_ID_W'(TRACKER_MAX)) &&
+      entry_valid[dat_q.txn_id[ENTRY_W-1:0]];
+  assign dat_first_beat = (dat_q.beat == '0);
 
   always_comb begin
     rsp_error  = rsp_valid_q && (rsp_route_q != ROUTE_FORWARD);
@@ -435,7 +483,7 @@ module jun_snp
       rsp_reason = PROTO_OPCODE_ZERO;
     end else if (rsp_route_q == ROUTE_SNOOP) begin
       if (!rsp_known) begin
-        rsp_reason = PROTO_UNKNOWN_ID;
+        rsp_reason = rsp_entry_live ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID;
       end else if (!rsp_take) begin
         rsp_reason = PROTO_UNEXPECTED;
       end else begin
@@ -449,12 +497,13 @@ module jun_snp
     if (dat_route_q == ROUTE_ZERO) begin
       dat_reason = PROTO_OPCODE_ZERO;
     end else if (dat_route_q == ROUTE_SNOOP) begin
+      dat_error = dat_valid_q && dat_first_beat;
       if (!dat_known) begin
-        dat_reason = PROTO_UNKNOWN_ID;
-      end else if (!dat_take) begin
-        dat_reason = PROTO_UNEXPECTED;
+        dat_reason = dat_entry_live ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID;
+      end else if (!dat_take && !dat_quiet) begin
+        dat_reason = dat_resp_ok ? PROTO_UNEXPECTED : PROTO_BAD_FIELD;
       end else begin
-        dat_error  = dat_valid_q && !dat_resp_ok;
+        dat_error  = dat_valid_q && dat_first_beat && !dat_resp_ok;
         dat_reason = PROTO_BAD_FIELD;
       end
     end
@@ -477,10 +526,12 @@ module jun_snp
 
   always_ff @(posedge clk) begin
     error_report[0] <= protocol_report(
-        rsp_known ? line_of(rsp_id) : '0, rsp_q.src_id, rsp_q.txn_id, rsp_reason, CHAN_RXRSP
+        (rsp_known || rsp_entry_live) ? line_of(rsp_id) : '0, rsp_q.src_id, rsp_q.txn_id,
+        rsp_reason, CHAN_RXRSP
     );
     error_report[1] <= protocol_report(
-        dat_known ? line_of(dat_id) : '0, dat_q.src_id, dat_q.txn_id, dat_reason, CHAN_RXDAT
+        (dat_known || dat_entry_live) ? line_of(dat_id) : '0, dat_q.src_id, dat_q.txn_id,
+        dat_reason, CHAN_RXDAT
     );
     error_report[2] <= poison_report;
   end
