@@ -2601,6 +2601,10 @@ class jun_ref_model;
         txn.events[EV_WRITE_DOWN_DONE] = 1;
         txn.events[EV_CMO_DOWN_DONE] = 1;
         txn.events[EV_PERSIST_DONE] = 1;
+        // The CMO that was to follow the write may or may not go down after the abort
+        foreach (txn.expected[index])
+        if (!txn.expected[index].done && txn.expected[index].channel == CH_SN_TXREQ)
+          txn.expected[index].optional = 1;
         begin
           tb_line_state state;
           state = line_state(down.line);
@@ -2621,7 +2625,33 @@ class jun_ref_model;
       end
       default: sn_failure(down, ERR_SN_TIMEOUT);
     endcase
+
+    // A silent SN sent no Persist, so Home owes it unless the Persist notice came
+    if (txn != null && persist_was_from_sn(txn, down) && !txn.has(EV_NOTICE_PERSIST))
+      void'(expect_rsp(txn, PERSIST, -1, RE_CMO, 0));
     down.dead = 1;
+  endfunction
+
+  // The requester's Persist was to come from the SN: for this request, or for the
+  // CleanSharedPersistSep still to follow a direct write
+  function bit persist_was_from_sn(tb_txn txn, tb_down down);
+    if (txn.req.opcode == CLEAN_SHARED_PERSIST || txn.info.cmo != CMO_PERSIST_SEP) return 0;
+    foreach (txn.expected[index])
+    if (txn.expected[index].channel == CH_TXRSP && !txn.expected[index].done &&
+        txn.expected[index].opcode inside {PERSIST, COMP_PERSIST})
+      return 0;
+    case (down.kind)
+      DOWN_PERSIST_SEP, DOWN_DWT_CMO: return 1;
+      DOWN_WRITE_CMO: return 1;
+      DOWN_DWT: begin
+        foreach (txn.expected[index])
+        if (txn.expected[index].channel == CH_SN_TXREQ &&
+            txn.expected[index].down_kind == DOWN_PERSIST_SEP)
+          return 1;
+        return 0;
+      end
+      default: return 0;
+    endcase
   endfunction
 
   // RETRY CREDITS

@@ -82,11 +82,15 @@ class jun_scoreboard;
     model.observe_rxdat(message);
   endfunction
 
-  // Words of an RN beat that Home must treat as poisoned: all of them for RespErr DERR
-  // or NDERR, and those with a bad enabled byte while parity poisons
+  // Words of an RN beat that Home must treat as poisoned: those with an enabled byte
+  // for RespErr DERR or NDERR, and those with a bad enabled byte while parity poisons
   function logic [WORDS_PER_BEAT-1:0] beat_poison(dat_flit_t flit);
-    if (flit.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) return '1;
-    return model.regs.poison_policy[0] ? parity_fault_words(flit) : '0;
+    logic [WORDS_PER_BEAT-1:0] words;
+    words = model.regs.poison_policy[0] ? parity_fault_words(flit) : '0;
+    if (flit.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR})
+      for (int word = 0; word < WORDS_PER_BEAT; word++)
+      if (flit.byte_enable[8*word+:8] != '0) words[word] = 1'b1;
+    return words;
   endfunction
 
   function void txrsp(rsp_flit_t flit);

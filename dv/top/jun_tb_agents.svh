@@ -335,7 +335,6 @@ class tb_bad_snoop;
   int snoop_id = -1;
   logic [2:0] resp;
   tb_line_t sent_line;
-  int data_messages;
 endclass
 
 class jun_rn_model;
@@ -908,7 +907,6 @@ class jun_rn_model;
     state[line] = header.resp == RESP_SC_PD ? RN_SC : RN_I;
     beats[0] = line_to_beat(header, data, 0);
     beats[1] = line_to_beat(header, data, 1);
-    bad.data_messages++;
     if (bad.split > 0) mesh.send_dat_split(beats, bad.split);
     else mesh.send_dat(beats);
     if (!bad.twice) return;
@@ -918,7 +916,6 @@ class jun_rn_model;
     data = tb_random::line();
     beats[0] = line_to_beat(header, data, 0);
     beats[1] = line_to_beat(header, data, 1);
-    bad.data_messages++;
     mesh.send_dat(beats);
   endtask
 

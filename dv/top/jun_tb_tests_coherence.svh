@@ -50,6 +50,7 @@ class jun_coherence_tests;
       "snoop_data_extra": snoop_data_extra();
       "write_zero_forms": write_zero_forms();
       "requester_held_flows": requester_held_flows();
+      "silent_persist_owed": silent_persist_owed();
       default: found = 0;
     endcase
   endtask
@@ -795,6 +796,49 @@ class jun_coherence_tests;
       plain(4, READ_ONCE, addr);
       env.drain();
       env.expect_record(ERR_SN_TIMEOUT, addr, 1);
+    end
+  endtask
+
+  // With Persist from the SN, the SN goes silent on the request that would have sent
+  // Persist: a CleanSharedPersistSep alone, a plain write with the persist CMO to
+  // follow, and a DWT write with the persist CMO to follow. Home owes the requester
+  // its Persist with the time-out RespErr, and the requester finishes only with it.
+  task automatic silent_persist_owed();
+    mode_t mode;
+    bit finished;
+    env.apb_write(REG_WDOG_TICK, 32'd16);
+    env.apb_write(REG_WDOG_LIMIT, 32'd16);
+    for (int step = 0; step < 3; step++) begin
+      logic [ADDR_W-1:0] addr;
+      tb_rn_request done;
+      int variant;
+      variant = (step + 1) % 3;
+      addr = line_address(540 + variant);
+      env.drain();
+      mode = MODE_RESET;
+      mode.persist_from_sn = 1;
+      mode.pcmo_alone = 1;
+      mode.dwt = variant == 2;
+      base.set_mode(mode);
+      env.sn.line_fault[line_of(addr)] = SN_FAULT_SILENT;
+      finished = 0;
+      fork
+        begin
+          issue(0, variant == 0 ? CLEAN_SHARED_PERSIST_SEP : WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP,
+                addr, 0, 0, done);
+          finished = 1;
+        end
+      join_none
+
+      // The watchdog ends the SN wait within about 300 cycles
+      for (int waited = 0; waited < 4000 && !finished; waited++) @(env.vif.cb);
+      if (!finished) begin
+        env.error($sformatf("variant %0d: the requester still waits for Persist", variant));
+        return;
+      end
+      env.drain();
+      env.expect_record(ERR_SN_TIMEOUT, {line_of(addr), 6'b0}, 1);
+      plain(1, READ_NO_SNP, addr);
     end
   endtask
 
