@@ -66,7 +66,8 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
   back_invalidation_evict_queue random_small write_zero_forms requester_held_flows \
   snoop_data_extra late_dbid_newer_write sf_lost_owner_copy_back dirty_victim_parked \
   silent_sn_after_dbid_messages victim_waits_for_eviction
-TOP_KNOWN_FAIL ?= victim_write_fail recovery poison_write_data direct_data_faults
+TOP_KNOWN_FAIL ?= victim_write_fail recovery silent_persist_owed poison_write_data \
+  direct_data_faults
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(firstword $(SEEDS)))
