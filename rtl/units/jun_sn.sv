@@ -181,7 +181,6 @@ module jun_sn
   logic        [SlotSpace-1:0]               released_q;  // owner entry released
   logic        [SlotSpace-1:0]               comp_owed_q;  // Comp taken, its event not yet sent
   resp_err_e   [SlotSpace-1:0]               comp_err_q;
-  slot_got_t   [SlotSpace-1:0]               told_q;  // events already sent for the request
   logic        [SlotSpace-1:0]               resent_q;  // second attempt, sent from this slot
   logic        [SlotSpace-1:0]               parked_q;  // put-back done, completion owed
   logic        [SlotSpace-1:0]               free_slot;
@@ -530,7 +529,8 @@ module jun_sn
   // A Comp that reaches a write before its data has left, CompDBIDResp in particular, counts only
   // once both beats are on SN TXDAT. Its event then goes out in a cycle the SN RXRSP path leaves
   // free, and SN RXRSP is held while one waits, so it waits at most one cycle. A write sent again
-  // reports only the kinds of event that its first attempt did not.
+  // sends no events, because its owner answered the requester at the first failure and waits
+  // only for the completion report.
   logic      [SlotSpace-1:0] late_ready;
   logic                      late_any;
   logic      [SN_SLOT_W-1:0] late_slot;
@@ -539,12 +539,6 @@ module jun_sn
   logic                      rsp_for_flow;
   logic                      rsp_comp_now;
   logic                      rsp_resent;
-  // Only the kinds a write sent again can receive are read.
-  // verilator lint_off UNUSEDSIGNAL
-  slot_got_t                 rsp_told;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                      rsp_news;
-  slot_got_t                 rsp_tell;
 
   always_comb begin
     late_slot = '0;
@@ -560,18 +554,9 @@ module jun_sn
   assign rsp_for_flow = info_q[rsp_txn.slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE);
   assign rsp_comp_now = rsp_comp && (!rsp_expect.dbid || rsp_got.data_sent);
   assign rsp_resent = resent_q[rsp_txn.slot];
-  assign rsp_told = told_q[rsp_txn.slot];
-  assign rsp_news     = (rsp_comp_now && !rsp_told.comp) || (rsp_cmo && !rsp_told.comp_cmo) ||
-      (rsp_set.persist_notice && !rsp_told.persist_notice);
-  assign rsp_event = rsp_take && rsp_for_flow && (!rsp_resent || rsp_news);
+  assign rsp_event = rsp_take && rsp_for_flow && !rsp_resent;
   assign late_emit = late_any && !rsp_event;
   assign rsp_in_ready = cancel_room && !late_any;
-
-  always_comb begin
-    rsp_tell      = rsp_set;
-    rsp_tell.comp = rsp_comp_now;
-    rsp_tell.dbid = 1'b0;
-  end
 
   // PUT-BACK REQUEST
   // The request shown is held until the SLC side reports it done.
@@ -678,7 +663,6 @@ module jun_sn
           released_q[slot]   <= 1'b0;
           comp_owed_q[slot]  <= 1'b0;
           comp_err_q[slot]   <= RESP_ERR_OK;
-          told_q[slot]       <= '0;
           resent_q[slot]     <= 1'b0;
           parked_q[slot]     <= 1'b0;
         end else if (open_hit) begin
@@ -694,7 +678,6 @@ module jun_sn
           comp_err_q[slot]   <= RESP_ERR_OK;
           parked_q[slot]     <= 1'b0;
           if (!open_resend) begin
-            told_q[slot]   <= '0;
             resent_q[slot] <= 1'b0;
           end
         end else begin
@@ -703,10 +686,6 @@ module jun_sn
           end
           if (late_emit && (late_slot == SN_SLOT_W'(slot))) begin
             comp_owed_q[slot] <= 1'b0;
-            told_q[slot].comp <= 1'b1;
-          end
-          if (rsp_event && rsp_hit) begin
-            told_q[slot] <= told_q[slot] | rsp_tell;
           end
           if (busy_slot[slot]) begin
             got_q[slot] <= got_next;
@@ -718,7 +697,7 @@ module jun_sn
               end
               if (rsp_comp) begin
                 comp_err_q[slot]  <= rsp_q.resp_err;
-                comp_owed_q[slot] <= rsp_for_flow && !rsp_comp_now && !told_q[slot].comp;
+                comp_owed_q[slot] <= rsp_for_flow && !rsp_comp_now && !resent_q[slot];
               end
             end
             if (dat_hit) begin
@@ -767,7 +746,6 @@ module jun_sn
       assign released_q[slot]   = 1'b0;
       assign comp_owed_q[slot]  = 1'b0;
       assign comp_err_q[slot]   = RESP_ERR_OK;
-      assign told_q[slot]       = '0;
       assign resent_q[slot]     = 1'b0;
       assign parked_q[slot]     = 1'b0;
       assign retry_slots[slot]  = 1'b0;
