@@ -6,7 +6,7 @@ module jun_dbuf
     parameter type write_t = dbuf_write_t,
     parameter type beat_t = dbuf_beat_t,
     parameter int unsigned WRITER_LATENCY = 2,  // cycles from a link pop to the writer port
-    localparam int unsigned ErrorSlots = 7,
+    localparam int unsigned ErrorSlots = 8,
     localparam int unsigned CheckWidth = secded_check_width(WORD_W + 1)
 ) (
     input logic clk,
@@ -198,14 +198,14 @@ module jun_dbuf
   logic       [       Writers-1:0][          BE_W-1:0] parity_bad;
   logic       [       Writers-1:0][WORDS_PER_BEAT-1:0] parity_bad_words;
   logic       [       Writers-1:0][WORDS_PER_BEAT-1:0] poison_in;
-  logic       [       Writers-1:0][WORDS_PER_BEAT-1:0] poison_after;
+  logic       [       Writers-1:0][          BE_W-1:0] poison_after;
   rank_e      [       Writers-1:0]                     new_rank;
-  logic       [WORDS_PER_BEAT-1:0]                     word_poison_q    [Lines][BEATS_PER_LINE];
+  logic       [          BE_W-1:0]                     byte_poison_q    [Lines][BEATS_PER_LINE];
   logic       [         Lines-1:0]                     poisoned_q;
 
   always_comb begin
     beat_rank_t after_rank[Writers];
-    logic [WORDS_PER_BEAT-1:0] after_poison[Writers];
+    logic [BE_W-1:0] after_poison[Writers];
 
     after_rank = '{default: '0};
     after_poison = '{default: '0};
@@ -213,12 +213,12 @@ module jun_dbuf
       beat_rank_t base_rank;
       logic [DBUF_LINE_W-1:0] line;
       logic beat;
-      logic [WORDS_PER_BEAT-1:0] base_poison;
+      logic [BE_W-1:0] base_poison;
 
       line = in_write_q[port].line;
       beat = in_write_q[port].beat;
       base_rank = (line < DBUF_LINE_W'(Lines)) ? rank_q[line][beat] : '0;
-      base_poison = (line < DBUF_LINE_W'(Lines)) ? word_poison_q[line][beat] : '0;
+      base_poison = (line < DBUF_LINE_W'(Lines)) ? byte_poison_q[line][beat] : '0;
       if ((line < DBUF_LINE_W'(Lines)) && clear_q[line]) begin
         base_rank   = '0;
         base_poison = '0;
@@ -248,11 +248,11 @@ module jun_dbuf
       poison_in[port] = in_write_q[port].poison |
           (parity_poison ? parity_bad_words[port] : '0);
 
-      // A word is poisoned if a byte it keeps or a byte it takes came with poison.
-      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
-        after_poison[port][word] =
-            ((|keep[port][word*WordBytes+:WordBytes]) && base_poison[word]) ||
-            ((|take[port][word*WordBytes+:WordBytes]) && poison_in[port][word]);
+      // Each byte carries the poison of the word its source sent it in, so bytes that a higher
+      // rank overwrites leave no poison behind.
+      for (int lane = 0; lane < BE_W; lane++) begin
+        after_poison[port][lane] = take[port][lane] ? poison_in[port][lane/WordBytes] :
+            base_poison[lane];
       end
       poison_after[port] = after_poison[port];
     end
@@ -286,28 +286,28 @@ module jun_dbuf
 
       assign full[line] = &{present_of(rank_q[line][1]), present_of(rank_q[line][0])};
 
-      // Word poison follows the rank, so the flows see it with the line's data.
+      // Byte poison follows the rank, so the flows see it with the line's data.
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          word_poison_q[line] <= '{default: '0};
+          byte_poison_q[line] <= '{default: '0};
         end else begin
-          if (clear_q[line]) word_poison_q[line] <= '{default: '0};
+          if (clear_q[line]) byte_poison_q[line] <= '{default: '0};
           for (int port = 0; port < Writers; port++) begin
             if (in_valid_q[port] && (in_write_q[port].line == DBUF_LINE_W'(line)) &&
                 (take[port] != '0)) begin
-              word_poison_q[line][in_write_q[port].beat] <= poison_after[port];
+              byte_poison_q[line][in_write_q[port].beat] <= poison_after[port];
             end
           end
         end
       end
 
-      assign poisoned[line] = (word_poison_q[line][0] != '0) || (word_poison_q[line][1] != '0) ||
+      assign poisoned[line] = (byte_poison_q[line][0] != '0) || (byte_poison_q[line][1] != '0) ||
           poisoned_q[line];
     end else begin : gen_absent
       assign rank_next[line]     = '0;
       assign rank_q[line]        = '0;
       assign full[line]          = 1'b0;
-      assign word_poison_q[line] = '{default: '0};
+      assign byte_poison_q[line] = '{default: '0};
       assign poisoned[line]      = 1'b0;
     end
   end
@@ -320,7 +320,6 @@ module jun_dbuf
   logic [Writers-1:0][   DBUF_LINE_W-1:0] push_line_q;
   logic [Writers-1:0][          BE_W-1:0] push_take_q;
   logic [Writers-1:0][          BE_W-1:0] push_keep_q;
-  logic [Writers-1:0][WORDS_PER_BEAT-1:0] push_poison_q;
   logic [Writers-1:0][        DATA_W-1:0] push_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -340,7 +339,6 @@ module jun_dbuf
         push_line_q[port]   <= in_write_q[port].line;
         push_take_q[port]   <= take[port];
         push_keep_q[port]   <= keep[port];
-        push_poison_q[port] <= poison_in[port];
         push_data_q[port]   <= in_write_q[port].data;
       end
     end
@@ -370,12 +368,64 @@ module jun_dbuf
     end
   end
 
+  // POISON REPORTS
+  // Poison that an RN sends with its own data is logged here, for the words that have an enabled
+  // byte. Snoop data and SN data are logged where they are received.
+  logic                      own_poison_error_q;
+  logic                      own_poison_beat_q;
+  logic [WORDS_PER_BEAT-1:0] own_poison_words_q;
+  logic [   DBUF_LINE_W-1:0] own_poison_line_q;
+  logic [WORDS_PER_BEAT-1:0] own_poison_words;
+
+  always_comb begin
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      own_poison_words[word] = in_valid_q[0] && (in_write_q[0].source == DBUF_SRC_OWN) &&
+          in_write_q[0].poison[word] && (|in_write_q[0].byte_enable[word*WordBytes+:WordBytes]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_poison_error_q <= 1'b0;
+    end else begin
+      own_poison_error_q <= (own_poison_words != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    own_poison_line_q  <= in_write_q[0].line;
+    own_poison_beat_q  <= in_write_q[0].beat;
+    own_poison_words_q <= own_poison_words;
+  end
+
   // POISONED LINES
   // A line whose SN read was aborted reads as poisoned in every word, whatever beats it holds.
   // The mark is taken at the read request and applied to the result two cycles later.
   logic [Readers-1:0] req_poisoned;
   logic [Readers-1:0] read_poisoned_q;
   logic [Readers-1:0] result_poisoned_q;
+
+  // Source poison of the words read, taken with the request like the byte ranks
+  logic [Readers-1:0][WORDS_PER_BEAT-1:0] req_word_poison;
+  logic [Readers-1:0][WORDS_PER_BEAT-1:0] read_word_poison_q;
+  logic [Readers-1:0][WORDS_PER_BEAT-1:0] result_word_poison_q;
+
+  always_comb begin
+    for (int reader = 0; reader < Readers; reader++) begin
+      req_word_poison[reader] = '0;
+      if (req_line[reader] < DBUF_LINE_W'(Lines)) begin
+        for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+          req_word_poison[reader][word] =
+              |byte_poison_q[req_line[reader]][req_beat[reader]][word*WordBytes+:WordBytes];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_word_poison_q   <= req_word_poison;
+    result_word_poison_q <= read_word_poison_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -486,7 +536,6 @@ module jun_dbuf
         .push_line         (push_line_q),
         .push_take         (push_take_q),
         .push_keep         (push_keep_q),
-        .push_poison       (push_poison_q),
         .push_data         (push_data_q),
         .queue_count       (queue_count[bank]),
         .read_valid        (bank_grant_valid[bank] && bank_admit[bank]),
@@ -601,7 +650,7 @@ module jun_dbuf
         if (result_match[reader][bank]) begin
           rsp_valid[reader]       = 1'b1;
           rsp[reader].byte_enable = result_byte_enable[bank];
-          rsp[reader].poison      = result_poison[bank] |
+          rsp[reader].poison      = result_poison[bank] | result_word_poison_q[reader] |
               {WORDS_PER_BEAT{result_poisoned_q[reader]}};
           rsp[reader].parity      = byte_parity(result_data[bank]);
           rsp[reader].data        = result_data[bank];
@@ -649,6 +698,12 @@ module jun_dbuf
       error_words[Writers+bank]    = ecc_words_q[bank];
       error_syndrome[Writers+bank] = ecc_syndrome_q[bank];
     end
+    error_valid[Writers+Banks]    = own_poison_error_q;
+    error_type[Writers+Banks]     = ERR_POISON;
+    error_line[Writers+Banks]     = own_poison_line_q;
+    error_beat[Writers+Banks]     = own_poison_beat_q;
+    error_words[Writers+Banks]    = own_poison_words_q;
+    error_syndrome[Writers+Banks] = '0;
   end
 
   // ASSERTIONS

@@ -17,7 +17,6 @@ module jun_dbuf_bank
     input logic [PORTS-1:0][   DBUF_LINE_W-1:0] push_line,
     input logic [PORTS-1:0][          BE_W-1:0] push_take,    // bytes this write places
     input logic [PORTS-1:0][          BE_W-1:0] push_keep,    // stored bytes that survive it
-    input logic [PORTS-1:0][WORDS_PER_BEAT-1:0] push_poison,
     input logic [PORTS-1:0][        DATA_W-1:0] push_data,
 
     output logic [CountWidth-1:0] queue_count,
@@ -50,7 +49,6 @@ module jun_dbuf_bank
     logic [DBUF_LINE_W-1:0]    line;
     logic [BE_W-1:0]           take;
     logic [BE_W-1:0]           keep;    // for a reader, the bytes present
-    logic [WORDS_PER_BEAT-1:0] poison;
     logic [DATA_W-1:0]         data;
   } op_t;
 
@@ -96,7 +94,6 @@ module jun_dbuf_bank
             line: push_line[port],
             take: push_take[port],
             keep: push_keep[port],
-            poison: push_poison[port],
             data: push_data[port]
         };
       end
@@ -131,7 +128,7 @@ module jun_dbuf_bank
     if (issue_write) begin
       issue_op = head;
     end else begin
-      issue_op = '{line: read_line, take: '0, keep: read_present, poison: '0, data: '0};
+      issue_op = '{line: read_line, take: '0, keep: read_present, data: '0};
     end
   end
 
@@ -223,10 +220,8 @@ module jun_dbuf_bank
   logic [WORDS_PER_BEAT-1:0]                 merged_poison;
   logic [WORDS_PER_BEAT-1:0][CheckWidth-1:0] merged_check;
   logic [WORDS_PER_BEAT-1:0]                 kept_words;
-  logic [WORDS_PER_BEAT-1:0]                 taken_words;
 
   assign kept_words  = words_of(s2_op_q.keep);
-  assign taken_words = words_of(s2_op_q.take);
 
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_word
     logic [CodeWidth-1:0] code;
@@ -258,8 +253,9 @@ module jun_dbuf_bank
       end
     end
 
-    assign merged_poison[word] = (taken_words[word] && s2_op_q.poison[word]) ||
-        (kept_words[word] && (old_poison[word] || double_error[word]));
+    // The stored poison bit marks a word whose kept bytes were uncorrectable. Poison that the
+    // data sources brought is kept per byte outside the RAM.
+    assign merged_poison[word] = kept_words[word] && (old_poison[word] || double_error[word]);
 
     jun_secded_enc #(
         .DATA_WIDTH(WORD_W + 1)

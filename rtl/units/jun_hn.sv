@@ -64,7 +64,7 @@ module jun_hn
   localparam int unsigned VictimCountWidth = $clog2(SF_VICTIM_MAX + 1);
   localparam int unsigned EvictCountWidth = $clog2(EVICT_MAX + 1);
   localparam int unsigned SlcDoneSlots = CFG.slc_data_banks + 1;
-  localparam int unsigned DbufSlots = 7;
+  localparam int unsigned DbufSlots = 8;
   localparam int unsigned CheckWidth = secded_check_width(WORD_W + 1);
   localparam int unsigned SnFreeWidth = SN_SLOT_W + 1;
   localparam int unsigned LiveWidth = ENTRY_W + 1;

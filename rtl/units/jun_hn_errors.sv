@@ -6,7 +6,7 @@ module jun_hn_errors
     parameter type req_info_t = jun_pkg::req_info_t,
     parameter type err_report_t = jun_pkg::err_report_t,
     parameter int unsigned PASS_REPORTS = 13,
-    localparam int unsigned DbufSlots = 7,
+    localparam int unsigned DbufSlots = 8,
     localparam int unsigned DbufCheckWidth = secded_check_width(WORD_W + 1),
     localparam int unsigned Reports = PASS_REPORTS + 3 + DbufSlots
 ) (
@@ -47,8 +47,8 @@ module jun_hn_errors
     input logic      [WORDS_PER_BEAT-1:0] data_words,
     input logic      [DbufCheckWidth-1:0] data_syndrome,
 
-    // Data buffer: parity per writer port, then SECDED per bank. The RXDAT port's parity report
-    // comes with the NodeID of the RN that sent the beat, the snooped RN for snoop data.
+    // Data buffer: parity per writer port, SECDED per bank, then poison on RN write data. The
+    // RXDAT port's parity and poison reports come with the NodeID of the RN that sent the beat.
     input logic      [     NODE_ID_W-1:0]                     dbuf_rxdat_source,
     input logic      [DbufSlots-1:0]                     dbuf_valid,
     input err_type_e [DbufSlots-1:0]                     dbuf_type,
@@ -68,6 +68,7 @@ module jun_hn_errors
   localparam int unsigned DataSlot = PASS_REPORTS + 2;
   localparam int unsigned DbufBase = PASS_REPORTS + 3;
   localparam int unsigned DbufWriters = 3;
+  localparam int unsigned DbufPoison = DbufSlots - 1;
   localparam int unsigned WordIndexWidth = $clog2(WORDS_PER_BEAT);
 
   // HELPERS
@@ -105,7 +106,7 @@ module jun_hn_errors
       for (int index = 0; index < CFG.evict_depth; index++) begin
         if (line == DBUF_LINE_W'(DBUF_EVICT_BASE + index)) dbuf_line_addr[slot] = evict_line[index];
       end
-      if (slot == 0) dbuf_source[slot] = dbuf_rxdat_source;
+      if (slot == 0 || slot == DbufPoison) dbuf_source[slot] = dbuf_rxdat_source;
       if (slot == 1) dbuf_source[slot] = SnId;
     end
   end
@@ -168,7 +169,7 @@ module jun_hn_errors
       next_report[DbufBase+slot].err_type = dbuf_type[slot];
       next_report[DbufBase+slot].addr     = line_address(dbuf_line_addr[slot]);
       next_report[DbufBase+slot].source   = dbuf_source[slot];
-      if (slot < DbufWriters) begin
+      if (slot < DbufWriters || slot == DbufPoison) begin
         next_report[DbufBase+slot].severity = SEV_DEFERRED;
         next_report[DbufBase+slot].syndrome = {10'b0, slot == 1, dbuf_beat[slot], dbuf_words[slot]};
       end else begin
@@ -211,6 +212,10 @@ module jun_hn_errors
   dbuf_line_held :
   assert property (dbuf_valid[0] |-> dbuf_line[0] < DBUF_LINE_W'(DBUF_LINES_MAX))
   else $error("jun_hn_errors: parity report names line %0d", dbuf_line[0]);
+
+  poison_line_held :
+  assert property (dbuf_valid[DbufPoison] |-> dbuf_line[DbufPoison] < DBUF_LINE_W'(TRACKER_MAX))
+  else $error("jun_hn_errors: write data poison report names line %0d", dbuf_line[DbufPoison]);
   // verilator lint_on SYNCASYNCNET
 `endif
 

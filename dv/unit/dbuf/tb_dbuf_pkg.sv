@@ -8,7 +8,8 @@ package tb_dbuf_pkg;
   localparam int WRITERS = 3;
   localparam int READERS = 3;
   localparam int BANKS = 4;
-  localparam int ERROR_SLOTS = WRITERS + BANKS;
+  localparam int ERROR_SLOTS = WRITERS + BANKS + 1;
+  localparam int POISON_SLOT = WRITERS + BANKS;
   localparam int WORDS = WORDS_PER_LINE;
   localparam int CODE_BITS = WORD_W + 1 + secded_check_width(WORD_W + 1);
 
@@ -157,9 +158,9 @@ package tb_dbuf_pkg;
     int rank[LINES][BYTES];
     byte unsigned data[LINES][BYTES];
     bit unknown[LINES][BYTES];  // uncorrectable bytes carried on as poisoned
-    bit poison[LINES][WORDS];
+    bit poison[LINES][WORDS];  // kept bytes were uncorrectable
+    bit byte_poison[LINES][BYTES];  // the source of the byte sent its word poisoned
     bit marked[LINES];  // reads as poisoned in every word until cleared
-    bit flagged[LINES][WORDS];  // poison of the merges alone, which the poisoned status shows
     bit [CODE_BITS-1:0] flips[LINES][WORDS];
 
     function new();
@@ -174,13 +175,13 @@ package tb_dbuf_pkg;
         rank[line][lane] = RANK_EMPTY;
         data[line][lane] = 8'h00;
         unknown[line][lane] = 1'b0;
+        byte_poison[line][lane] = 1'b0;
       end
       foreach (poison[line, word]) begin
         poison[line][word] = 1'b0;
         flips[line][word]  = '0;
       end
       foreach (marked[line]) marked[line] = 1'b0;
-      foreach (flagged[line, word]) flagged[line][word] = 1'b0;
     endfunction
 
     function void clear(int line);
@@ -188,10 +189,10 @@ package tb_dbuf_pkg;
         rank[line][lane] = RANK_EMPTY;
         data[line][lane] = 8'h00;
         unknown[line][lane] = 1'b0;
+        byte_poison[line][lane] = 1'b0;
       end
       for (int word = 0; word < WORDS; word++) begin
-        poison[line][word]  = 1'b0;
-        flagged[line][word] = 1'b0;
+        poison[line][word] = 1'b0;
       end
       marked[line] = 1'b0;
     endfunction
@@ -264,16 +265,15 @@ package tb_dbuf_pkg;
       for (int word = 0; word < WORDS_PER_BEAT; word++) begin
         int index = beat * WORDS_PER_BEAT + word;
         bit uncorrectable = flip_count(line, index) == 2;
-        bit kept_poison = kept_words[word] && (poison[line][index] || uncorrectable);
-        bit new_poison = taken_words[word] && (beat_in.poison[word] || bad_words[word]);
-        poison[line][index] = kept_poison || new_poison;
-        flagged[line][index] = (kept_words[word] && flagged[line][index]) || new_poison;
+        bit new_poison = beat_in.poison[word] || bad_words[word];
+        poison[line][index] = kept_words[word] && (poison[line][index] || uncorrectable);
         for (int lane = word * 8; lane < word * 8 + 8; lane++) begin
           int byte_index = beat * BE_W + lane;
           if (take[lane]) begin
             rank[line][byte_index] = new_rank;
             data[line][byte_index] = beat_in.data[8*lane+:8];
             unknown[line][byte_index] = 1'b0;
+            byte_poison[line][byte_index] = new_poison;
           end else if (keep[lane] && uncorrectable) begin
             unknown[line][byte_index] = 1'b1;
           end
@@ -302,8 +302,13 @@ package tb_dbuf_pkg;
       for (int word = 0; word < WORDS_PER_BEAT; word++) begin
         int index = beat * WORDS_PER_BEAT + word;
         bit uncorrectable = flip_count(line, index) == 2;
+        bit supplied_poison = 1'b0;
+        for (int lane = word * 8; lane < word * 8 + 8; lane++) begin
+          if (rank[line][beat*BE_W+lane] != RANK_EMPTY && byte_poison[line][beat*BE_W+lane])
+            supplied_poison = 1'b1;
+        end
         expected.beat_data.poison[word] = marked[line] || (present_words[word] &&
-            (poison[line][index] || uncorrectable));
+            (poison[line][index] || uncorrectable || supplied_poison));
         for (int lane = word * 8; lane < word * 8 + 8; lane++) begin
           int byte_index = beat * BE_W + lane;
           bit present = rank[line][byte_index] != RANK_EMPTY;
@@ -318,8 +323,8 @@ package tb_dbuf_pkg;
 
     function bit poisoned(int line);
       if (marked[line]) return 1'b1;
-      for (int word = 0; word < WORDS; word++) begin
-        if (flagged[line][word]) return 1'b1;
+      for (int lane = 0; lane < BYTES; lane++) begin
+        if (byte_poison[line][lane]) return 1'b1;
       end
       return 1'b0;
     endfunction
@@ -394,6 +399,20 @@ package tb_dbuf_pkg;
           parity_report.beat = write.beat;
           parity_report.words = model.parity_words(write);
           if (parity_report.valid) expected_reports[port].push_back(parity_report);
+
+          // Poison of an RN's own data on the RXDAT port, in words with an enabled byte
+          if (port == 0 && write.source == DBUF_SRC_OWN) begin
+            report_t poison_report;
+            poison_report.err_type = ERR_POISON;
+            poison_report.line = write.line;
+            poison_report.beat = write.beat;
+            poison_report.words = '0;
+            for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+              poison_report.words[word] = write.poison[word] && (write.byte_enable[8*word+:8] != '0);
+            end
+            poison_report.valid = poison_report.words != '0;
+            if (poison_report.valid) expected_reports[POISON_SLOT].push_back(poison_report);
+          end
 
           ecc_report = model.write(write, parity_poison);
           if (ecc_report.valid) expected_reports[WRITERS+bank].push_back(ecc_report);
