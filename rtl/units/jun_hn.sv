@@ -834,6 +834,7 @@ module jun_hn
       .sn_abort_owner         (sn_done_owner),
       .sn_abort_dbid_notice   (sn_done_dbid_notice),
       .sn_abort_data_notice   (sn_done_data_notice),
+      .sn_persist_notice      (sn_done_persist_notice),
       .dbuf_poison_valid      (abort_poison_valid),
       .dbuf_poison_line       (abort_poison_line),
       .rn_wait_start          (rn_wait_start),

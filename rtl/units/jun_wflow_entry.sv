@@ -75,6 +75,7 @@ module jun_wflow_entry
     input  logic         sn_abort,
     input  logic         sn_abort_dbid_notice,
     input  logic         sn_abort_data_notice,
+    input  logic         sn_persist_notice,  // with an abort or a retry, the SN sent Persist
     input  logic         sn_retry,  // first failure of a write of Home's data
     input  resp_err_e    sn_retry_resp_err,
     input  logic         sn_retry_aborted,
@@ -643,6 +644,14 @@ module jun_wflow_entry
       end
     end
     if (state_q.sn_failed && state_q.sn_dwt && data_in) state_d.comp_after_sn = 1'b0;
+
+    // Persist that the SN was to send the requester for a persist CMO comes from Home when the
+    // CMO or the write before it failed without a Persist notice.
+    if (((sn_abort && !state_q.wait_reissue) || sn_retry) && !sn_persist_notice
+        && state_q.cmo_opcode == CLEAN_SHARED_PERSIST_SEP
+        && (state_q.cmo_write_wait || state_q.cmo_alone_wait)) begin
+      state_d.owe_persist = 1'b1;
+    end
 
     // First failure of a write of Home's data
     // What the requester is still owed goes now with the error, and the entry keeps the line
