@@ -79,7 +79,7 @@ module jun_hn
   localparam int unsigned SnpReports = 3;
   localparam int unsigned SnReports = 4;
   localparam int unsigned PassReports = RxreqReports + WflowReports + SnpReports + SnReports;
-  localparam int unsigned Reports = PassReports + 3 + DbufSlots;
+  localparam int unsigned Reports = PassReports + 4 + DbufSlots;
 
   // RESET
   logic sync_rst_n;
@@ -273,6 +273,12 @@ module jun_hn
   logic evict_done_valid;
   logic [EvictIndexWidth-1:0] evict_done_index;
   logic evict_done_error;
+  err_report_t evict_done_report;
+  err_report_t sn_put_back_report;
+  logic putback_outcome_valid;
+  logic [EvictIndexWidth-1:0] putback_outcome_index;
+  logic putback_outcome_dropped;
+  logic putback_outcome_owner;
   logic [CFG.evict_depth-1:0] putback_request;
   logic putback_grant_valid;
   logic [EvictIndexWidth-1:0] putback_grant_index;
@@ -703,7 +709,11 @@ module jun_hn
       .owner_putback_line        (sn_put_back_line),
       .owner_putback_storing     (owner_putback_storing),
       .owner_putback_write_done  (owner_putback_write_done),
-      .owner_putback_done        (owner_putback_done)
+      .owner_putback_done        (owner_putback_done),
+      .putback_outcome_valid     (putback_outcome_valid),
+      .putback_outcome_index     (putback_outcome_index),
+      .putback_outcome_dropped   (putback_outcome_dropped),
+      .putback_outcome_owner     (putback_outcome_owner)
   );
 
   // P3 DECISION
@@ -1191,6 +1201,7 @@ module jun_hn
       .evict_done_valid      (evict_done_valid),
       .evict_done_index      (evict_done_index),
       .evict_done_error      (evict_done_error),
+      .evict_done_report     (evict_done_report),
       .dbuf_read_valid       (sn_read_valid),
       .dbuf_read_ready       (sn_read_ready),
       .dbuf_read_line        (sn_read_line),
@@ -1229,6 +1240,7 @@ module jun_hn
       .put_back_valid        (sn_put_back_valid),
       .put_back_owner        (sn_put_back_owner),
       .put_back_line         (sn_put_back_line),
+      .put_back_report       (sn_put_back_report),
       .put_back_done         (owner_putback_done),
       .wait_start            (sn_wait_start),
       .wait_stop             (sn_wait_stop),
@@ -1343,6 +1355,14 @@ module jun_hn
       .dbuf_beat        (dbuf_error_beat),
       .dbuf_words       (dbuf_error_words),
       .dbuf_syndrome    (dbuf_error_syndrome),
+      .evict_failure_valid (evict_done_valid && evict_done_error),
+      .evict_failure_index (evict_done_index),
+      .evict_failure_report(evict_done_report),
+      .owner_failure_report(sn_put_back_report),
+      .putback_valid    (putback_outcome_valid),
+      .putback_index    (putback_outcome_index),
+      .putback_dropped  (putback_outcome_dropped),
+      .putback_owner    (putback_outcome_owner),
       .report_valid     (report_valid),
       .report           (report)
   );

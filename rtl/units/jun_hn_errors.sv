@@ -8,7 +8,8 @@ module jun_hn_errors
     parameter int unsigned PASS_REPORTS = 13,
     localparam int unsigned DbufSlots = 8,
     localparam int unsigned DbufCheckWidth = secded_check_width(WORD_W + 1),
-    localparam int unsigned Reports = PASS_REPORTS + 3 + DbufSlots
+    localparam int unsigned EvictIndexWidth = $clog2(EVICT_MAX),
+    localparam int unsigned Reports = PASS_REPORTS + 4 + DbufSlots
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,6 +58,19 @@ module jun_hn_errors
     input logic      [DbufSlots-1:0][WORDS_PER_BEAT-1:0] dbuf_words,
     input logic      [DbufSlots-1:0][DbufCheckWidth-1:0] dbuf_syndrome,
 
+    // Failed reissues of Home's data, recorded when the line is put back or dropped
+    input logic                       evict_failure_valid,
+    input logic       [EvictIndexWidth-1:0] evict_failure_index,
+    // Only the type and syndrome are kept, because the entry holds the line.
+    // verilator lint_off UNUSEDSIGNAL
+    input err_report_t                evict_failure_report,
+    // verilator lint_on UNUSEDSIGNAL
+    input err_report_t                owner_failure_report,
+    input logic                       putback_valid,
+    input logic       [EvictIndexWidth-1:0] putback_index,
+    input logic                       putback_dropped,
+    input logic                       putback_owner,
+
     output logic        [Reports-1:0] report_valid,
     output err_report_t [Reports-1:0] report
 );
@@ -67,6 +81,7 @@ module jun_hn_errors
   localparam int unsigned TagSlot = PASS_REPORTS + 1;
   localparam int unsigned DataSlot = PASS_REPORTS + 2;
   localparam int unsigned DbufBase = PASS_REPORTS + 3;
+  localparam int unsigned PutBackSlot = DbufBase + DbufSlots;
   localparam int unsigned DbufWriters = 3;
   localparam int unsigned DbufPoison = DbufSlots - 1;
   localparam int unsigned WordIndexWidth = $clog2(WORDS_PER_BEAT);
@@ -132,6 +147,36 @@ module jun_hn_errors
     if (data_scrub) data_line_addr = '0;
   end
 
+  // PUT-BACK RECORDS
+  // An eviction queue entry keeps the record of its failed reissue until the put-back pass. A
+  // line that no way can take is lost, so its record is uncontained.
+  err_type_e [EVICT_MAX-1:0]       evict_failure_type_q;
+  logic      [EVICT_MAX-1:0][15:0] evict_failure_syndrome_q;
+  err_report_t                     putback_report;
+
+  always_ff @(posedge clk) begin
+    if (evict_failure_valid) begin
+      evict_failure_type_q[evict_failure_index]     <= evict_failure_report.err_type;
+      evict_failure_syndrome_q[evict_failure_index] <= evict_failure_report.syndrome;
+    end
+  end
+
+  always_comb begin
+    putback_report = owner_failure_report;
+    if (!putback_owner) begin
+      putback_report.err_type = evict_failure_type_q[putback_index];
+      putback_report.addr     = '0;
+      for (int index = 0; index < CFG.evict_depth; index++) begin
+        if (putback_index == EvictIndexWidth'(index)) begin
+          putback_report.addr = line_address(evict_line[index]);
+        end
+      end
+      putback_report.source   = (putback_report.err_type == ERR_SN_TIMEOUT) ? HomeId : SnId;
+      putback_report.syndrome = evict_failure_syndrome_q[putback_index];
+    end
+    putback_report.severity = putback_dropped ? SEV_UNCONTAINED : SEV_DEFERRED;
+  end
+
   // RECORDS
   logic        [Reports-1:0] next_valid;
   err_report_t [Reports-1:0] next_report;
@@ -163,6 +208,9 @@ module jun_hn_errors
     next_report[DataSlot].severity = (data_type == ERR_SLC_DATA_CE) ? SEV_CORRECTED : SEV_DEFERRED;
     next_report[DataSlot].source   = HomeId;
     next_report[DataSlot].syndrome = {data_syndrome, 5'b0, data_beat, first_word(data_words)};
+
+    next_valid[PutBackSlot]  = putback_valid;
+    next_report[PutBackSlot] = putback_report;
 
     for (int slot = 0; slot < DbufSlots; slot++) begin
       next_valid[DbufBase+slot]           = dbuf_valid[slot];

@@ -87,7 +87,13 @@ module jun_slc_tag
     input  logic [LINE_ADDR_W-1:0] owner_putback_line,
     output logic                   owner_putback_storing,
     input  logic                   owner_putback_write_done,
-    output logic                   owner_putback_done
+    output logic                   owner_putback_done,
+
+    // Outcome of a put-back pass, for the failure record of the line
+    output logic                       putback_outcome_valid,
+    output logic [EvictIndexWidth-1:0] putback_outcome_index,
+    output logic                       putback_outcome_dropped,
+    output logic                       putback_outcome_owner
 );
 
   localparam int unsigned Copies = 2;
@@ -483,6 +489,11 @@ module jun_slc_tag
 
   assign putback_done    = p3_live && p3_kind_q == PASS_PUTBACK;
   assign putback_dropped = !write_command && !lookup_q.victim_valid && !lookup_q.all_held;
+
+  assign putback_outcome_valid   = putback_done && (write_command || putback_dropped);
+  assign putback_outcome_index   = p3_evict_index_q;
+  assign putback_outcome_dropped = putback_dropped;
+  assign putback_outcome_owner   = evict_owner[p3_evict_index_q];
 
   // EVICTION QUEUE
   jun_slc_tag_evict #(

@@ -55,6 +55,7 @@ module jun_sn
     output logic                       evict_done_valid,
     output logic [EvictIndexWidth-1:0] evict_done_index,
     output logic                       evict_done_error,
+    output err_report_t                evict_done_report,
 
     // Data buffer: write data reader and read data writer
     output logic                     dbuf_read_valid,
@@ -104,6 +105,7 @@ module jun_sn
     output logic                   put_back_valid,
     output logic [DBUF_LINE_W-1:0] put_back_owner,
     output logic [LINE_ADDR_W-1:0] put_back_line,
+    output err_report_t            put_back_report, // record of the failed reissue
     input  logic                   put_back_done,   // line placed in the SLC, or dropped
 
     // Watchdog, one wait per slot
@@ -591,6 +593,18 @@ module jun_sn
   assign put_back_owner = info_q[put_back_slot_q].owner;
   assign put_back_line  = info_q[put_back_slot_q].line;
 
+  always_comb begin
+    put_back_report.err_type = aborted_q[put_back_slot_q] ? ERR_SN_TIMEOUT :
+        ((resp_err_q[put_back_slot_q] == RESP_ERR_NDERR) ? ERR_SN_NDERR : ERR_SN_DERR);
+    put_back_report.severity = SEV_DEFERRED;
+    put_back_report.addr = {info_q[put_back_slot_q].line, LINE_OFFSET_W'(0)};
+    put_back_report.source = aborted_q[put_back_slot_q] ? NODE_ID_W'(CFG.hn_node_id) :
+        NODE_ID_W'(CFG.sn_node_id);
+    put_back_report.syndrome = {
+      6'd0, 1'b1, 1'b0, sn_txn_id_t'{generation: generation_q[put_back_slot_q], slot: put_back_slot_q}
+    };
+  end
+
   // SLOT UPDATE
   logic [SlotSpace-1:0] sent_hits;
   logic [SlotSpace-1:0] retry_slots;
@@ -851,6 +865,7 @@ module jun_sn
       .evict_done_valid   (evict_done_valid),
       .evict_done_index   (evict_done_index),
       .evict_done_error   (evict_done_error),
+      .evict_done_report  (evict_done_report),
       .failure_valid      (failure_valid),
       .failure_report     (failure_report)
   );

@@ -49,6 +49,7 @@ module jun_sn_report
     output logic                       evict_done_valid,
     output logic [EvictIndexWidth-1:0] evict_done_index,
     output logic                       evict_done_error,
+    output err_report_t                evict_done_report,  // record of a failed write
 
     // Failure record, in the cycle of the report
     output logic        failure_valid,
@@ -108,7 +109,9 @@ module jun_sn_report
   assign report_txn       = '{generation: generation[report_slot], slot: report_slot};
 
   // FAILURE RECORD
-  // A parked line was recorded at its second failure, so its final report writes none.
+  // A failed reissue of Home's data is recorded once its line is put back or dropped, because
+  // a dropped line makes the record uncontained. The record goes out with the eviction queue's
+  // completion or is built again from the parked slot.
   always_comb begin
     failure_report.err_type = aborted[report_slot] ? ERR_SN_TIMEOUT :
         ((report_resp_err == RESP_ERR_NDERR) ? ERR_SN_NDERR : ERR_SN_DERR);
@@ -123,7 +126,8 @@ module jun_sn_report
     };
   end
 
-  assign failure_valid = report_valid && report_failed && !report_parked;
+  assign failure_valid = report_valid && report_failed && !report_parked &&
+      !(report_home_data && report_info.reissue);
 
   // OUTPUTS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -156,6 +160,7 @@ module jun_sn_report
       retry_aborted <= aborted[report_slot];
       evict_done_index <= EvictIndexWidth'(report_info.owner - DBUF_LINE_W'(DBUF_EVICT_BASE));
       evict_done_error <= report_failed;
+      evict_done_report <= failure_report;
     end
   end
 

@@ -64,6 +64,8 @@ module tb_sn;
   logic                              evict_done_valid;
   logic        [EvictIndexWidth-1:0] evict_done_index;
   logic                              evict_done_error;
+  err_report_t                       evict_done_report;
+  logic                              evict_write_reissue;
   logic                              dbuf_read_valid;
   logic        [    DBUF_LINE_W-1:0] dbuf_read_line;
   logic                              dbuf_read_beat;
@@ -100,6 +102,7 @@ module tb_sn;
   logic                              put_back_valid;
   logic        [    DBUF_LINE_W-1:0] put_back_owner;
   logic        [    LINE_ADDR_W-1:0] put_back_line;
+  err_report_t                       put_back_report;
   logic                              put_back_done;
   logic        [          Slots-1:0] wait_start;
   logic        [          Slots-1:0] wait_stop;
@@ -137,10 +140,11 @@ module tb_sn;
       .evict_write_ready     (evict_write_ready),
       .evict_write_index     (evict_write_index),
       .evict_write_line      (evict_write_line),
-      .evict_write_reissue   (1'b0),
+      .evict_write_reissue   (evict_write_reissue),
       .evict_done_valid      (evict_done_valid),
       .evict_done_index      (evict_done_index),
       .evict_done_error      (evict_done_error),
+      .evict_done_report     (evict_done_report),
       .dbuf_read_valid       (dbuf_read_valid),
       .dbuf_read_ready       (1'b1),
       .dbuf_read_line        (dbuf_read_line),
@@ -179,6 +183,7 @@ module tb_sn;
       .put_back_valid        (put_back_valid),
       .put_back_owner        (put_back_owner),
       .put_back_line         (put_back_line),
+      .put_back_report       (put_back_report),
       .put_back_done         (put_back_done),
       .wait_start            (wait_start),
       .wait_stop             (wait_stop),
@@ -694,15 +699,21 @@ module tb_sn;
     settle(20);
     check(events.size() == 0, $sformatf("%s: second Comp reported again", what));
     if (failures_wanted > 1) begin
-      check(
-          failures.size() == 1 && failures[0].err_type == ERR_SN_DERR &&
-                failures[0].syndrome[9:8] == 2'b10 && failures[0].syndrome[7:0] == again.txn_id,
-          $sformatf("%s: record of the second failure", what));
-      void'(failures.pop_front());
+      // The record of the second failure waits for the put-back outcome, so it comes with the
+      // put-back request instead of on the record port.
+      check(failures.size() == 0, $sformatf("%s: second failure recorded before its put-back",
+                                            what));
       check(
           put_back_valid && put_back_owner == DBUF_LINE_W'(30) &&
                 put_back_line == LINE_ADDR_W'(400),
           $sformatf("%s: put-back request", what));
+      check(
+          put_back_report.err_type == ERR_SN_DERR && put_back_report.severity == SEV_DEFERRED &&
+                put_back_report.syndrome[9:8] == 2'b10 &&
+                put_back_report.syndrome[7:0] == again.txn_id &&
+                put_back_report.addr == {LINE_ADDR_W'(400), LINE_OFFSET_W'(0)} &&
+                put_back_report.source == SnId,
+          $sformatf("%s: record of the second failure", what));
       expect_no_done(50, what);
       check(put_back_valid, $sformatf("%s: put-back request dropped", what));
       @(posedge clk);
@@ -741,6 +752,32 @@ module tb_sn;
           "eviction: record of the failure");
     failures.delete();
     check(events.size() == 0, "eviction: event sent to the flow sequencer");
+
+    // The queue sends it again, and the second failure's record goes to the queue with its
+    // completion, for the put-back outcome.
+    evict_write_reissue <= 1'b1;
+    evict_write_valid   <= 1'b1;
+    do @(posedge clk); while (!evict_write_ready);
+    evict_write_valid   <= 1'b0;
+    evict_write_reissue <= 1'b0;
+    take_txreq(flit, "eviction again");
+    check_request(flit, WRITE_NO_SNP_FULL, LINE_ADDR_W'(500), 1'b0, 1'b0, 0, "eviction again");
+    send_rsp(COMP_DBID_RESP, flit.txn_id, RESP_ERR_DERR, DBID_W'(4), '0);
+    fork
+      begin
+        @(posedge clk iff (evict_done_valid || !rst_n));
+        check(
+            evict_done_error && evict_done_report.err_type == ERR_SN_DERR &&
+                  evict_done_report.syndrome[9:8] == 2'b10 &&
+                  evict_done_report.syndrome[7:0] == flit.txn_id,
+            "eviction again: record with the completion");
+      end
+    join_none
+    take_write_data(DBID_W'(4), DBUF_EVICT_BASE + 2, "eviction again", last_beat);
+    settle(20);
+    check(evict_errors.size() == 1 && evict_errors[0] == 1, "eviction again: failure not reported");
+    evict_errors.delete();
+    check(failures.size() == 0, "eviction again: recorded before its put-back");
     expect_quiet("eviction");
   endtask
 
@@ -858,6 +895,7 @@ module tb_sn;
     owner_release_valid = 1'b0;
     owner_release_entry = '0;
     evict_write_valid   = 1'b0;
+    evict_write_reissue = 1'b0;
     evict_write_index   = '0;
     evict_write_line    = '0;
     put_back_done       = 1'b0;
