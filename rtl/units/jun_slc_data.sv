@@ -521,9 +521,12 @@ module jun_slc_data
     );
 
 `ifndef SYNTHESIS
+    // busy_q is ram_enable a cycle late, so the check needs no next-cycle operator. Verilator
+    // samples a combinational antecedent after the clock edge, which made a |=> form fire on
+    // accesses a cycle apart.
     // verilator lint_off SYNCASYNCNET
     bank_one_access_per_two_cycles :
-    assert property (@(posedge clk) disable iff (!rst_n) ram_enable |=> !ram_enable)
+    assert property (@(posedge clk) disable iff (!rst_n) ram_enable |-> !busy_q)
     else $error("jun_slc_data: bank %0d accessed in two consecutive cycles", bank);
 
     no_access_in_reset :
