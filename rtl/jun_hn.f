@@ -40,6 +40,8 @@ rtl/units/jun_sn_issue.sv
 rtl/units/jun_sn_txdat.sv
 rtl/units/jun_sn_report.sv
 rtl/units/jun_sn_errors.sv
+rtl/units/jun_sn_slot.sv
+rtl/units/jun_sn_rx.sv
 rtl/units/jun_sn.sv
 rtl/units/jun_tx_arb.sv
 rtl/units/jun_tx.sv

@@ -121,57 +121,12 @@ module jun_sn
 
   localparam int unsigned SlotSpace = 2 ** SN_SLOT_W;  // slot arrays cover every slot a TxnID names
 
-  typedef enum logic [2:0] {
-    SLOT_FREE   = 3'd0,
-    SLOT_BUSY   = 3'd1,  // request sent, messages outstanding
-    SLOT_DONE   = 3'd2,  // complete or aborted, completion not yet reported
-    SLOT_HOLD   = 3'd3,  // direct read reported, owner not yet released
-    SLOT_RESEND = 3'd4,  // failed write of Home's data, to be sent again
-    SLOT_PARK   = 3'd5   // second failure, line waits for its put-back
-  } slot_state_e;
-
-  // data_started only steers the write data sequencer.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic complete_of(input expect_t expected, input slot_got_t got);
-    return (!expected.read_data || (&got.beats)) && (!expected.data_notice || got.data_notice) &&
-        (!expected.dbid || (got.dbid && got.data_sent)) &&
-        (!expected.dbid_notice || got.dbid_notice) && (!expected.comp || got.comp) &&
-        (!expected.comp_cmo || got.comp_cmo) && (!expected.persist_notice || got.persist_notice);
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  // RespErr order is NDERR, DERR, then EXOKAY or OK, which is also the order of the encodings.
-  function automatic resp_err_e worse(input resp_err_e first, input resp_err_e second);
-    return (second > first) ? second : first;
-  endfunction
-
-  function automatic logic [SN_GEN_W-1:0] next_generation(input logic [SN_GEN_W-1:0] generation);
-    return (generation == '1) ? SN_GEN_W'(SN_GEN_FIRST) : generation + 1'b1;
-  endfunction
-
-  // A failed write goes again as the plain write, which sends nothing more to the requester. The
-  // CMO it carried is not repeated, since its responses went with the first failure.
-  function automatic slot_info_t second_attempt(input slot_info_t info);
-    slot_info_t again;
-    again = info;
-    if (info.opcode inside {WRITE_NO_SNP_PTL_CLEAN_INV, WRITE_NO_SNP_PTL_CLEAN_SH,
-                            WRITE_NO_SNP_PTL_CLEAN_INV_POPA, WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP}) begin
-      again.opcode = WRITE_NO_SNP_PTL;
-    end else if (info.opcode inside {WRITE_NO_SNP_FULL_CLEAN_INV, WRITE_NO_SNP_FULL_CLEAN_SH,
-                                     WRITE_NO_SNP_FULL_CLEAN_INV_POPA,
-                                     WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP}) begin
-      again.opcode = WRITE_NO_SNP_FULL;
-    end
-    again.direct = 1'b0;
-    if (info.tag_op == TAG_OP_MATCH) begin
-      again.tag_op = TAG_OP_INVALID;
-    end
-    again.reissue = 1'b1;
-    return again;
-  endfunction
-
   // SLOT STATE
-  slot_state_e [SlotSpace-1:0]               state_q;
+  logic        [SlotSpace-1:0]               slot_free;
+  logic        [SlotSpace-1:0]               slot_busy;
+  logic        [SlotSpace-1:0]               slot_done;
+  logic        [SlotSpace-1:0]               slot_resend;
+  logic        [SlotSpace-1:0]               slot_park;
   logic        [SlotSpace-1:0][SN_GEN_W-1:0] generation_q;
   expect_t     [SlotSpace-1:0]               expect_q;
   slot_got_t   [SlotSpace-1:0]               got_q;
@@ -180,7 +135,6 @@ module jun_sn
   resp_err_e   [SlotSpace-1:0]               resp_err_q;
   logic        [SlotSpace-1:0]               data_fault_q;
   logic        [SlotSpace-1:0]               aborted_q;
-  logic        [SlotSpace-1:0]               released_q;  // owner entry released
   logic        [SlotSpace-1:0]               comp_owed_q;  // Comp taken, its event not yet sent
   resp_err_e   [SlotSpace-1:0]               comp_err_q;
   logic        [SlotSpace-1:0]               resent_q;  // second attempt, sent from this slot
@@ -192,8 +146,8 @@ module jun_sn
 
   always_comb begin
     for (int slot = 0; slot < SlotSpace; slot++) begin
-      free_slot[slot] = (slot < Slots) && (state_q[slot] == SLOT_FREE);
-      busy_slot[slot] = (state_q[slot] == SLOT_BUSY);
+      free_slot[slot] = (slot < Slots) && slot_free[slot];
+      busy_slot[slot] = slot_busy[slot];
     end
   end
 
@@ -210,7 +164,7 @@ module jun_sn
   always_comb begin
     resend_slot = '0;
     for (int slot = SlotSpace - 1; slot >= 0; slot--) begin
-      resend_slots[slot] = (state_q[slot] == SLOT_RESEND);
+      resend_slots[slot] = slot_resend[slot];
       if (resend_slots[slot]) begin
         resend_slot = SN_SLOT_W'(slot);
       end
@@ -251,168 +205,78 @@ module jun_sn
       .credit_return      (sn_txreq_credit_return)
   );
 
-  // LINK RECEIVERS
-  // SN RXRSP is popped unless a late Comp event or a full cancel queue needs the cycle, which
-  // holds back its credits for a cycle or two. SN RXDAT is popped only while the data buffer is
-  // ready, which holds back its credits instead of losing a beat there. A popped beat reaches the
-  // data buffer two cycles later.
-  logic      rsp_in_ready;
-  logic      rsp_valid_q;
-  logic      dat_valid_q;
-  // QoS, target and the fields the SN never fills in these messages are not read, nor are the
-  // buffer heads.
+  // RECEIVE SIDE
+  logic       rsp_in_ready;
+  logic       rsp_valid_q;
+  // QoS, target and the fields the SN never fills in these messages are not read.
   // verilator lint_off UNUSEDSIGNAL
-  logic      rsp_head_valid;
-  rsp_flit_t rsp_head;
-  logic      rsp_pop;
-  logic      dat_head_valid;
-  dat_flit_t dat_head;
-  logic      dat_pop;
-  rsp_flit_t rsp_q;
-  dat_flit_t dat_q;
+  rsp_flit_t  rsp_q;
+  dat_flit_t  dat_q;
   // verilator lint_on UNUSEDSIGNAL
-
-  jun_link_rx_stage #(
-      .FLIT_T(rsp_flit_t),
-      .DEPTH (CFG.link_depth)
-  ) u_rxrsp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable       (link_enable),
-      .flit_valid   (sn_rxrsp_flit_valid),
-      .flit         (sn_rxrsp_flit),
-      .credit_return(sn_rxrsp_credit_return),
-      .ready        (rsp_in_ready),
-      .head_valid   (rsp_head_valid),
-      .head_flit    (rsp_head),
-      .pop          (rsp_pop),
-      .taken_valid  (rsp_valid_q),
-      .taken_flit   (rsp_q)
-  );
-
-  jun_link_rx_stage #(
-      .FLIT_T(dat_flit_t),
-      .DEPTH (CFG.link_depth)
-  ) u_rxdat (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable       (link_enable),
-      .flit_valid   (sn_rxdat_flit_valid),
-      .flit         (sn_rxdat_flit),
-      .credit_return(sn_rxdat_credit_return),
-      .ready        (dbuf_write_ready),
-      .head_valid   (dat_head_valid),
-      .head_flit    (dat_head),
-      .pop          (dat_pop),
-      .taken_valid  (dat_valid_q),
-      .taken_flit   (dat_q)
-  );
-
-  // RESPONSE MATCH
-  sn_txn_id_t rsp_txn;
+  logic [SN_SLOT_W-1:0] rsp_slot;
   logic       rsp_named;
   logic       rsp_live;
-  // Read data and data progress are not touched by SN RXRSP.
-  // verilator lint_off UNUSEDSIGNAL
-  expect_t    rsp_expect;
-  slot_got_t  rsp_got;
-  // verilator lint_on UNUSEDSIGNAL
-  logic       rsp_comp;
-  logic       rsp_dbid;
-  logic       rsp_cmo;
-  logic       rsp_notice;
-  logic       rsp_kind_ok;
-  logic       rsp_wanted;
   logic       rsp_take;
   logic       rsp_keep_dbid;
   logic       rsp_cancel;
   slot_got_t  rsp_set;
+  logic       rsp_comp;
+  logic       rsp_cmo;
+  logic       rsp_notice;
+  logic       rsp_kind_ok;
+  logic       rsp_comp_now;
+  logic       dat_valid_q;
+  logic [SN_SLOT_W-1:0] dat_slot;
+  logic       dat_named;
+  logic       dat_live;
+  logic       dat_take;
 
-  assign rsp_txn = sn_txn_id_t'(rsp_q.txn_id);
-  assign rsp_named  = (rsp_txn.generation >= SN_GEN_W'(SN_GEN_FIRST)) &&
-      ({1'b0, rsp_txn.slot} < FreeWidth'(Slots));
-  assign rsp_live   = rsp_named && busy_slot[rsp_txn.slot] &&
-      (generation_q[rsp_txn.slot] == rsp_txn.generation);
-  assign rsp_expect = expect_q[rsp_txn.slot];
-  assign rsp_got = got_q[rsp_txn.slot];
-  assign rsp_comp = rsp_q.opcode inside {COMP, COMP_DBID_RESP};
-  assign rsp_dbid = rsp_q.opcode inside {DBID_RESP, COMP_DBID_RESP};
-  assign rsp_cmo = (rsp_q.opcode == COMP_CMO);
-  assign rsp_notice = (rsp_q.opcode == SN_NOTICE);
-
-  always_comb begin
-    rsp_set = '0;
-    rsp_set.comp = rsp_comp;
-    rsp_set.dbid = rsp_dbid && rsp_expect.dbid;
-    rsp_set.comp_cmo = rsp_cmo;
-    rsp_set.dbid_notice = rsp_notice && (rsp_q.resp == 3'(NOTICE_DBID_RESP));
-    rsp_set.data_notice = rsp_notice && (rsp_q.resp == 3'(NOTICE_COMP_DATA));
-    rsp_set.persist_notice = rsp_notice && (rsp_q.resp == 3'(NOTICE_PERSIST));
-
-    rsp_kind_ok = rsp_comp || rsp_dbid || rsp_cmo || rsp_set.dbid_notice || rsp_set.data_notice ||
-        rsp_set.persist_notice;
-
-    // CompDBIDResp to a request that owes no data (Write Zero, a CMO, a direct write) counts as
-    // its Comp, and the DBID is ignored.
-    rsp_wanted = (!rsp_comp || (rsp_expect.comp && !rsp_got.comp)) &&
-        (!rsp_dbid || (rsp_expect.dbid && !rsp_got.dbid) || (rsp_comp && !rsp_expect.dbid)) &&
-        (!rsp_cmo || (rsp_expect.comp_cmo && !rsp_got.comp_cmo)) &&
-        (!rsp_set.dbid_notice || (rsp_expect.dbid_notice && !rsp_got.dbid_notice)) &&
-        (!rsp_set.data_notice || (rsp_expect.data_notice && !rsp_got.data_notice)) &&
-        (!rsp_set.persist_notice || (rsp_expect.persist_notice && !rsp_got.persist_notice));
-  end
-
-  assign rsp_take      = rsp_valid_q && rsp_live && rsp_kind_ok && rsp_wanted;
-  assign rsp_keep_dbid = rsp_take && rsp_set.dbid;
-
-  // A DBID response that reaches no live slot is answered with WriteDataCancel, so the SN is
-  // never left waiting for data.
-  assign rsp_cancel    = rsp_valid_q && rsp_named && !rsp_live && rsp_dbid;
-
-  // READ DATA MATCH
-  sn_txn_id_t                      dat_txn;
-  logic                            dat_named;
-  logic                            dat_live;
-  logic                            dat_take;
-  logic       [WORDS_PER_BEAT-1:0] dat_poison;
-  write_t                          fill_write;
-
-  assign dat_txn = sn_txn_id_t'(dat_q.txn_id);
-  assign dat_named = (dat_txn.generation >= SN_GEN_W'(SN_GEN_FIRST)) &&
-      ({1'b0, dat_txn.slot} < FreeWidth'(Slots));
-  assign dat_live  = dat_named && busy_slot[dat_txn.slot] &&
-      (generation_q[dat_txn.slot] == dat_txn.generation);
-  assign dat_take  = dat_valid_q && dat_live && (dat_q.opcode == COMP_DATA) &&
-      expect_q[dat_txn.slot].read_data && !got_q[dat_txn.slot].beats[dat_q.beat];
-
-  assign dat_poison = dat_q.poison | {WORDS_PER_BEAT{sn_error_poison && dat_q.resp_err[1]}};
-
-  always_comb begin
-    fill_write              = '0;
-    fill_write.line         = info_q[dat_txn.slot].owner;
-    fill_write.beat         = dat_q.beat;
-    fill_write.source       = DBUF_SRC_FILL;
-    fill_write.check_parity = 1'b1;
-    fill_write.byte_enable  = dat_q.byte_enable;
-    fill_write.poison       = dat_poison;
-    fill_write.parity       = dat_q.parity;
-    fill_write.tag          = dat_q.tag;
-    fill_write.data         = dat_q.data;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dbuf_write_valid <= 1'b0;
-    end else begin
-      dbuf_write_valid <= dat_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dat_take) begin
-      dbuf_write <= fill_write;
-    end
-  end
+  jun_sn_rx #(
+      .CFG       (CFG),
+      .rsp_flit_t(rsp_flit_t),
+      .dat_flit_t(dat_flit_t),
+      .write_t   (write_t)
+  ) u_rx (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .link_enable           (link_enable),
+      .sn_rxrsp_flit_valid   (sn_rxrsp_flit_valid),
+      .sn_rxrsp_flit         (sn_rxrsp_flit),
+      .sn_rxrsp_credit_return(sn_rxrsp_credit_return),
+      .sn_rxdat_flit_valid   (sn_rxdat_flit_valid),
+      .sn_rxdat_flit         (sn_rxdat_flit),
+      .sn_rxdat_credit_return(sn_rxdat_credit_return),
+      .sn_error_poison       (sn_error_poison),
+      .rsp_ready             (rsp_in_ready),
+      .busy_slot             (busy_slot),
+      .generation            (generation_q),
+      .expected              (expect_q),
+      .got                   (got_q),
+      .info                  (info_q),
+      .rsp_valid             (rsp_valid_q),
+      .rsp                   (rsp_q),
+      .rsp_slot              (rsp_slot),
+      .rsp_named             (rsp_named),
+      .rsp_live              (rsp_live),
+      .rsp_take              (rsp_take),
+      .rsp_keep_dbid         (rsp_keep_dbid),
+      .rsp_cancel            (rsp_cancel),
+      .rsp_set               (rsp_set),
+      .rsp_comp              (rsp_comp),
+      .rsp_cmo               (rsp_cmo),
+      .rsp_notice            (rsp_notice),
+      .rsp_kind_ok           (rsp_kind_ok),
+      .rsp_comp_now          (rsp_comp_now),
+      .dat_valid             (dat_valid_q),
+      .dat                   (dat_q),
+      .dat_slot              (dat_slot),
+      .dat_named             (dat_named),
+      .dat_live              (dat_live),
+      .dat_take              (dat_take),
+      .dbuf_write_ready      (dbuf_write_ready),
+      .dbuf_write_valid      (dbuf_write_valid),
+      .dbuf_write            (dbuf_write)
+  );
 
   // WRITE DATA
   logic       [    Slots-1:0]                  send_request;
@@ -539,7 +403,6 @@ module jun_sn
   logic                      rsp_event;
   logic                      late_emit;
   logic                      rsp_for_flow;
-  logic                      rsp_comp_now;
   logic                      rsp_resent;
 
   always_comb begin
@@ -553,9 +416,8 @@ module jun_sn
   end
 
   assign late_any = (late_ready != '0);
-  assign rsp_for_flow = info_q[rsp_txn.slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE);
-  assign rsp_comp_now = rsp_comp && (!rsp_expect.dbid || rsp_got.data_sent);
-  assign rsp_resent = resent_q[rsp_txn.slot];
+  assign rsp_for_flow = info_q[rsp_slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE);
+  assign rsp_resent = resent_q[rsp_slot];
   assign rsp_event = rsp_take && rsp_for_flow && !rsp_resent;
   assign late_emit = late_any && !rsp_event;
   assign rsp_in_ready = cancel_room && !late_any;
@@ -570,7 +432,7 @@ module jun_sn
   always_comb begin
     park_pick = '0;
     for (int slot = SlotSpace - 1; slot >= 0; slot--) begin
-      park_slots[slot] = (state_q[slot] == SLOT_PARK);
+      park_slots[slot] = slot_park[slot];
       if (park_slots[slot]) begin
         park_pick = SN_SLOT_W'(slot);
       end
@@ -611,144 +473,63 @@ module jun_sn
 
   for (genvar slot = 0; slot < SlotSpace; slot++) begin : gen_slot
     if (slot < Slots) begin : gen_held
-      logic open_hit;
-      logic rsp_hit;
-      logic dat_hit;
-      logic take_hit;
-      logic sent_hit;
-      logic report_hit;
-      logic release_hit;
-      logic released;
-      logic retry;
-      logic put_back_hit;
-      slot_got_t got_next;
+      assign sent_hits[slot] = sent_valid && busy_slot[slot] &&
+          (sent_txn.slot == SN_SLOT_W'(slot)) && (sent_txn.generation == generation_q[slot]);
 
-      assign open_hit = open_valid && (alloc_slot == SN_SLOT_W'(slot));
-      assign rsp_hit = rsp_take && (rsp_txn.slot == SN_SLOT_W'(slot));
-      assign dat_hit = dat_take && (dat_txn.slot == SN_SLOT_W'(slot));
-      assign take_hit = send_take_valid && (send_take_slot == SN_SLOT_W'(slot));
-      assign sent_hit   = sent_valid && busy_slot[slot] && (sent_txn.slot == SN_SLOT_W'(slot)) &&
-          (sent_txn.generation == generation_q[slot]);
-      assign sent_hits[slot] = sent_hit;
-      assign report_hit = report_valid && (report_slot == SN_SLOT_W'(slot));
-      assign release_hit = owner_release_valid && expect_q[slot].data_notice &&
-          (info_q[slot].owner == DBUF_LINE_W'(owner_release_entry));
-      assign released = released_q[slot] || release_hit;
-      assign put_back_hit = put_back_done && put_back_slot_valid_q &&
-          (put_back_slot_q == SN_SLOT_W'(slot));
-
-      // A failed write of Home's own data goes again from its slot, and a second failure parks
-      // the line in the SLC. The eviction queue sends its own writes again, so they are left out.
-      assign retry = (aborted_q[slot] || resp_err_q[slot][1]) && expect_q[slot].dbid &&
-          (info_q[slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE)) && !parked_q[slot];
-      assign retry_slots[slot] = retry;
-
-      always_comb begin
-        got_next = got_q[slot];
-        if (rsp_hit) begin
-          got_next = got_next | rsp_set;
-        end
-        if (dat_hit) begin
-          got_next.beats[dat_q.beat] = 1'b1;
-        end
-        if (take_hit) begin
-          got_next.data_started = 1'b1;
-        end
-        if (sent_hit) begin
-          got_next.data_sent = 1'b1;
-        end
-      end
-
-      assign complete_now[slot] = busy_slot[slot] && complete_of(expect_q[slot], got_next);
-
-      // A direct read keeps its slot, and so its TxnID, until the owner entry is released, which
-      // is after the requester's CompAck. A late CompAck can then never name a reused slot.
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          state_q[slot]      <= SLOT_FREE;
-          generation_q[slot] <= SN_GEN_W'(SN_GEN_FIRST);
-          expect_q[slot]     <= '0;
-          got_q[slot]        <= '0;
-          info_q[slot]       <= '0;
-          dbid_q[slot]       <= '0;
-          resp_err_q[slot]   <= RESP_ERR_OK;
-          data_fault_q[slot] <= 1'b0;
-          aborted_q[slot]    <= 1'b0;
-          released_q[slot]   <= 1'b0;
-          comp_owed_q[slot]  <= 1'b0;
-          comp_err_q[slot]   <= RESP_ERR_OK;
-          resent_q[slot]     <= 1'b0;
-          parked_q[slot]     <= 1'b0;
-        end else if (open_hit) begin
-          state_q[slot]      <= SLOT_BUSY;
-          expect_q[slot]     <= open_expect;
-          got_q[slot]        <= '0;
-          info_q[slot]       <= open_info;
-          resp_err_q[slot]   <= RESP_ERR_OK;
-          data_fault_q[slot] <= 1'b0;
-          aborted_q[slot]    <= 1'b0;
-          released_q[slot]   <= 1'b0;
-          comp_owed_q[slot]  <= 1'b0;
-          comp_err_q[slot]   <= RESP_ERR_OK;
-          parked_q[slot]     <= 1'b0;
-          if (!open_resend) begin
-            resent_q[slot] <= 1'b0;
-          end
-        end else begin
-          if (state_q[slot] != SLOT_FREE && release_hit) begin
-            released_q[slot] <= 1'b1;
-          end
-          if (late_emit && (late_slot == SN_SLOT_W'(slot))) begin
-            comp_owed_q[slot] <= 1'b0;
-          end
-          if (busy_slot[slot]) begin
-            got_q[slot] <= got_next;
-            if (rsp_hit) begin
-              resp_err_q[slot]   <= worse(resp_err_q[slot], rsp_q.resp_err);
-              data_fault_q[slot] <= data_fault_q[slot] || (rsp_comp && rsp_q.data_fault);
-              if (rsp_keep_dbid) begin
-                dbid_q[slot] <= rsp_q.dbid;
-              end
-              if (rsp_comp) begin
-                comp_err_q[slot]  <= rsp_q.resp_err;
-                comp_owed_q[slot] <= rsp_for_flow && !rsp_comp_now && !resent_q[slot];
-              end
-            end
-            if (dat_hit) begin
-              resp_err_q[slot] <= worse(resp_err_q[slot], dat_q.resp_err);
-            end
-            if (complete_now[slot]) begin
-              state_q[slot] <= SLOT_DONE;
-            end else if (abort_taken[slot]) begin
-              state_q[slot]     <= SLOT_DONE;
-              aborted_q[slot]   <= 1'b1;
-              comp_owed_q[slot] <= 1'b0;  // the data never left, so the Comp never counts
-            end
-          end else if (report_hit) begin
-            if (retry && !info_q[slot].reissue) begin
-              state_q[slot]      <= SLOT_RESEND;
-              generation_q[slot] <= next_generation(generation_q[slot]);
-              info_q[slot]       <= second_attempt(info_q[slot]);
-              resent_q[slot]     <= 1'b1;
-            end else if (retry) begin
-              state_q[slot] <= SLOT_PARK;
-            end else if (expect_q[slot].data_notice && !released) begin
-              state_q[slot] <= SLOT_HOLD;
-            end else begin
-              state_q[slot]      <= SLOT_FREE;
-              generation_q[slot] <= next_generation(generation_q[slot]);
-            end
-          end else if (state_q[slot] == SLOT_PARK && put_back_hit) begin
-            state_q[slot]  <= SLOT_DONE;
-            parked_q[slot] <= 1'b1;
-          end else if (state_q[slot] == SLOT_HOLD && released) begin
-            state_q[slot]      <= SLOT_FREE;
-            generation_q[slot] <= next_generation(generation_q[slot]);
-          end
-        end
-      end
+      jun_sn_slot u_slot (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .open_hit           (open_valid && (alloc_slot == SN_SLOT_W'(slot))),
+          .open_expect        (open_expect),
+          .open_info          (open_info),
+          .open_resend        (open_resend),
+          .rsp_hit            (rsp_take && (rsp_slot == SN_SLOT_W'(slot))),
+          .rsp_set            (rsp_set),
+          .rsp_resp_err       (rsp_q.resp_err),
+          .rsp_data_fault     (rsp_q.data_fault),
+          .rsp_keep_dbid      (rsp_keep_dbid),
+          .rsp_dbid           (rsp_q.dbid),
+          .rsp_comp           (rsp_comp),
+          .rsp_comp_now       (rsp_comp_now),
+          .rsp_for_flow       (rsp_for_flow),
+          .dat_hit            (dat_take && (dat_slot == SN_SLOT_W'(slot))),
+          .dat_beat           (dat_q.beat),
+          .dat_resp_err       (dat_q.resp_err),
+          .take_hit           (send_take_valid && (send_take_slot == SN_SLOT_W'(slot))),
+          .sent_hit           (sent_hits[slot]),
+          .late_hit           (late_emit && (late_slot == SN_SLOT_W'(slot))),
+          .abort_taken        (abort_taken[slot]),
+          .report_hit         (report_valid && (report_slot == SN_SLOT_W'(slot))),
+          .put_back_hit       (put_back_done && put_back_slot_valid_q &&
+                               (put_back_slot_q == SN_SLOT_W'(slot))),
+          .owner_release_valid(owner_release_valid),
+          .owner_release_entry(owner_release_entry),
+          .slot_free          (slot_free[slot]),
+          .slot_busy          (slot_busy[slot]),
+          .slot_done          (slot_done[slot]),
+          .slot_resend        (slot_resend[slot]),
+          .slot_park          (slot_park[slot]),
+          .complete_now       (complete_now[slot]),
+          .retry              (retry_slots[slot]),
+          .generation_q       (generation_q[slot]),
+          .expect_q           (expect_q[slot]),
+          .got_q              (got_q[slot]),
+          .info_q             (info_q[slot]),
+          .dbid_q             (dbid_q[slot]),
+          .resp_err_q         (resp_err_q[slot]),
+          .data_fault_q       (data_fault_q[slot]),
+          .aborted_q          (aborted_q[slot]),
+          .comp_owed_q        (comp_owed_q[slot]),
+          .comp_err_q         (comp_err_q[slot]),
+          .resent_q           (resent_q[slot]),
+          .parked_q           (parked_q[slot])
+      );
     end else begin : gen_absent
-      assign state_q[slot]      = SLOT_FREE;
+      assign slot_free[slot]    = 1'b0;
+      assign slot_busy[slot]    = 1'b0;
+      assign slot_done[slot]    = 1'b0;
+      assign slot_resend[slot]  = 1'b0;
+      assign slot_park[slot]    = 1'b0;
       assign generation_q[slot] = SN_GEN_W'(SN_GEN_FIRST);
       assign expect_q[slot]     = '0;
       assign got_q[slot]        = '0;
@@ -757,7 +538,6 @@ module jun_sn
       assign resp_err_q[slot]   = RESP_ERR_OK;
       assign data_fault_q[slot] = 1'b0;
       assign aborted_q[slot]    = 1'b0;
-      assign released_q[slot]   = 1'b0;
       assign comp_owed_q[slot]  = 1'b0;
       assign comp_err_q[slot]   = RESP_ERR_OK;
       assign resent_q[slot]     = 1'b0;
@@ -795,7 +575,7 @@ module jun_sn
 
   always_ff @(posedge clk) begin
     if (rsp_event) begin
-      event_owner          <= info_q[rsp_txn.slot].owner;
+      event_owner          <= info_q[rsp_slot].owner;
       event_comp           <= rsp_comp_now;
       event_dbid           <= rsp_set.dbid;
       event_comp_cmo       <= rsp_cmo;
@@ -825,7 +605,7 @@ module jun_sn
 
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
-      done_slots[slot] = (state_q[slot] == SLOT_DONE) && !comp_owed_q[slot];
+      done_slots[slot] = slot_done[slot] && !comp_owed_q[slot];
     end
   end
 
@@ -884,13 +664,13 @@ module jun_sn
       .rsp_live      (rsp_live),
       .rsp_bad_kind  (rsp_notice && !rsp_kind_ok),
       .rsp_comp      (rsp_comp),
-      .rsp_line      (info_q[rsp_txn.slot].line),
+      .rsp_line      (info_q[rsp_slot].line),
       .dat_valid     (dat_valid_q),
       .dat           (dat_q),
       .dat_take      (dat_take),
       .dat_named     (dat_named),
       .dat_live      (dat_live),
-      .dat_line      (info_q[dat_txn.slot].line),
+      .dat_line      (info_q[dat_slot].line),
       .failure_valid (failure_valid),
       .failure_report(failure_report),
       .error_valid   (error_valid),
@@ -943,24 +723,6 @@ module jun_sn
   assert property (put_back_done |-> put_back_valid)
   else $error("jun_sn: put-back done with no request");
 
-  for (genvar slot = 0; slot < Slots; slot++) begin : gen_slot_checks
-    hold_is_direct_read :
-    assert property (state_q[slot] == SLOT_HOLD |-> expect_q[slot].data_notice)
-    else $error("jun_sn: slot %0d held for a request that is no direct read", slot);
-
-    second_attempt_is_home_write :
-    assert property (state_q[slot] inside {SLOT_RESEND, SLOT_PARK} |-> expect_q[slot].dbid &&
-                     info_q[slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE))
-    else $error("jun_sn: slot %0d sends again a request that carries no data of Home", slot);
-
-    generation_held :
-    assert property (!(state_q[slot] inside {SLOT_FREE, SLOT_RESEND}) && $past(
-        state_q[slot]
-    ) != SLOT_FREE |-> $stable(
-        generation_q[slot]
-    ))
-    else $error("jun_sn: generation of slot %0d moved while the slot is in use", slot);
-  end
   // verilator lint_on SYNCASYNCNET
 `endif
 
