@@ -33,6 +33,7 @@ rtl/units/jun_wflow.sv
 rtl/units/jun_slc_scrub.sv
 rtl/units/jun_slc_data.sv
 rtl/units/jun_dbuf_bank.sv
+rtl/units/jun_dbuf_errors.sv
 rtl/units/jun_dbuf.sv
 rtl/units/jun_snp_collect.sv
 rtl/units/jun_snp.sv

@@ -344,60 +344,6 @@ module jun_dbuf
     end
   end
 
-  // PARITY REPORTS
-  logic [Writers-1:0]                     parity_error_q;
-  logic [Writers-1:0][   DBUF_LINE_W-1:0] parity_line_q;
-  logic [Writers-1:0]                     parity_beat_q;
-  logic [Writers-1:0][WORDS_PER_BEAT-1:0] parity_words_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      parity_error_q <= '0;
-    end else begin
-      for (int port = 0; port < Writers; port++) begin
-        parity_error_q[port] <= (parity_bad_words[port] != '0);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int port = 0; port < Writers; port++) begin
-      parity_line_q[port]  <= in_write_q[port].line;
-      parity_beat_q[port]  <= in_write_q[port].beat;
-      parity_words_q[port] <= parity_bad_words[port];
-    end
-  end
-
-  // POISON REPORTS
-  // Poison that an RN sends with its own data is logged here, for the words that have an enabled
-  // byte. Snoop data and SN data are logged where they are received.
-  logic                      own_poison_error_q;
-  logic                      own_poison_beat_q;
-  logic [WORDS_PER_BEAT-1:0] own_poison_words_q;
-  logic [   DBUF_LINE_W-1:0] own_poison_line_q;
-  logic [WORDS_PER_BEAT-1:0] own_poison_words;
-
-  always_comb begin
-    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
-      own_poison_words[word] = in_valid_q[0] && (in_write_q[0].source == DBUF_SRC_OWN) &&
-          in_write_q[0].poison[word] && (|in_write_q[0].byte_enable[word*WordBytes+:WordBytes]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      own_poison_error_q <= 1'b0;
-    end else begin
-      own_poison_error_q <= (own_poison_words != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    own_poison_line_q  <= in_write_q[0].line;
-    own_poison_beat_q  <= in_write_q[0].beat;
-    own_poison_words_q <= own_poison_words;
-  end
-
   // POISONED LINES
   // A line whose SN read was aborted reads as poisoned in every word, whatever beats it holds.
   // The mark is taken at the read request and applied to the result two cycles later.
@@ -660,51 +606,26 @@ module jun_dbuf
   end
 
   // ERROR REPORTS
-  logic      [Banks-1:0]                     ecc_error_q;
-  err_type_e [Banks-1:0]                     ecc_type_q;
-  logic      [Banks-1:0][   DBUF_LINE_W-1:0] ecc_line_q;
-  logic      [Banks-1:0][WORDS_PER_BEAT-1:0] ecc_words_q;
-  logic      [Banks-1:0][    CheckWidth-1:0] ecc_syndrome_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_error_q <= '0;
-    end else begin
-      ecc_error_q <= bank_error_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ecc_type_q     <= bank_error_type;
-    ecc_line_q     <= bank_error_line;
-    ecc_words_q    <= bank_error_words;
-    ecc_syndrome_q <= bank_error_syndrome;
-  end
-
-  always_comb begin
-    for (int port = 0; port < Writers; port++) begin
-      error_valid[port]    = parity_error_q[port];
-      error_type[port]     = ERR_PARITY;
-      error_line[port]     = parity_line_q[port];
-      error_beat[port]     = parity_beat_q[port];
-      error_words[port]    = parity_words_q[port];
-      error_syndrome[port] = '0;
-    end
-    for (int bank = 0; bank < Banks; bank++) begin
-      error_valid[Writers+bank]    = ecc_error_q[bank];
-      error_type[Writers+bank]     = ecc_type_q[bank];
-      error_line[Writers+bank]     = ecc_line_q[bank];
-      error_beat[Writers+bank]     = 1'(bank >> 1);
-      error_words[Writers+bank]    = ecc_words_q[bank];
-      error_syndrome[Writers+bank] = ecc_syndrome_q[bank];
-    end
-    error_valid[Writers+Banks]    = own_poison_error_q;
-    error_type[Writers+Banks]     = ERR_POISON;
-    error_line[Writers+Banks]     = own_poison_line_q;
-    error_beat[Writers+Banks]     = own_poison_beat_q;
-    error_words[Writers+Banks]    = own_poison_words_q;
-    error_syndrome[Writers+Banks] = '0;
-  end
+  jun_dbuf_errors #(
+      .write_t(write_t)
+  ) u_errors (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .in_valid           (in_valid_q),
+      .in_write           (in_write_q),
+      .parity_bad_words   (parity_bad_words),
+      .bank_error_valid   (bank_error_valid),
+      .bank_error_type    (bank_error_type),
+      .bank_error_line    (bank_error_line),
+      .bank_error_words   (bank_error_words),
+      .bank_error_syndrome(bank_error_syndrome),
+      .error_valid        (error_valid),
+      .error_type         (error_type),
+      .error_line         (error_line),
+      .error_beat         (error_beat),
+      .error_words        (error_words),
+      .error_syndrome     (error_syndrome)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
