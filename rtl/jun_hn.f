@@ -31,6 +31,7 @@ rtl/units/jun_wflow_rx.sv
 rtl/units/jun_wflow_entry.sv
 rtl/units/jun_wflow.sv
 rtl/units/jun_slc_scrub.sv
+rtl/units/jun_slc_data_fetch.sv
 rtl/units/jun_slc_data.sv
 rtl/units/jun_dbuf_bank.sv
 rtl/units/jun_dbuf_errors.sv

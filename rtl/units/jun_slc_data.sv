@@ -32,10 +32,7 @@ module jun_slc_data
     output logic  [DBUF_LINE_W-1:0] store_req_line,
     output logic                    store_req_beat,
     input  logic                    store_rsp_valid,
-    // Parity is not stored, because each word is kept under SECDED and parity is rebuilt on reads.
-    // verilator lint_off UNUSEDSIGNAL
     input  beat_t                   store_rsp,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Completion, one slot per bank for writes and one for reads
     output logic [DoneSlots-1:0]                  done_valid,
@@ -131,103 +128,41 @@ module jun_slc_data
   assign req_ready = init_done && queue_in_ready[bank_of(req_set[BankWidth-1:0])];
 
   // WRITE DATA FETCH
-  // One line at a time is read out of the data buffer, beat 0 then beat 1. The first beat is
-  // offered in the cycle the bank is picked, and the pick is held if the buffer is not ready.
-  logic [      Banks-1:0] fetch_request;
-  logic [      Banks-1:0] fetch_grant;
-  logic [  BankWidth-1:0] fetch_grant_index;
-  logic                   fetch_grant_valid;
-  logic [      Banks-1:0] fetch_started_q;
-  logic                   fetch_hold_q;
-  logic [  BankWidth-1:0] fetch_bank_q;
-  logic                   fetch_beat_q;
-  logic [  BankWidth-1:0] fetch_bank;
-  logic [DBUF_LINE_W-1:0] fetch_line;
-  logic                   fetch_take;
+  logic [     Banks-1:0]                  head_write;
+  logic [     Banks-1:0][DBUF_LINE_W-1:0] head_line;
+  logic                                   arrive_valid;
+  logic [ BankWidth-1:0]                  arrive_bank;
+  logic                                   arrive_beat;
+  logic [BeatCodeWidth-1:0]               store_code;
 
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
-      fetch_request[bank] = head_valid[bank] && head[bank].write && !fetch_started_q[bank];
+      head_write[bank] = head[bank].write;
+      head_line[bank]  = head[bank].line;
     end
   end
 
-  jun_rr_arb #(
-      .N(Banks)
-  ) u_fetch_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (fetch_request),
-      .advance    (!fetch_hold_q && fetch_grant_valid),
-      .grant      (fetch_grant),
-      .grant_index(fetch_grant_index),
-      .grant_valid(fetch_grant_valid)
+  jun_slc_data_fetch #(
+      .BANKS (Banks),
+      .beat_t(beat_t)
+  ) u_fetch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .head_valid     (head_valid),
+      .head_write     (head_write),
+      .head_line      (head_line),
+      .head_pop       (head_pop),
+      .store_req_valid(store_req_valid),
+      .store_req_ready(store_req_ready),
+      .store_req_line (store_req_line),
+      .store_req_beat (store_req_beat),
+      .store_rsp_valid(store_rsp_valid),
+      .store_rsp      (store_rsp),
+      .arrive_valid   (arrive_valid),
+      .arrive_bank    (arrive_bank),
+      .arrive_beat    (arrive_beat),
+      .arrive_code    (store_code)
   );
-
-  assign fetch_bank      = fetch_hold_q ? fetch_bank_q : fetch_grant_index;
-  assign fetch_line      = head[fetch_bank].line;
-  assign store_req_valid = fetch_hold_q || fetch_grant_valid;
-  assign store_req_line  = fetch_line;
-  assign store_req_beat  = fetch_hold_q && fetch_beat_q;
-  assign fetch_take      = store_req_valid && store_req_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_hold_q    <= 1'b0;
-      fetch_bank_q    <= '0;
-      fetch_beat_q    <= 1'b0;
-      fetch_started_q <= '0;
-    end else begin
-      if (!fetch_hold_q && fetch_grant_valid) begin
-        fetch_hold_q <= 1'b1;
-        fetch_bank_q <= fetch_grant_index;
-        fetch_beat_q <= fetch_take;
-      end else if (fetch_hold_q && fetch_take) begin
-        fetch_hold_q <= !fetch_beat_q;
-        fetch_beat_q <= 1'b1;
-      end
-      for (int bank = 0; bank < Banks; bank++) begin
-        if (!fetch_hold_q && fetch_grant[bank]) begin
-          fetch_started_q[bank] <= 1'b1;
-        end else if (head_pop[bank] && head[bank].write) begin
-          fetch_started_q[bank] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // The buffer answers a fixed two cycles after a request is taken.
-  logic [1:0]                fetch_pending_q;
-  logic [1:0][BankWidth-1:0] fetch_pending_bank_q;
-  logic [1:0]                fetch_pending_beat_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_pending_q <= '0;
-    end else begin
-      fetch_pending_q <= {fetch_pending_q[0], fetch_take};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    fetch_pending_bank_q <= {fetch_pending_bank_q[0], fetch_bank};
-    fetch_pending_beat_q <= {fetch_pending_beat_q[0], store_req_beat};
-  end
-
-  logic [WORDS_PER_BEAT-1:0][CheckWidth-1:0] store_check;
-  logic [BeatCodeWidth-1:0] store_code;
-
-  for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_store_code
-    jun_secded_enc #(
-        .DATA_WIDTH(WORD_W + 1)
-    ) u_encode (
-        .data ({store_rsp.poison[word], store_rsp.data[word*WORD_W+:WORD_W]}),
-        .check(store_check[word])
-    );
-
-    assign store_code[word*CodeWidth+:CodeWidth] = {
-      store_check[word], store_rsp.poison[word], store_rsp.data[word*WORD_W+:WORD_W]
-    };
-  end
 
   // READ RETURN
   logic    [        Banks-1:0]                    return_valid_q;
@@ -436,8 +371,7 @@ module jun_slc_data
     end
 
     // Write data
-    assign store_arrives = store_rsp_valid && fetch_pending_q[1] &&
-        (fetch_pending_bank_q[1] == BankWidth'(bank));
+    assign store_arrives = store_rsp_valid && arrive_valid && (arrive_bank == BankWidth'(bank));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -451,7 +385,7 @@ module jun_slc_data
 
     always_ff @(posedge clk) begin
       if (store_arrives) begin
-        store_code_q[fetch_pending_beat_q[1]*BeatCodeWidth+:BeatCodeWidth] <= store_code;
+        store_code_q[arrive_beat*BeatCodeWidth+:BeatCodeWidth] <= store_code;
       end
     end
 
@@ -656,21 +590,6 @@ module jun_slc_data
   fill_held :
   assert property (fill_valid && !fill_ready |=> fill_valid && $stable(fill))
   else $error("jun_slc_data: fill beat changed while waiting");
-
-  store_request_held :
-  assert property (store_req_valid && !store_req_ready |=> store_req_valid && $stable(
-      {store_req_line, store_req_beat}
-  ))
-  else $error("jun_slc_data: store request changed while waiting");
-
-  store_answer_expected :
-  assert property (store_rsp_valid == fetch_pending_q[1])
-  else $error("jun_slc_data: data buffer answer does not match a request two cycles before");
-
-  store_line_whole :
-  assert property (store_rsp_valid |-> store_rsp.byte_enable == '1)
-  else
-    $error("jun_slc_data: line written to the cache is not whole, bytes %h", store_rsp.byte_enable);
 
   no_request_during_init :
   assert property (init_active_q |-> !req_ready)

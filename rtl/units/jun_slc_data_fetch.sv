@@ -1,0 +1,170 @@
+// Write data fetch of the system cache data array: one line at a time out of the data buffer.
+module jun_slc_data_fetch
+  import jun_pkg::*;
+#(
+    parameter int unsigned BANKS = 4,
+    parameter type beat_t = dbuf_beat_t,
+    localparam int unsigned BankWidth = (BANKS > 1) ? $clog2(BANKS) : 1,
+    localparam int unsigned CheckWidth = secded_check_width(WORD_W + 1),
+    localparam int unsigned CodeWidth = WORD_W + 1 + CheckWidth,
+    localparam int unsigned BeatCodeWidth = WORDS_PER_BEAT * CodeWidth
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Heads of the bank queues
+    input logic [BANKS-1:0]                  head_valid,
+    input logic [BANKS-1:0]                  head_write,
+    input logic [BANKS-1:0][DBUF_LINE_W-1:0] head_line,
+    input logic [BANKS-1:0]                  head_pop,
+
+    // Data buffer reads
+    output logic                    store_req_valid,
+    input  logic                    store_req_ready,
+    output logic  [DBUF_LINE_W-1:0] store_req_line,
+    output logic                    store_req_beat,
+    input  logic                    store_rsp_valid,
+    // Parity is not stored, because each word is kept under SECDED and parity is rebuilt on reads.
+    // verilator lint_off UNUSEDSIGNAL
+    input  beat_t                   store_rsp,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Beat that arrives now, encoded for its bank
+    output logic                     arrive_valid,
+    output logic [    BankWidth-1:0] arrive_bank,
+    output logic                     arrive_beat,
+    output logic [BeatCodeWidth-1:0] arrive_code
+);
+
+  localparam int unsigned Banks = BANKS;
+
+  // One line at a time is read out of the data buffer, beat 0 then beat 1. The first beat is
+  // offered in the cycle the bank is picked, and the pick is held if the buffer is not ready.
+  logic [      Banks-1:0] fetch_request;
+  logic [      Banks-1:0] fetch_grant;
+  logic [  BankWidth-1:0] fetch_grant_index;
+  logic                   fetch_grant_valid;
+  logic [      Banks-1:0] fetch_started_q;
+  logic                   fetch_hold_q;
+  logic [  BankWidth-1:0] fetch_bank_q;
+  logic                   fetch_beat_q;
+  logic [  BankWidth-1:0] fetch_bank;
+  logic [DBUF_LINE_W-1:0] fetch_line;
+  logic                   fetch_take;
+
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      fetch_request[bank] = head_valid[bank] && head_write[bank] && !fetch_started_q[bank];
+    end
+  end
+
+  jun_rr_arb #(
+      .N(Banks)
+  ) u_fetch_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (fetch_request),
+      .advance    (!fetch_hold_q && fetch_grant_valid),
+      .grant      (fetch_grant),
+      .grant_index(fetch_grant_index),
+      .grant_valid(fetch_grant_valid)
+  );
+
+  assign fetch_bank      = fetch_hold_q ? fetch_bank_q : fetch_grant_index;
+  assign fetch_line      = head_line[fetch_bank];
+  assign store_req_valid = fetch_hold_q || fetch_grant_valid;
+  assign store_req_line  = fetch_line;
+  assign store_req_beat  = fetch_hold_q && fetch_beat_q;
+  assign fetch_take      = store_req_valid && store_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_hold_q    <= 1'b0;
+      fetch_bank_q    <= '0;
+      fetch_beat_q    <= 1'b0;
+      fetch_started_q <= '0;
+    end else begin
+      if (!fetch_hold_q && fetch_grant_valid) begin
+        fetch_hold_q <= 1'b1;
+        fetch_bank_q <= fetch_grant_index;
+        fetch_beat_q <= fetch_take;
+      end else if (fetch_hold_q && fetch_take) begin
+        fetch_hold_q <= !fetch_beat_q;
+        fetch_beat_q <= 1'b1;
+      end
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (!fetch_hold_q && fetch_grant[bank]) begin
+          fetch_started_q[bank] <= 1'b1;
+        end else if (head_pop[bank] && head_write[bank]) begin
+          fetch_started_q[bank] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The buffer answers a fixed two cycles after a request is taken.
+  logic [1:0]                fetch_pending_q;
+  logic [1:0][BankWidth-1:0] fetch_pending_bank_q;
+  logic [1:0]                fetch_pending_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_pending_q <= '0;
+    end else begin
+      fetch_pending_q <= {fetch_pending_q[0], fetch_take};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fetch_pending_bank_q <= {fetch_pending_bank_q[0], fetch_bank};
+    fetch_pending_beat_q <= {fetch_pending_beat_q[0], store_req_beat};
+  end
+
+  logic [WORDS_PER_BEAT-1:0][CheckWidth-1:0] store_check;
+  logic [BeatCodeWidth-1:0] store_code;
+
+  for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_store_code
+    jun_secded_enc #(
+        .DATA_WIDTH(WORD_W + 1)
+    ) u_encode (
+        .data ({store_rsp.poison[word], store_rsp.data[word*WORD_W+:WORD_W]}),
+        .check(store_check[word])
+    );
+
+    assign store_code[word*CodeWidth+:CodeWidth] = {
+      store_check[word], store_rsp.poison[word], store_rsp.data[word*WORD_W+:WORD_W]
+    };
+  end
+
+  assign arrive_valid = fetch_pending_q[1];
+  assign arrive_bank  = fetch_pending_bank_q[1];
+  assign arrive_beat  = fetch_pending_beat_q[1];
+  assign arrive_code  = store_code;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Reset only disables the properties below. Verilator counts that as a synchronous use of rst_n.
+  // verilator lint_off SYNCASYNCNET
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); store_request_held :
+  assert property (store_req_valid && !store_req_ready |=> store_req_valid && $stable(
+      {store_req_line, store_req_beat}
+  ))
+  else $error("jun_slc_data_fetch: store request changed while waiting");
+
+  store_answer_expected :
+  assert property (store_rsp_valid == fetch_pending_q[1])
+  else $error("jun_slc_data_fetch: data buffer answer does not match a request two cycles before");
+
+  store_line_whole :
+  assert property (store_rsp_valid |-> store_rsp.byte_enable == '1)
+  else
+    $error(
+        "jun_slc_data_fetch: line written to the cache is not whole, bytes %h",
+        store_rsp.byte_enable
+    );
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
