@@ -1423,7 +1423,10 @@ of its waits. A poisoned line behaves as follows.
 
 If no way can take the failed line, the line is dropped and its record has
 severity uncontained. Each failure writes a record. Bit 8 of the
-syndrome marks a reissued write, and bit 9 a reissue that failed.
+syndrome marks a reissued write, and bit 9 a reissue that failed. The record of
+a failed reissue is written when the put-back pass has placed or dropped the
+line, because only then is its severity known, so the 16-cycle bound of Recovery
+bound counts from that pass.
 
 Watchdog
 --------
