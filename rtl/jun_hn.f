@@ -36,8 +36,10 @@ rtl/units/jun_wflow_down.sv
 rtl/units/jun_wflow_snoop_req.sv
 rtl/units/jun_wflow.sv
 rtl/units/jun_slc_scrub.sv
+rtl/units/jun_slc_data_fetch.sv
 rtl/units/jun_slc_data.sv
 rtl/units/jun_dbuf_bank.sv
+rtl/units/jun_dbuf_errors.sv
 rtl/units/jun_dbuf.sv
 rtl/units/jun_snp_collect.sv
 rtl/units/jun_snp.sv
@@ -45,6 +47,8 @@ rtl/units/jun_sn_issue.sv
 rtl/units/jun_sn_txdat.sv
 rtl/units/jun_sn_report.sv
 rtl/units/jun_sn_errors.sv
+rtl/units/jun_sn_slot.sv
+rtl/units/jun_sn_rx.sv
 rtl/units/jun_sn.sv
 rtl/units/jun_tx_arb.sv
 rtl/units/jun_tx.sv

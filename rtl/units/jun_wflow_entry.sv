@@ -77,6 +77,7 @@ module jun_wflow_entry
     input  logic         sn_abort,
     input  logic         sn_abort_dbid_notice,
     input  logic         sn_abort_data_notice,
+    input  logic         sn_persist_notice,  // with an abort or a retry, the SN sent Persist
     input  logic         sn_retry,  // first failure of a write of Home's data
     input  resp_err_e    sn_retry_resp_err,
     input  logic         sn_retry_aborted,
@@ -528,6 +529,7 @@ module jun_wflow_entry
       .sn_abort            (sn_abort),
       .sn_abort_dbid_notice(sn_abort_dbid_notice),
       .sn_abort_data_notice(sn_abort_data_notice),
+      .sn_persist_notice   (sn_persist_notice),
       .sn_retry            (sn_retry),
       .sn_retry_resp_err   (sn_retry_resp_err),
       .sn_retry_aborted    (sn_retry_aborted)

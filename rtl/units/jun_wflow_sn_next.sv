@@ -31,6 +31,7 @@ module jun_wflow_sn_next
     input logic      sn_abort,
     input logic      sn_abort_dbid_notice,
     input logic      sn_abort_data_notice,
+    input logic      sn_persist_notice,  // with an abort or a retry, the SN sent Persist
     input logic      sn_retry,
     input resp_err_e sn_retry_resp_err,
     input logic      sn_retry_aborted
@@ -135,6 +136,14 @@ module jun_wflow_sn_next
       end
     end
     if (state.sn_failed && state.sn_dwt && data_in) state_out.comp_after_sn = 1'b0;
+
+    // Persist that the SN was to send the requester for a persist CMO comes from Home when the
+    // CMO or the write before it failed without a Persist notice.
+    if (((sn_abort && !state.wait_reissue) || sn_retry) && !sn_persist_notice
+        && state.cmo_opcode == CLEAN_SHARED_PERSIST_SEP
+        && (state.cmo_write_wait || state.cmo_alone_wait)) begin
+      state_out.owe_persist = 1'b1;
+    end
 
     // First failure of a write of Home's data
     // What the requester is still owed goes now with the error, and the entry keeps the line
