@@ -2560,6 +2560,10 @@ class jun_ref_model;
         txn.events[EV_WRITE_DOWN_DONE] = 1;
         txn.events[EV_CMO_DOWN_DONE] = 1;
         txn.events[EV_PERSIST_DONE] = 1;
+        // The CMO that was to follow the write may or may not go down after the abort
+        foreach (txn.expected[index])
+        if (!txn.expected[index].done && txn.expected[index].channel == CH_SN_TXREQ)
+          txn.expected[index].optional = 1;
         begin
           tb_line_state state;
           state = line_state(down.line);

@@ -688,6 +688,7 @@ class jun_rn_model;
     end else return;
     for (int beat = 0; beat < 2; beat++) begin
       logic [BE_W-1:0] flip;
+      logic [WORDS_PER_BEAT-1:0] enabled_words;
       flip = fault.parity_flip[beat] & beats[beat].byte_enable;
       beats[beat].parity ^= flip;
       beats[beat].poison |= fault.poison[beat*WORDS_PER_BEAT+:WORDS_PER_BEAT];
@@ -695,8 +696,11 @@ class jun_rn_model;
       if (fault.err_beat[beat] && request != null && request.data_target == cfg.sn_node_id)
         beats[beat].poison = '1;
       else if (fault.err_beat[beat]) beats[beat].resp_err = RESP_ERR_DERR;
-      if (flip != '0 || fault.err_beat[beat] ||
-          (fault.poison[beat*WORDS_PER_BEAT+:WORDS_PER_BEAT] != '0)) begin
+      // Poison and RespErr count only where the beat has an enabled byte
+      for (int word = 0; word < WORDS_PER_BEAT; word++)
+        enabled_words[word] = beats[beat].byte_enable[8*word+:8] != '0;
+      if (flip != '0 || (fault.err_beat[beat] && enabled_words != '0) ||
+          (fault.poison[beat*WORDS_PER_BEAT+:WORDS_PER_BEAT] & enabled_words) != '0) begin
         record = new();
         record.err_type = flip != '0 ? ERR_PARITY : ERR_POISON;
         if (request != null && request.data_target == cfg.sn_node_id)

@@ -484,6 +484,7 @@ class jun_tests;
       "resperr_map": resperr_map();
       "poison_policy": poison_policy();
       "own_write_fail": own_write_fail();
+      "poison_write_data": poison_write_data();
       "ram_flip_sweep": ram_flip_sweep();
       "random": random_traffic(2000, 64);
       "random_small": random_traffic(2000, 16);

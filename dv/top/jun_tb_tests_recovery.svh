@@ -664,3 +664,95 @@
     repeat (200) @(env.vif.cb);
     check_fault_log("ram_flip_sweep");
   endtask
+
+  // POISON ON RN WRITE DATA
+
+  // One POISON record on the line, from the RN that sent the data, naming the beat
+  // and its poisoned words
+  task automatic expect_poison_record(line_addr_t line, int source, bit beat,
+                                      logic [WORDS_PER_BEAT-1:0] words, string what,
+                                      input bit whole_beat_too = 0);
+    int found;
+    env.sweep_records();
+    found = 0;
+    foreach (env.records[index])
+    if (env.records[index].err_type == ERR_POISON && env.records[index].addr == {line, 6'b0}) begin
+      found++;
+      if (env.records[index].source != 7'(source) ||
+          !(env.records[index].syndrome[3:0] == words ||
+            (whole_beat_too && env.records[index].syndrome[3:0] == '1)) ||
+          env.records[index].syndrome[4] != beat || env.records[index].syndrome[5] ||
+          env.records[index].severity != SEV_DEFERRED)
+        env.error($sformatf(
+                  "%s: POISON record source %0d syndrome %h severity %0d, expected source %0d, beat %0d, words %b, RXDAT, deferred",
+                  what, env.records[index].source, env.records[index].syndrome,
+                  env.records[index].severity, source, beat, words));
+    end
+    if (found != 1) env.error($sformatf("%s: %0d POISON records on line %h, expected 1", what, found, line));
+    else env.scoreboard.checks++;
+  endtask
+
+  // Poison bits and RespErr DERR on the data of writes and CopyBacks to Home. Each is
+  // logged once when the data arrives, and a RespErr on a beat with no enabled byte is not.
+  task automatic poison_write_data();
+    tb_data_fault_t fault;
+    tb_line_t data;
+    line_addr_t line;
+    set_mode(MODE_RESET);
+    set_alloc_write_no_snp(0);
+
+    // WriteUniqueFull, word 3 poisoned
+    line = line_of(line_address(1200));
+    fault = no_fault();
+    fault.poison[3] = 1'b1;
+    env.rns[0].write_fault[line] = fault;
+    write_line(0, WRITE_UNIQUE_FULL, line_address(1200));
+    env.drain();
+    expect_poison_record(line, 0, 0, 4'b1000, "WriteUniqueFull poison");
+
+    // WriteUniquePtl, RespErr DERR on beat 1, which has enabled bytes in words 4 and 6.
+    // The poison rule reads either as those two words or as the whole beat.
+    line = line_of(line_address(1201));
+    data = tb_random::line();
+    data.valid = '0;
+    data.valid[39:32] = '1;
+    data.valid[55:48] = 8'h0f;
+    data.valid[3:0] = '1;
+    fault = no_fault();
+    fault.err_beat[1] = 1;
+    env.rns[1].write_fault[line] = fault;
+    request(1, WRITE_UNIQUE_PTL, line_address(1201), data);
+    env.drain();
+    expect_poison_record(line, 1, 1, 4'b0101, "WriteUniquePtl DERR", 1);
+
+    // WriteNoSnpFull that Home writes down, word 6 poisoned
+    line = line_of(line_address(1202));
+    fault = no_fault();
+    fault.poison[6] = 1'b1;
+    env.rns[2].write_fault[line] = fault;
+    write_line(2, WRITE_NO_SNP_FULL, line_address(1202));
+    env.drain();
+    expect_poison_record(line, 2, 1, 4'b0100, "WriteNoSnpFull poison");
+
+    // WriteBackFull of a dirty line, RespErr DERR on beat 0
+    line = line_of(line_address(1203));
+    make_dirty(3, line_address(1203));
+    fault = no_fault();
+    fault.err_beat[0] = 1;
+    env.rns[3].write_fault[line] = fault;
+    request(3, WRITE_BACK_FULL, line_address(1203));
+    env.drain();
+    expect_poison_record(line, 3, 0, 4'b1111, "WriteBackFull DERR");
+
+    // DERR on a beat with no enabled byte is ignored and not logged
+    line = line_of(line_address(1204));
+    data = tb_random::line();
+    data.valid[31:0] = '0;
+    fault = no_fault();
+    fault.err_beat[0] = 1;
+    env.rns[4].write_fault[line] = fault;
+    request(4, WRITE_UNIQUE_PTL, line_address(1204), data);
+    request(5, READ_ONCE, line_address(1204));
+    env.drain();
+    expect_records(ERR_POISON, line, 0);
+  endtask
