@@ -841,6 +841,14 @@ class tb_sn_write;
   bit              silent;  // direct DBIDResp sent, nothing more
 endclass
 
+// A downstream write that the SN failed, as Home receives the answer
+class tb_sn_failure;
+  int         cycle;
+  int         txn_id;
+  line_addr_t line;
+  bit         reissue;  // the second failure of the line
+endclass
+
 // A fault a test asks the SN for on the next request to one line
 typedef enum int {
   SN_FAULT_SILENT,
