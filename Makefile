@@ -63,8 +63,9 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
   copy_back_cmo_race persist_copy_back_lost_line observed_cmo_cancel sf_victim_slc_meet \
   flow_write_zero late_dbid_dead_slot ram_flip_sweep reset_mid_traffic own_write_fail \
   lost_write_after_comp event_counter_hold error_record_fill random \
-  back_invalidation_evict_queue
-TOP_KNOWN_FAIL ?= victim_write_fail random_small recovery poison_write_data
+  back_invalidation_evict_queue late_dbid_newer_write sf_lost_owner_copy_back dirty_victim_parked \
+  silent_sn_after_dbid_messages
+TOP_KNOWN_FAIL ?= victim_write_fail random_small recovery poison_write_data direct_data_faults
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(firstword $(SEEDS)))

@@ -884,6 +884,9 @@ class jun_sn_model;
   tb_sn_fault_e line_fault[line_addr_t];
   int late_cycles = 1200;
   int hold_cycles = 300;
+  int line_write_failures;  // NDERR for this many writes, all to the first line written
+  bit failing_line_known;
+  line_addr_t failing_line;
 
   function new(virtual jun_hn_if vif, jun_cfg_t cfg, tb_settings settings, jun_mesh_model mesh);
     this.vif = vif;
@@ -1067,6 +1070,15 @@ class jun_sn_model;
         default:
         parity_fault = request.opcode == READ_NO_SNP && request.return_nid == cfg.hn_node_id;
       endcase
+    end
+    if (line_write_failures > 0 && op_info(request.opcode).flow != FLOW_READ &&
+        !(request.opcode inside {CLEAN_SHARED, CLEAN_INVALID, CLEAN_INVALID_POPA,
+                                 CLEAN_SHARED_PERSIST, CLEAN_SHARED_PERSIST_SEP}) &&
+        (!failing_line_known || failing_line == line)) begin
+      failing_line_known = 1;
+      failing_line = line;
+      line_write_failures--;
+      resp_err = RESP_ERR_NDERR;
     end
     late = 0;
     hold = 0;

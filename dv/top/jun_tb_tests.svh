@@ -327,7 +327,7 @@ class jun_env;
     foreach (records[index]) begin
       if (used.exists(index) || records[index].err_type != fault.err_type) continue;
       if (records[index].addr != {fault.line, 6'b0}) continue;
-      if (fault.err_type != ERR_DIRECT_DATA && records[index].source != fault.source) continue;
+      if (records[index].source != fault.source) continue;
       if (fault.sn_txn_id >= 0 && fault.err_type inside {ERR_SN_NDERR, ERR_SN_DERR,
                                                           ERR_SN_TIMEOUT, ERR_DIRECT_DATA} &&
           records[index].syndrome[7:0] != fault.sn_txn_id[7:0])
@@ -485,6 +485,11 @@ class jun_tests;
       "poison_policy": poison_policy();
       "own_write_fail": own_write_fail();
       "poison_write_data": poison_write_data();
+      "direct_data_faults": direct_data_faults();
+      "late_dbid_newer_write": late_dbid_newer_write();
+      "sf_lost_owner_copy_back": sf_lost_owner_copy_back();
+      "dirty_victim_parked": dirty_victim_parked();
+      "silent_sn_after_dbid_messages": silent_sn_after_dbid_messages();
       "ram_flip_sweep": ram_flip_sweep();
       "random": random_traffic(2000, 64);
       "random_small": random_traffic(2000, 16);

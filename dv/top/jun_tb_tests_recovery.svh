@@ -756,3 +756,265 @@
     env.drain();
     expect_records(ERR_POISON, line, 0);
   endtask
+
+  // REVIEW CASES
+
+  // SN TxnID of the next request to the SN for a line, and whether it asked for DWT
+  task automatic watch_sn_request(line_addr_t line, ref int txn_id, ref bit dwt);
+    txn_id = -1;
+    while (txn_id < 0) begin
+      @(env.vif.mon);
+      if (env.vif.mon.sn_txreq_flit_valid && line_of(env.vif.mon.sn_txreq_flit.addr) == line) begin
+        txn_id = env.vif.mon.sn_txreq_flit.txn_id;
+        dwt = env.vif.mon.sn_txreq_flit.do_dwt;
+      end
+    end
+  endtask
+
+  // Bad parity and a poisoned word on data the requester sends straight to the SN.
+  // Each write keeps RespErr OK and leaves one DIRECT_DATA record naming the requester
+  // and the SN TxnID.
+  task automatic direct_data_faults();
+    mode_t mode;
+    mode = MODE_RESET;
+    mode.dwt = 1;
+    set_mode(mode);
+    set_alloc_write_no_snp(0);
+    env.drain();
+    for (int variant = 0; variant < 2; variant++) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      tb_data_fault_t fault;
+      tb_rn_request handle;
+      int txn_id;
+      bit dwt;
+      int found;
+      addr = line_address(1220 + variant);
+      line = line_of(addr);
+      fault = no_fault();
+      if (variant == 0) fault.parity_flip[1][13] = 1'b1;
+      else fault.poison[2] = 1'b1;
+      env.rns[variant].write_fault[line] = fault;
+      fork
+        watch_sn_request(line, txn_id, dwt);
+      join_none
+      issue(variant, variant == 0 ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL, addr,
+            tb_random::line(variant == 0), handle);
+      wait (handle.done);
+      env.drain();
+      request(2, READ_NO_SNP, addr);
+      env.sweep_records();
+      if (!dwt || handle.data_target != cfg.sn_node_id) begin
+        env.error($sformatf("write to line %h did not take DWT", line));
+        continue;
+      end
+      if (handle.resp_err != RESP_ERR_OK)
+        env.error($sformatf("direct write with a data fault completed with RespErr %0d", handle.resp_err));
+      found = 0;
+      foreach (env.records[index])
+      if (env.records[index].err_type == ERR_DIRECT_DATA && env.records[index].addr == {line, 6'b0}) begin
+        found++;
+        if (env.records[index].source != 7'(variant) || env.records[index].syndrome[7:0] != 8'(txn_id))
+          env.error($sformatf("DIRECT_DATA record source %0d syndrome %h, expected %0d and TxnID %0d",
+                              env.records[index].source, env.records[index].syndrome, variant, txn_id));
+      end
+      if (found != 1) env.error($sformatf("%0d DIRECT_DATA records on line %h, expected 1", found, line));
+      else env.scoreboard.checks++;
+    end
+  endtask
+
+  // The SN answers a write after the watchdog gave up on it. A newer write of the line
+  // completes first, and the late DBIDResp, answered with WriteDataCancel, must not
+  // bring the older data back.
+  task automatic late_dbid_newer_write();
+    line_addr_t line;
+    tb_line_t newer;
+    tb_rn_request handle;
+    int cancels;
+    line = line_of(line_address(1230));
+    set_mode(MODE_RESET);
+    set_alloc_write_no_snp(0);
+    short_watchdog();
+    env.drain();
+    cancels = 0;
+    fork
+      forever begin
+        @(env.vif.mon);
+        if (env.vif.mon.sn_txdat_flit_valid && env.vif.mon.sn_txdat_flit.opcode == WRITE_DATA_CANCEL)
+          cancels++;
+      end
+    join_none
+    env.sn.line_fault[line] = SN_FAULT_LATE;
+    write_line(0, WRITE_NO_SNP_FULL, line_address(1230));
+    env.drain();
+    expect_records(ERR_SN_TIMEOUT, line, 1);
+    if (cancels != 0) env.error("the late DBIDResp came before the newer write");
+    newer = tb_random::line();
+    request(1, WRITE_NO_SNP_FULL, line_address(1230), newer);
+    env.drain();
+    for (int waited = 0; waited < env.sn.late_cycles + 2000 && cancels < 2; waited++)
+      @(env.vif.cb);
+    repeat (200) @(env.vif.cb);
+    if (cancels != 2)
+      env.error($sformatf("%0d WriteDataCancel beats for the late DBIDResp, expected 2", cancels));
+    env.rns[2].transact_request(env.rns[2].make_request(READ_NO_SNP, line_address(1230)), '0, 0,
+                                handle);
+    if (handle.comp_data.data != newer.data || handle.comp_data.poison != '0 ||
+        handle.resp_err != RESP_ERR_OK)
+      env.error($sformatf("line %h after the late DBIDResp does not read as the newer write", line));
+    else env.scoreboard.checks++;
+  endtask
+
+  // After an SF double-bit error loses the owner's way, the owner writes its dirty line
+  // back. With the SLC holding an older copy the data must replace it, and without one it
+  // goes to memory. A later read gets the written-back data with no error.
+  task automatic sf_lost_owner_copy_back();
+    for (int variant = 0; variant < 2; variant++) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      tb_line_t fresh;
+      tb_rn_request handle;
+      alloc_policy_t alloc;
+      bit flipped;
+      addr = line_address(1240 + variant);
+      line = line_of(addr);
+      alloc = ALLOC_RESET;
+      alloc.read_fill = variant == 0;
+      env.apb_write(REG_ALLOC, 32'(alloc));
+      request(0, READ_UNIQUE, addr);
+      env.drain();
+      if (variant == 0 && !(env.model.lines.exists(line) && env.model.lines[line].slc != SLC_ST_INVALID))
+        env.error($sformatf("ReadUnique left no SLC copy of line %h", line));
+      env.rns[0].state[line] = RN_UD;
+      env.rns[0].cache[line] = tb_random::line();
+      fresh = env.rns[0].cache[line];
+      flipped = 0;
+      for (int wait_cycles = 0; wait_cycles < 100 && !flipped; wait_cycles++) begin
+        flipped = ram().flip_sf_way(line, 2);
+        if (!flipped) @(env.vif.cb);
+      end
+      if (!flipped) begin
+        env.error($sformatf("SF backdoor found no way for line %h", line));
+        continue;
+      end
+      $display("sf_lost_owner_copy_back: %s", ram().last.describe());
+      env.model.mark_imprecise(env.model.sf_set_of(line));
+      begin
+        tb_line_state state;
+        state = env.model.line_state(line);
+        state.presence = '0;
+        state.owner_valid = 0;
+      end
+      request(0, WRITE_BACK_FULL, addr);
+      env.drain();
+      env.rns[2].transact_request(env.rns[2].make_request(READ_ONCE, addr), '0, 0, handle);
+      if (handle.comp_data.data != fresh.data || handle.comp_data.poison != '0 ||
+          handle.resp_err != RESP_ERR_OK)
+        env.error($sformatf("line %h reads stale or poisoned data after the lost owner's WriteBackFull", line));
+      else env.scoreboard.checks++;
+      env.drain();
+      expect_records(ERR_SF_UE, line, 1);
+    end
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+  endtask
+
+  // One dirty victim fails downstream twice, so it is parked poisoned in another way,
+  // whose own dirty line is written back. Reads get the data poisoned with the POISON
+  // RespErr until a full write replaces the line, also after a partial write.
+  function logic [ADDR_W-1:0] victim_set_line(int index);
+    return same_slc_set(index) + 64 * 40;
+  endfunction
+
+  task automatic read_outcome(int rn, logic [ADDR_W-1:0] addr, bit poisoned, string what);
+    tb_rn_request handle;
+    env.rns[rn].transact_request(env.rns[rn].make_request(READ_ONCE, addr), '0, 0, handle);
+    if (poisoned && (handle.comp_data.poison != '1 || handle.resp_err != RESP_ERR_DERR))
+      env.error($sformatf("%s: poison %h RespErr %0d, expected every word poisoned and DERR", what,
+                          handle.comp_data.poison, handle.resp_err));
+    else if (!poisoned && (handle.comp_data.poison != '0 || handle.resp_err != RESP_ERR_OK))
+      env.error($sformatf("%s: poison %h RespErr %0d, expected clean data and OK", what,
+                          handle.comp_data.poison, handle.resp_err));
+    else env.scoreboard.checks++;
+  endtask
+
+  task automatic dirty_victim_parked();
+    line_addr_t line;
+    int reissued;
+    int reissue_failed;
+    for (int way = 0; way < 16; way++) write_line(0, WRITE_UNIQUE_FULL, victim_set_line(way));
+    env.drain();
+    env.sn.line_write_failures = 2;
+    env.sn.failing_line_known = 0;
+    write_line(0, WRITE_UNIQUE_FULL, victim_set_line(16));
+    env.drain();
+
+    // drain does not wait for the reissue of a victim's write
+    for (int waited = 0; waited < 5000 && env.sn.line_write_failures != 0; waited++) @(env.vif.cb);
+    repeat (300) @(env.vif.cb);
+    if (!env.sn.failing_line_known || env.sn.line_write_failures != 0) begin
+      env.error("no victim write failed twice");
+      env.sn.line_write_failures = 0;
+      return;
+    end
+    line = env.sn.failing_line;
+    env.sweep_records();
+    reissued = 0;
+    reissue_failed = 0;
+    foreach (env.records[index])
+    if (env.records[index].err_type == ERR_SN_NDERR) begin
+      if (env.records[index].addr != {line, 6'b0} || env.records[index].severity != SEV_DEFERRED)
+        env.error($sformatf("SN_NDERR record on %h severity %0d, expected line %h and deferred",
+                            env.records[index].addr, env.records[index].severity, line));
+      if (env.records[index].syndrome[9:8] == 2'b01) reissued++;
+      if (env.records[index].syndrome[9:8] == 2'b10) reissue_failed++;
+    end
+    if (reissued != 1 || reissue_failed != 1)
+      env.error($sformatf("SN_NDERR records: %0d marked reissue, %0d marked reissue failed, expected 1 and 1",
+                          reissued, reissue_failed));
+    else env.scoreboard.checks++;
+    read_outcome(1, {line, 6'b0}, 1, "parked victim");
+    write_line(2, WRITE_UNIQUE_PTL, {line, 6'b0}, 0);
+    read_outcome(3, {line, 6'b0}, 1, "parked victim after a partial write");
+    write_line(4, WRITE_UNIQUE_FULL, {line, 6'b0});
+    read_outcome(5, {line, 6'b0}, 0, "parked victim after a full write");
+    for (int way = 0; way <= 16; way++) request(6, READ_ONCE, victim_set_line(way));
+  endtask
+
+  // A DWT write whose SN sends the direct DBIDResp and its notice, then nothing: Home
+  // sends Comp with the SN_TIMEOUT RespErr and no DBIDResp of its own
+  task automatic silent_sn_after_dbid_messages();
+    mode_t mode;
+    mode = MODE_RESET;
+    mode.dwt = 1;
+    set_mode(mode);
+    set_alloc_write_no_snp(0);
+    short_watchdog();
+    env.drain();
+    for (int index = 0; index < 2; index++) begin
+      logic [ADDR_W-1:0] addr;
+      tb_rn_request handle;
+      int home_dbids;
+      addr = line_address(1250 + index);
+      home_dbids = 0;
+      env.sn.line_fault[line_of(addr)] = SN_FAULT_SILENT_AFTER_DBID;
+      issue(index, index == 0 ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL, addr,
+            tb_random::line(index == 0), handle);
+      fork
+        forever begin
+          @(env.vif.mon);
+          if (env.vif.mon.txrsp_flit_valid && env.vif.mon.txrsp_flit.tgt_id == NODE_ID_W'(index) &&
+              env.vif.mon.txrsp_flit.txn_id == handle.flit.txn_id &&
+              env.vif.mon.txrsp_flit.opcode inside {DBID_RESP, DBID_RESP_ORD, COMP_DBID_RESP})
+            home_dbids++;
+        end
+      join_none
+      wait (handle.done);
+      env.drain();
+      if (handle.data_target != cfg.sn_node_id) env.error("write data did not go to the SN");
+      if (home_dbids != 0) env.error($sformatf("Home sent %0d DBID responses of its own", home_dbids));
+      if (handle.resp_err != RESP_ERR_DERR)
+        env.error($sformatf("Comp RespErr %0d, expected the SN_TIMEOUT map (DERR)", handle.resp_err));
+      else env.scoreboard.checks++;
+      expect_records(ERR_SN_TIMEOUT, line_of(addr), 1);
+    end
+  endtask
