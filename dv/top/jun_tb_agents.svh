@@ -64,6 +64,7 @@ class tb_fault;
   int cycle;
   tb_rn_request request;  // affected request, when the injector knows it
   bit matched;
+  string kind;  // class of the injection, for the mix of the recovery run
 endclass
 
 class tb_fault_log;
@@ -124,6 +125,8 @@ class jun_mesh_model;
   int epoch;  // moves on at each reset, which drops older messages
   int cycle;
   tb_fault_log fault_log = new();
+  int rn_fault_turn;  // recovery run: kind of the next random fault
+  int sn_fault_turn;
 
   function new(virtual jun_hn_if vif, tb_settings settings, jun_cfg_t cfg);
     this.vif = vif;
@@ -680,7 +683,9 @@ class jun_rn_model;
       // One enabled byte picks the beat and word that the fault hits
       do byte_index = $urandom % LINE_BYTES; while (!data.valid[byte_index]);
       fault = '{parity_flip: '{default: '0}, err_beat: '{default: 0}, poison: '0};
-      case ($urandom % 3)
+      // The kinds take turns, so each is in the mix of a short run
+      mesh.rn_fault_turn++;
+      case (mesh.rn_fault_turn % 3)
         0: fault.poison[byte_index/8] = 1'b1;
         1: fault.parity_flip[byte_index/32][byte_index%32] = 1'b1;
         default: fault.err_beat[byte_index/32] = 1;
@@ -703,6 +708,7 @@ class jun_rn_model;
           (fault.poison[beat*WORDS_PER_BEAT+:WORDS_PER_BEAT] & enabled_words) != '0) begin
         record = new();
         record.err_type = flip != '0 ? ERR_PARITY : ERR_POISON;
+        record.kind = flip != '0 ? "parity" : fault.err_beat[beat] ? "rn_derr" : "poison";
         if (request != null && request.data_target == cfg.sn_node_id)
           record.err_type = ERR_DIRECT_DATA;
         record.line = line;
@@ -1028,6 +1034,12 @@ class jun_sn_model;
     fault.sn_txn_id = request.txn_id;
     fault.on_sn_rxdat = on_sn_rxdat;
     fault.cycle = mesh.cycle;
+    case (err_type)
+      ERR_SN_NDERR: fault.kind = "sn_nderr";
+      ERR_SN_DERR: fault.kind = "sn_derr";
+      ERR_SN_TIMEOUT: fault.kind = "silent_sn";
+      default: fault.kind = "parity";
+    endcase
     if (scoreboard != null && scoreboard.model.by_sn_txn.exists(request.txn_id)) begin
       tb_txn owner;
       owner = scoreboard.model.by_sn_txn[request.txn_id].owner;
@@ -1063,7 +1075,8 @@ class jun_sn_model;
     resp_err = pick_error();
     parity_fault = 0;
     if (settings.fault_permille > 0 && ($urandom % 1000) < settings.fault_permille) begin
-      case ($urandom % 4)
+      mesh.sn_fault_turn++;
+      case (mesh.sn_fault_turn % 4)
         0: silent = 1;
         1: resp_err = RESP_ERR_NDERR;
         2: resp_err = RESP_ERR_DERR;

@@ -473,7 +473,7 @@ class jun_tests;
       "copy_back_resp_i_miss": copy_back_resp_i_miss();
       "parity_rxdat": parity_rxdat();
       "poison_snoop_data": poison_snoop_data();
-      "recovery": recovery(2000, 64);
+      "recovery": recovery(4000, 64);
       "slc_bit_flip": slc_bit_flip();
       "scrub_single_bit": scrub_single_bit();
       "scrub_double_bit": scrub_double_bit();
@@ -1467,18 +1467,19 @@ class jun_tests;
 
   // RECOVERY
 
-  // Random traffic with faults on about 1% of data messages and SN requests, and SRAM
-  // flips in every array. Every fault must leave its record, and every request it hits
-  // must end within 4,096 cycles of the later of its issue and the fault.
+  // Random traffic with faults on 0.5% of data messages and SN requests, and SRAM
+  // flips in every array on 0.5% of the transactions, about 1% of transactions in all.
+  // Every fault must leave its record, and every request it hits must end within
+  // 4,096 cycles of the later of its issue and the fault.
   task automatic recovery(int count, int pool);
     if (ram() == null) env.error("SRAM flips need the RAM backdoor");
-    env.settings.fault_permille = 10;
+    env.settings.fault_permille = 5;
     fork
       env.poll_records();
     join_none
     fork
       random_traffic(count, pool);
-      if (ram() != null) ram_fault_thread(count / 100 > 10 ? count / 100 : 10, 0, 1);
+      if (ram() != null) ram_fault_thread(count / 200 > 10 ? count / 200 : 10, 0, 1);
     join
     env.settings.fault_permille = 0;
     env.drain();

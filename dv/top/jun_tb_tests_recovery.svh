@@ -474,6 +474,7 @@
     fault = new();
     fault.line = line;
     fault.source = cfg.hn_node_id;
+    fault.kind = bit_count == 1 ? "sram_single" : "sram_double";
     flipped = 0;
     handle = null;
     case (target)
@@ -641,6 +642,7 @@
         end else env.scoreboard.checks++;
       end
     end
+    check_fault_mix(label);
     foreach (env.records[index])
       if (env.records[index].err_type inside {ERR_PROTOCOL, ERR_RN_TIMEOUT})
         env.error($sformatf(
@@ -651,6 +653,33 @@
     $display("%s: worst fault to completion %0d cycles%s, %0d faults, %0d records, %0d over the bound",
              label, worst, worst_fault == null ? "" : $sformatf(" (%s on line %h)", worst_fault.err_type.name(),
              worst_fault.line), env.mesh.fault_log.faults.size(), env.records.size(), bound_misses);
+  endtask
+
+  // The recovery run injects every class, at about 1% of the accepted transactions
+  // taken together
+  task automatic check_fault_mix(string label);
+    string kinds[$] = '{"sram_single", "sram_double", "poison", "parity", "rn_derr", "sn_nderr",
+                        "sn_derr", "silent_sn"};
+    int count[string];
+    string text;
+    int permille;
+    if (label != "recovery") return;
+    foreach (env.mesh.fault_log.faults[index]) count[env.mesh.fault_log.faults[index].kind]++;
+    text = "";
+    foreach (kinds[index]) begin
+      if (!count.exists(kinds[index])) begin
+        env.error($sformatf("no %s fault injected", kinds[index]));
+        count[kinds[index]] = 0;
+      end
+      text = {text, $sformatf(" %s %0d", kinds[index], count[kinds[index]])};
+    end
+    permille = env.model.accepted_count == 0 ? 0 :
+        1000 * env.mesh.fault_log.faults.size() / env.model.accepted_count;
+    $display("%s mix:%s, %0d faults in %0d transactions (%0d per mille)", label, text,
+             env.mesh.fault_log.faults.size(), env.model.accepted_count, permille);
+    if (permille < 5 || permille > 20)
+      env.error($sformatf("faults on %0d per mille of the transactions, target about 10", permille));
+    else env.scoreboard.checks++;
   endtask
 
   // SRAM flips in every array at random times, on an otherwise quiet slice
