@@ -579,12 +579,12 @@
     write_line(0, WRITE_NO_SNP_FULL, addr);
     env.drain();
     env.settings.sn_nderr_percent = 0;
-    request(1, READ_ONCE, addr);
+    read_outcome(1, addr, 1, "parked line");
     request(2, READ_NO_SNP, addr);
     write_line(3, WRITE_UNIQUE_PTL, addr, 0);
-    request(4, READ_ONCE, addr);
+    read_outcome(4, addr, 1, "parked line after a partial write");
     write_line(5, WRITE_UNIQUE_FULL, addr);
-    request(6, READ_ONCE, addr);
+    read_outcome(6, addr, 0, "parked line after a full write");
     env.drain();
     env.sweep_records();
     reissued = 0;
