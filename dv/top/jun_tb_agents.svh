@@ -855,6 +855,43 @@ class tb_sn_failure;
   bit         reissue;  // the second failure of the line
 endclass
 
+// Failed downstream writes in the order Home receives the answers. The first and the
+// second failure of a line are the write and its reissue.
+class tb_sn_failure_log;
+  tb_sn_failure failures[$];
+  int fail_count[line_addr_t];
+  line_addr_t txn_line[int];
+
+  function void observe(int cycle, bit req_valid, req_flit_t req, bit rsp_valid, rsp_flit_t rsp);
+    tb_sn_failure failure;
+    if (req_valid) txn_line[req.txn_id] = line_of(req.addr);
+    if (!rsp_valid || rsp.resp_err != RESP_ERR_NDERR || !(rsp.opcode inside {COMP, COMP_DBID_RESP}))
+      return;
+    failure = new();
+    failure.cycle = cycle;
+    failure.txn_id = rsp.txn_id;
+    failure.line = txn_line[failure.txn_id];
+    fail_count[failure.line]++;
+    failure.reissue = fail_count[failure.line] % 2 == 0;
+    failures.push_back(failure);
+  endfunction
+endclass
+
+// Records read and freed by a test's own poller, with the cycle each overflow bit was
+// read and the cycle each record was freed
+class tb_record_sweep;
+  tb_err_record_t seen[$];
+  int sampled_at[$];
+  int freed_at[$];
+  bit polling;
+endclass
+
+// The next request to the SN for one line
+class tb_sn_request_watch;
+  int txn_id = -1;
+  bit dwt;
+endclass
+
 // A fault a test asks the SN for on the next request to one line
 typedef enum int {
   SN_FAULT_SILENT,

@@ -796,43 +796,29 @@ class jun_tests;
   // parked line, the lines that still fail are dropped. The record file overflows
   // during the cascade, so records are matched to the failures seen on SN RXRSP.
   task automatic victim_write_fail();
-    tb_sn_failure failures[$];
-    tb_err_record_t seen[$];
-    int sampled_at[$];
-    int freed_at[$];
-    int fail_count[line_addr_t];
+    tb_sn_failure_log log;
+    tb_record_sweep sweep;
     bit dropped[line_addr_t];
-    line_addr_t txn_line[int];
     logic [31:0] status;
     bit slverr;
-    bit polling;
     for (int way = 0; way < 16; way++) write_line(0, WRITE_UNIQUE_FULL, same_slc_set(way));
     env.drain();
     env.apb_write(REG_IRQ_STATUS, '1);
 
     // Failures as Home sees them, in arrival order
+    log = new();
     fork
       forever begin
         @(env.vif.mon);
-        if (env.vif.mon.sn_txreq_flit_valid)
-          txn_line[env.vif.mon.sn_txreq_flit.txn_id] = line_of(env.vif.mon.sn_txreq_flit.addr);
-        if (env.vif.mon.sn_rxrsp_flit_valid && env.vif.mon.sn_rxrsp_flit.resp_err == RESP_ERR_NDERR &&
-            env.vif.mon.sn_rxrsp_flit.opcode inside {COMP, COMP_DBID_RESP}) begin
-          tb_sn_failure failure;
-          failure = new();
-          failure.cycle = env.cycle;
-          failure.txn_id = env.vif.mon.sn_rxrsp_flit.txn_id;
-          failure.line = txn_line[failure.txn_id];
-          fail_count[failure.line]++;
-          failure.reissue = fail_count[failure.line] % 2 == 0;
-          failures.push_back(failure);
-        end
+        log.observe(env.cycle, env.vif.mon.sn_txreq_flit_valid, env.vif.mon.sn_txreq_flit,
+                    env.vif.mon.sn_rxrsp_flit_valid, env.vif.mon.sn_rxrsp_flit);
       end
     join_none
-    polling = 1;
+    sweep = new();
+    sweep.polling = 1;
     fork
-      while (polling) begin
-        sweep_timed(seen, sampled_at, freed_at);
+      while (sweep.polling) begin
+        sweep_timed(sweep);
         repeat (64) @(env.vif.cb);
       end
     join_none
@@ -840,6 +826,10 @@ class jun_tests;
     env.settings.sn_nderr_percent = 100;
     for (int way = 16; way < 20; way++) write_line(0, WRITE_UNIQUE_FULL, same_slc_set(way));
     env.drain();
+
+    // drain does not wait for reissues and put-backs, so the failing phase ends once no
+    // failure has come for a while
+    while (log.failures.size() == 0 || env.cycle - log.failures[$].cycle < 1000) @(env.vif.cb);
     env.settings.sn_nderr_percent = 0;
 
     // A parked line reads poisoned with the POISON RespErr, a dropped one reads memory
@@ -849,18 +839,18 @@ class jun_tests;
       line = line_of(same_slc_set(way));
       env.rns[1].transact_request(env.rns[1].make_request(READ_ONCE, same_slc_set(way)), '0, 0,
                                   handle);
-      if (!fail_count.exists(line)) continue;
+      if (!log.fail_count.exists(line)) continue;
       if (handle.comp_data.poison == '1 && handle.resp_err == RESP_ERR_DERR) continue;
       if (handle.comp_data.poison != '0 || handle.resp_err != RESP_ERR_OK)
         env.error($sformatf("line %h after two failures: poison %h RespErr %0d, neither parked nor dropped",
                             line, handle.comp_data.poison, handle.resp_err));
       dropped[line] = 1;
     end
-    polling = 0;
+    sweep.polling = 0;
     repeat (100) @(env.vif.cb);
-    sweep_timed(seen, sampled_at, freed_at);
+    sweep_timed(sweep);
     env.apb_read(REG_IRQ_STATUS, status, slverr);
-    check_failure_records(failures, seen, sampled_at, freed_at, fail_count, dropped, status);
+    check_failure_records(log, sweep, dropped, status);
 
     // A full write ends the poisoned state
     for (int way = 0; way < 20; way++) write_line(2, WRITE_UNIQUE_FULL, same_slc_set(way));
@@ -869,8 +859,7 @@ class jun_tests;
 
   // Reads and frees every valid record, noting when its overflow bit was read and when
   // it was freed
-  task automatic sweep_timed(ref tb_err_record_t seen[$], ref int sampled_at[$],
-                             ref int freed_at[$]);
+  task automatic sweep_timed(tb_record_sweep sweep);
     for (int index = 0; index < cfg.error_records; index++) begin
       logic [31:0] word;
       bit slverr;
@@ -878,11 +867,11 @@ class jun_tests;
       tb_err_record_t record;
       env.apb_read(REG_ERR_BASE + 12'(16 * index), word, slverr);
       if (!word[0]) continue;
-      sampled_at.push_back(env.cycle);
+      sweep.sampled_at.push_back(env.cycle);
       env.read_record(index, valid, record);
       env.apb_write(REG_ERR_BASE + 12'(16 * index), 32'h1);
-      seen.push_back(record);
-      freed_at.push_back(env.cycle);
+      sweep.seen.push_back(record);
+      sweep.freed_at.push_back(env.cycle);
     end
   endtask
 
@@ -891,97 +880,95 @@ class jun_tests;
   // lost while a record was certainly valid only outside that slack.
   localparam int RECORD_SLACK = 32;
 
-  task automatic check_failure_records(ref tb_sn_failure failures[$], ref tb_err_record_t seen[$],
-                                       ref int sampled_at[$], ref int freed_at[$],
-                                       ref int fail_count[line_addr_t],
-                                       ref bit dropped[line_addr_t], input logic [31:0] status);
+  task automatic check_failure_records(tb_sn_failure_log log, tb_record_sweep sweep,
+                                       bit dropped[line_addr_t], logic [31:0] status);
     int matched[int];  // record index to failure index
     bit taken[int];
     int lost;
     int expect_severity;
-    if (failures.size() == 0) begin
+    if (log.failures.size() == 0) begin
       env.error("no downstream write failed");
       return;
     end
 
     // Each line fails twice: the write and its one reissue
-    foreach (fail_count[line])
-    if (fail_count[line] != 2)
-      env.error($sformatf("line %h failed downstream %0d times, expected 2", line, fail_count[line]));
+    foreach (log.fail_count[line])
+    if (log.fail_count[line] != 2)
+      env.error($sformatf("line %h failed downstream %0d times, expected 2", line, log.fail_count[line]));
     if (dropped.size() == 0) env.error("no line was dropped, so the uncontained path was not reached");
 
     // Every record names one failure: line, SN TxnID, reissue bits and severity
-    foreach (seen[record]) begin
+    foreach (sweep.seen[record]) begin
       bit found;
-      if (seen[record].err_type != ERR_SN_NDERR) begin
-        env.error($sformatf("unexpected %s record", seen[record].err_type.name()));
+      if (sweep.seen[record].err_type != ERR_SN_NDERR) begin
+        env.error($sformatf("unexpected %s record", sweep.seen[record].err_type.name()));
         continue;
       end
       found = 0;
-      foreach (failures[index])
-      if (!taken.exists(index) && seen[record].addr == {failures[index].line, 6'b0} &&
-          seen[record].syndrome[7:0] == failures[index].txn_id[7:0] &&
-          seen[record].syndrome[9:8] == (failures[index].reissue ? 2'b10 : 2'b01)) begin
+      foreach (log.failures[index])
+      if (!taken.exists(index) && sweep.seen[record].addr == {log.failures[index].line, 6'b0} &&
+          sweep.seen[record].syndrome[7:0] == log.failures[index].txn_id[7:0] &&
+          sweep.seen[record].syndrome[9:8] == (log.failures[index].reissue ? 2'b10 : 2'b01)) begin
         taken[index] = 1;
         matched[record] = index;
         found = 1;
         break;
       end
       if (!found) begin
-        env.error($sformatf("SN_NDERR record on %h, syndrome %h, matches no failure", seen[record].addr,
-                            seen[record].syndrome));
+        env.error($sformatf("SN_NDERR record on %h, syndrome %h, matches no failure", sweep.seen[record].addr,
+                            sweep.seen[record].syndrome));
         continue;
       end
-      expect_severity = failures[matched[record]].reissue &&
-          dropped.exists(failures[matched[record]].line) ? SEV_UNCONTAINED : SEV_DEFERRED;
-      if (seen[record].source != 7'(cfg.sn_node_id) || seen[record].severity != expect_severity)
+      expect_severity = log.failures[matched[record]].reissue &&
+          dropped.exists(log.failures[matched[record]].line) ? SEV_UNCONTAINED : SEV_DEFERRED;
+      if (sweep.seen[record].source != 7'(cfg.sn_node_id) || sweep.seen[record].severity != expect_severity)
         env.error($sformatf("SN_NDERR record on %h, syndrome %h: source %0d severity %0d, expected %0d and %0d",
-                            seen[record].addr, seen[record].syndrome, seen[record].source,
-                            seen[record].severity, cfg.sn_node_id, expect_severity));
+                            sweep.seen[record].addr, sweep.seen[record].syndrome, sweep.seen[record].source,
+                            sweep.seen[record].severity, cfg.sn_node_id, expect_severity));
       else env.scoreboard.checks++;
     end
 
     // A failure without a record found the file full: every record valid then is of
     // the same type and takes the overflow bit
     lost = 0;
-    foreach (failures[index]) begin
+    foreach (log.failures[index]) begin
       int possibly_valid;
       if (taken.exists(index)) continue;
       lost++;
       possibly_valid = 0;
-      foreach (seen[record]) begin
+      foreach (sweep.seen[record]) begin
         int written;
         if (!matched.exists(record)) continue;
-        written = failures[matched[record]].cycle;
-        // A bit set after the record was read is not seen
-        if (written <= failures[index].cycle + RECORD_SLACK &&
-            freed_at[record] >= failures[index].cycle - RECORD_SLACK &&
-            (seen[record].overflow || failures[index].cycle + RECORD_SLACK >= sampled_at[record]))
+        written = log.failures[matched[record]].cycle;
+        // A bit set after the record was read is not sweep.seen
+        if (written <= log.failures[index].cycle + RECORD_SLACK &&
+            sweep.freed_at[record] >= log.failures[index].cycle - RECORD_SLACK &&
+            (sweep.seen[record].overflow || log.failures[index].cycle + RECORD_SLACK >= sweep.sampled_at[record]))
           possibly_valid++;
-        if (written + RECORD_SLACK <= failures[index].cycle &&
-            failures[index].cycle + RECORD_SLACK <= sampled_at[record] && !seen[record].overflow)
+        if (written + RECORD_SLACK <= log.failures[index].cycle &&
+            log.failures[index].cycle + RECORD_SLACK <= sweep.sampled_at[record] && !sweep.seen[record].overflow)
           env.error($sformatf("record on %h, syndrome %h, was valid when the failure on %h found no free record, but has no overflow bit",
-                              seen[record].addr, seen[record].syndrome, failures[index].line));
+                              sweep.seen[record].addr, sweep.seen[record].syndrome, log.failures[index].line));
       end
       if (possibly_valid < cfg.error_records)
         env.error($sformatf("failure on %h at cycle %0d has no record, but only %0d records with the overflow bit were valid then",
-                            failures[index].line, failures[index].cycle, possibly_valid));
+                            log.failures[index].line, log.failures[index].cycle, possibly_valid));
       else env.scoreboard.checks++;
     end
 
     // An overflow bit needs a lost failure while its record was valid
-    foreach (seen[record]) begin
+    foreach (sweep.seen[record]) begin
       bit explained;
-      if (!seen[record].overflow || !matched.exists(record)) continue;
+      if (!sweep.seen[record].overflow || !matched.exists(record)) continue;
       explained = 0;
-      foreach (failures[index])
+      foreach (log.failures[index])
       if (!taken.exists(index) &&
-          failures[index].cycle >= failures[matched[record]].cycle - RECORD_SLACK &&
-          failures[index].cycle <= sampled_at[record] + RECORD_SLACK)
+          log.failures[index].cycle >= log.failures[matched[record]].cycle - RECORD_SLACK &&
+          log.failures[index].cycle <= sweep.sampled_at[record] + RECORD_SLACK)
         explained = 1;
       if (!explained)
         env.error($sformatf("record on %h, syndrome %h, has the overflow bit with no lost failure",
-                            seen[record].addr, seen[record].syndrome));
+                            sweep.seen[record].addr, sweep.seen[record].syndrome));
     end
 
     if (status[8] != 1'b1 || status[16] != (dropped.size() != 0) || status[17] != (lost != 0))
@@ -989,7 +976,7 @@ class jun_tests;
                           status, dropped.size() != 0, lost != 0));
     else env.scoreboard.checks++;
     $display("victim_write_fail: %0d failures on %0d lines, %0d records, %0d lost to overflow, %0d lines dropped",
-             failures.size(), fail_count.size(), matched.size(), lost, dropped.size());
+             log.failures.size(), log.fail_count.size(), matched.size(), lost, dropped.size());
   endtask
 
   // Sixteen owners fill one SF set, and their read fills one SLC set (lines 4,096 apart). Reads

@@ -789,13 +789,12 @@
   // REVIEW CASES
 
   // SN TxnID of the next request to the SN for a line, and whether it asked for DWT
-  task automatic watch_sn_request(line_addr_t line, ref int txn_id, ref bit dwt);
-    txn_id = -1;
-    while (txn_id < 0) begin
+  task automatic watch_sn_request(line_addr_t line, tb_sn_request_watch watch);
+    while (watch.txn_id < 0) begin
       @(env.vif.mon);
       if (env.vif.mon.sn_txreq_flit_valid && line_of(env.vif.mon.sn_txreq_flit.addr) == line) begin
-        txn_id = env.vif.mon.sn_txreq_flit.txn_id;
-        dwt = env.vif.mon.sn_txreq_flit.do_dwt;
+        watch.txn_id = env.vif.mon.sn_txreq_flit.txn_id;
+        watch.dwt = env.vif.mon.sn_txreq_flit.do_dwt;
       end
     end
   endtask
@@ -815,8 +814,7 @@
       line_addr_t line;
       tb_data_fault_t fault;
       tb_rn_request handle;
-      int txn_id;
-      bit dwt;
+      tb_sn_request_watch watch;
       int found;
       addr = line_address(1220 + variant);
       line = line_of(addr);
@@ -824,8 +822,9 @@
       if (variant == 0) fault.parity_flip[1][13] = 1'b1;
       else fault.poison[2] = 1'b1;
       env.rns[variant].write_fault[line] = fault;
+      watch = new();
       fork
-        watch_sn_request(line, txn_id, dwt);
+        watch_sn_request(line, watch);
       join_none
       issue(variant, variant == 0 ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL, addr,
             tb_random::line(variant == 0), handle);
@@ -833,7 +832,7 @@
       env.drain();
       request(2, READ_NO_SNP, addr);
       env.sweep_records();
-      if (!dwt || handle.data_target != cfg.sn_node_id) begin
+      if (!watch.dwt || handle.data_target != cfg.sn_node_id) begin
         env.error($sformatf("write to line %h did not take DWT", line));
         continue;
       end
@@ -843,9 +842,11 @@
       foreach (env.records[index])
       if (env.records[index].err_type == ERR_DIRECT_DATA && env.records[index].addr == {line, 6'b0}) begin
         found++;
-        if (env.records[index].source != 7'(variant) || env.records[index].syndrome[7:0] != 8'(txn_id))
+        if (env.records[index].source != 7'(variant) ||
+            env.records[index].syndrome[7:0] != 8'(watch.txn_id))
           env.error($sformatf("DIRECT_DATA record source %0d syndrome %h, expected %0d and TxnID %0d",
-                              env.records[index].source, env.records[index].syndrome, variant, txn_id));
+                              env.records[index].source, env.records[index].syndrome, variant,
+                              watch.txn_id));
       end
       if (found != 1) env.error($sformatf("%0d DIRECT_DATA records on line %h, expected 1", found, line));
       else env.scoreboard.checks++;
@@ -1029,9 +1030,10 @@
       issue(index, index == 0 ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL, addr,
             tb_random::line(index == 0), handle);
       fork
-        forever begin
+        automatic int node = index;
+        while (!handle.done) begin
           @(env.vif.mon);
-          if (env.vif.mon.txrsp_flit_valid && env.vif.mon.txrsp_flit.tgt_id == NODE_ID_W'(index) &&
+          if (env.vif.mon.txrsp_flit_valid && env.vif.mon.txrsp_flit.tgt_id == NODE_ID_W'(node) &&
               env.vif.mon.txrsp_flit.txn_id == handle.flit.txn_id &&
               env.vif.mon.txrsp_flit.opcode inside {DBID_RESP, DBID_RESP_ORD, COMP_DBID_RESP})
             home_dbids++;
