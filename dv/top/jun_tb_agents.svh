@@ -64,6 +64,7 @@ class tb_fault;
   int cycle;
   tb_rn_request request;  // affected request, when the injector knows it
   bit matched;
+  string kind;  // class of the injection, for the mix of the recovery run
 endclass
 
 class tb_fault_log;
@@ -124,6 +125,8 @@ class jun_mesh_model;
   int epoch;  // moves on at each reset, which drops older messages
   int cycle;
   tb_fault_log fault_log = new();
+  int rn_fault_turn;  // recovery run: kind of the next random fault
+  int sn_fault_turn;
 
   function new(virtual jun_hn_if vif, tb_settings settings, jun_cfg_t cfg);
     this.vif = vif;
@@ -707,7 +710,9 @@ class jun_rn_model;
       // One enabled byte picks the beat and word that the fault hits
       do byte_index = $urandom % LINE_BYTES; while (!data.valid[byte_index]);
       fault = '{parity_flip: '{default: '0}, err_beat: '{default: 0}, poison: '0};
-      case ($urandom % 3)
+      // The kinds take turns, so each is in the mix of a short run
+      mesh.rn_fault_turn++;
+      case (mesh.rn_fault_turn % 3)
         0: fault.poison[byte_index/8] = 1'b1;
         1: fault.parity_flip[byte_index/32][byte_index%32] = 1'b1;
         default: fault.err_beat[byte_index/32] = 1;
@@ -715,6 +720,7 @@ class jun_rn_model;
     end else return;
     for (int beat = 0; beat < 2; beat++) begin
       logic [BE_W-1:0] flip;
+      logic [WORDS_PER_BEAT-1:0] enabled_words;
       flip = fault.parity_flip[beat] & beats[beat].byte_enable;
       beats[beat].parity ^= flip;
       beats[beat].poison |= fault.poison[beat*WORDS_PER_BEAT+:WORDS_PER_BEAT];
@@ -722,10 +728,14 @@ class jun_rn_model;
       if (fault.err_beat[beat] && request != null && request.data_target == cfg.sn_node_id)
         beats[beat].poison = '1;
       else if (fault.err_beat[beat]) beats[beat].resp_err = RESP_ERR_DERR;
-      if (flip != '0 || fault.err_beat[beat] ||
-          (fault.poison[beat*WORDS_PER_BEAT+:WORDS_PER_BEAT] != '0)) begin
+      // Poison and RespErr count only where the beat has an enabled byte
+      for (int word = 0; word < WORDS_PER_BEAT; word++)
+        enabled_words[word] = beats[beat].byte_enable[8*word+:8] != '0;
+      if (flip != '0 || (fault.err_beat[beat] && enabled_words != '0) ||
+          (fault.poison[beat*WORDS_PER_BEAT+:WORDS_PER_BEAT] & enabled_words) != '0) begin
         record = new();
         record.err_type = flip != '0 ? ERR_PARITY : ERR_POISON;
+        record.kind = flip != '0 ? "parity" : fault.err_beat[beat] ? "rn_derr" : "poison";
         if (request != null && request.data_target == cfg.sn_node_id)
           record.err_type = ERR_DIRECT_DATA;
         record.line = line;
@@ -935,6 +945,51 @@ class tb_sn_write;
   bit              silent;  // direct DBIDResp sent, nothing more
 endclass
 
+// A downstream write that the SN failed, as Home receives the answer
+class tb_sn_failure;
+  int         cycle;
+  int         txn_id;
+  line_addr_t line;
+  bit         reissue;  // the second failure of the line
+endclass
+
+// Failed downstream writes in the order Home receives the answers. The first and the
+// second failure of a line are the write and its reissue.
+class tb_sn_failure_log;
+  tb_sn_failure failures[$];
+  int fail_count[line_addr_t];
+  line_addr_t txn_line[int];
+
+  function void observe(int cycle, bit req_valid, req_flit_t req, bit rsp_valid, rsp_flit_t rsp);
+    tb_sn_failure failure;
+    if (req_valid) txn_line[req.txn_id] = line_of(req.addr);
+    if (!rsp_valid || rsp.resp_err != RESP_ERR_NDERR || !(rsp.opcode inside {COMP, COMP_DBID_RESP}))
+      return;
+    failure = new();
+    failure.cycle = cycle;
+    failure.txn_id = rsp.txn_id;
+    failure.line = txn_line[failure.txn_id];
+    fail_count[failure.line]++;
+    failure.reissue = fail_count[failure.line] % 2 == 0;
+    failures.push_back(failure);
+  endfunction
+endclass
+
+// Records read and freed by a test's own poller, with the cycle each overflow bit was
+// read and the cycle each record was freed
+class tb_record_sweep;
+  tb_err_record_t seen[$];
+  int sampled_at[$];
+  int freed_at[$];
+  bit polling;
+endclass
+
+// The next request to the SN for one line
+class tb_sn_request_watch;
+  int txn_id = -1;
+  bit dwt;
+endclass
+
 // A fault a test asks the SN for on the next request to one line
 typedef enum int {
   SN_FAULT_SILENT,
@@ -970,6 +1025,9 @@ class jun_sn_model;
   tb_sn_fault_e line_fault[line_addr_t];
   int late_cycles = 1200;
   int hold_cycles = 300;
+  int line_write_failures;  // NDERR for this many writes, all to the first line written
+  bit failing_line_known;
+  line_addr_t failing_line;
 
   function new(virtual jun_hn_if vif, jun_cfg_t cfg, tb_settings settings, jun_mesh_model mesh);
     this.vif = vif;
@@ -1111,6 +1169,12 @@ class jun_sn_model;
     fault.sn_txn_id = request.txn_id;
     fault.on_sn_rxdat = on_sn_rxdat;
     fault.cycle = mesh.cycle;
+    case (err_type)
+      ERR_SN_NDERR: fault.kind = "sn_nderr";
+      ERR_SN_DERR: fault.kind = "sn_derr";
+      ERR_SN_TIMEOUT: fault.kind = "silent_sn";
+      default: fault.kind = "parity";
+    endcase
     if (scoreboard != null && scoreboard.model.by_sn_txn.exists(request.txn_id)) begin
       tb_txn owner;
       owner = scoreboard.model.by_sn_txn[request.txn_id].owner;
@@ -1146,13 +1210,23 @@ class jun_sn_model;
     resp_err = pick_error();
     parity_fault = 0;
     if (settings.fault_permille > 0 && ($urandom % 1000) < settings.fault_permille) begin
-      case ($urandom % 4)
+      mesh.sn_fault_turn++;
+      case (mesh.sn_fault_turn % 4)
         0: silent = 1;
         1: resp_err = RESP_ERR_NDERR;
         2: resp_err = RESP_ERR_DERR;
         default:
         parity_fault = request.opcode == READ_NO_SNP && request.return_nid == cfg.hn_node_id;
       endcase
+    end
+    if (line_write_failures > 0 && op_info(request.opcode).flow != FLOW_READ &&
+        !(request.opcode inside {CLEAN_SHARED, CLEAN_INVALID, CLEAN_INVALID_POPA,
+                                 CLEAN_SHARED_PERSIST, CLEAN_SHARED_PERSIST_SEP}) &&
+        (!failing_line_known || failing_line == line)) begin
+      failing_line_known = 1;
+      failing_line = line;
+      line_write_failures--;
+      resp_err = RESP_ERR_NDERR;
     end
     late = 0;
     hold = 0;

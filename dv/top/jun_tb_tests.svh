@@ -327,7 +327,7 @@ class jun_env;
     foreach (records[index]) begin
       if (used.exists(index) || records[index].err_type != fault.err_type) continue;
       if (records[index].addr != {fault.line, 6'b0}) continue;
-      if (fault.err_type != ERR_DIRECT_DATA && records[index].source != fault.source) continue;
+      if (records[index].source != fault.source) continue;
       if (fault.sn_txn_id >= 0 && fault.err_type inside {ERR_SN_NDERR, ERR_SN_DERR,
                                                           ERR_SN_TIMEOUT, ERR_DIRECT_DATA} &&
           records[index].syndrome[7:0] != fault.sn_txn_id[7:0])
@@ -473,7 +473,7 @@ class jun_tests;
       "copy_back_resp_i_miss": copy_back_resp_i_miss();
       "parity_rxdat": parity_rxdat();
       "poison_snoop_data": poison_snoop_data();
-      "recovery": recovery(2000, 64);
+      "recovery": recovery(4000, 64);
       "slc_bit_flip": slc_bit_flip();
       "scrub_single_bit": scrub_single_bit();
       "scrub_double_bit": scrub_double_bit();
@@ -484,6 +484,12 @@ class jun_tests;
       "resperr_map": resperr_map();
       "poison_policy": poison_policy();
       "own_write_fail": own_write_fail();
+      "poison_write_data": poison_write_data();
+      "direct_data_faults": direct_data_faults();
+      "late_dbid_newer_write": late_dbid_newer_write();
+      "sf_lost_owner_copy_back": sf_lost_owner_copy_back();
+      "dirty_victim_parked": dirty_victim_parked();
+      "silent_sn_after_dbid_messages": silent_sn_after_dbid_messages();
       "ram_flip_sweep": ram_flip_sweep();
       "random": begin
         random_traffic(2000, 64);
@@ -789,52 +795,191 @@ class jun_tests;
   endtask
 
   // Dirty victims fail downstream twice and are parked poisoned, so reads get the
-  // POISON RespErr until a full write replaces each line. Every failure is logged,
-  // the first with the reissue bit and the second with the failed-reissue bit.
+  // POISON RespErr until a full write replaces each line. Once every way holds a
+  // parked line, the lines that still fail are dropped. The record file overflows
+  // during the cascade, so records are matched to the failures seen on SN RXRSP.
   task automatic victim_write_fail();
-    int failed_writes;
-    int reissued;
-    int reissue_failed;
-    fork
-      env.poll_records();
-    join_none
+    tb_sn_failure_log log;
+    tb_record_sweep sweep;
+    bit dropped[line_addr_t];
+    logic [31:0] status;
+    bit slverr;
     for (int way = 0; way < 16; way++) write_line(0, WRITE_UNIQUE_FULL, same_slc_set(way));
     env.drain();
-    failed_writes = 0;
+    env.apb_write(REG_IRQ_STATUS, '1);
+
+    // Failures as Home sees them, in arrival order
+    log = new();
     fork
       forever begin
         @(env.vif.mon);
-        if (env.vif.mon.sn_txreq_flit_valid && env.settings.sn_nderr_percent == 100 &&
-            !(env.vif.mon.sn_txreq_flit.opcode inside {READ_NO_SNP}))
-          failed_writes++;
+        log.observe(env.cycle, env.vif.mon.sn_txreq_flit_valid, env.vif.mon.sn_txreq_flit,
+                    env.vif.mon.sn_rxrsp_flit_valid, env.vif.mon.sn_rxrsp_flit);
       end
     join_none
+    sweep = new();
+    sweep.polling = 1;
+    fork
+      while (sweep.polling) begin
+        sweep_timed(sweep);
+        repeat (64) @(env.vif.cb);
+      end
+    join_none
+
     env.settings.sn_nderr_percent = 100;
     for (int way = 16; way < 20; way++) write_line(0, WRITE_UNIQUE_FULL, same_slc_set(way));
     env.drain();
+
+    // drain does not wait for reissues and put-backs, so the failing phase ends once no
+    // failure has come for a while
+    while (log.failures.size() == 0 || env.cycle - log.failures[$].cycle < 1000) @(env.vif.cb);
     env.settings.sn_nderr_percent = 0;
-    for (int way = 0; way < 20; way++) request(1, READ_ONCE, same_slc_set(way));
+
+    // A parked line reads poisoned with the POISON RespErr, a dropped one reads memory
+    for (int way = 0; way < 20; way++) begin
+      tb_rn_request handle;
+      line_addr_t line;
+      line = line_of(same_slc_set(way));
+      env.rns[1].transact_request(env.rns[1].make_request(READ_ONCE, same_slc_set(way)), '0, 0,
+                                  handle);
+      if (!log.fail_count.exists(line)) continue;
+      if (handle.comp_data.poison == '1 && handle.resp_err == RESP_ERR_DERR) continue;
+      if (handle.comp_data.poison != '0 || handle.resp_err != RESP_ERR_OK)
+        env.error($sformatf("line %h after two failures: poison %h RespErr %0d, neither parked nor dropped",
+                            line, handle.comp_data.poison, handle.resp_err));
+      dropped[line] = 1;
+    end
+    sweep.polling = 0;
+    repeat (100) @(env.vif.cb);
+    sweep_timed(sweep);
+    env.apb_read(REG_IRQ_STATUS, status, slverr);
+    check_failure_records(log, sweep, dropped, status);
+
+    // A full write ends the poisoned state
     for (int way = 0; way < 20; way++) write_line(2, WRITE_UNIQUE_FULL, same_slc_set(way));
     for (int way = 0; way < 20; way++) request(3, READ_ONCE, same_slc_set(way));
-    env.drain();
-    env.polling = 0;
-    env.sweep_records();
-    reissued = 0;
-    reissue_failed = 0;
-    foreach (env.records[index])
-    if (env.records[index].err_type == ERR_SN_NDERR) begin
-      if (env.records[index].syndrome[9]) reissue_failed++;
-      else if (env.records[index].syndrome[8]) reissued++;
+  endtask
+
+  // Reads and frees every valid record, noting when its overflow bit was read and when
+  // it was freed
+  task automatic sweep_timed(tb_record_sweep sweep);
+    for (int index = 0; index < cfg.error_records; index++) begin
+      logic [31:0] word;
+      bit slverr;
+      bit valid;
+      tb_err_record_t record;
+      env.apb_read(REG_ERR_BASE + 12'(16 * index), word, slverr);
+      if (!word[0]) continue;
+      sweep.sampled_at.push_back(env.cycle);
+      env.read_record(index, valid, record);
+      env.apb_write(REG_ERR_BASE + 12'(16 * index), 32'h1);
+      sweep.seen.push_back(record);
+      sweep.freed_at.push_back(env.cycle);
     end
-    if (failed_writes == 0) env.error("no downstream write failed");
-    else if (reissued + reissue_failed != failed_writes || reissued != reissue_failed)
-      env.error($sformatf(
-                "%0d failed writes, %0d records marked reissue and %0d marked reissue failed",
-                failed_writes,
-                reissued,
-                reissue_failed
-                ));
+  endtask
+
+  // The record rules applied to the failures in arrival order. A record is written
+  // within RECORD_SLACK cycles of its failure reaching Home, so a failure counts as
+  // lost while a record was certainly valid only outside that slack.
+  localparam int RECORD_SLACK = 32;
+
+  task automatic check_failure_records(tb_sn_failure_log log, tb_record_sweep sweep,
+                                       bit dropped[line_addr_t], logic [31:0] status);
+    int matched[int];  // record index to failure index
+    bit taken[int];
+    int lost;
+    int expect_severity;
+    if (log.failures.size() == 0) begin
+      env.error("no downstream write failed");
+      return;
+    end
+
+    // Each line fails twice: the write and its one reissue
+    foreach (log.fail_count[line])
+    if (log.fail_count[line] != 2)
+      env.error($sformatf("line %h failed downstream %0d times, expected 2", line, log.fail_count[line]));
+    if (dropped.size() == 0) env.error("no line was dropped, so the uncontained path was not reached");
+
+    // Every record names one failure: line, SN TxnID, reissue bits and severity
+    foreach (sweep.seen[record]) begin
+      bit found;
+      if (sweep.seen[record].err_type != ERR_SN_NDERR) begin
+        env.error($sformatf("unexpected %s record", sweep.seen[record].err_type.name()));
+        continue;
+      end
+      found = 0;
+      foreach (log.failures[index])
+      if (!taken.exists(index) && sweep.seen[record].addr == {log.failures[index].line, 6'b0} &&
+          sweep.seen[record].syndrome[7:0] == log.failures[index].txn_id[7:0] &&
+          sweep.seen[record].syndrome[9:8] == (log.failures[index].reissue ? 2'b10 : 2'b01)) begin
+        taken[index] = 1;
+        matched[record] = index;
+        found = 1;
+        break;
+      end
+      if (!found) begin
+        env.error($sformatf("SN_NDERR record on %h, syndrome %h, matches no failure", sweep.seen[record].addr,
+                            sweep.seen[record].syndrome));
+        continue;
+      end
+      expect_severity = log.failures[matched[record]].reissue &&
+          dropped.exists(log.failures[matched[record]].line) ? SEV_UNCONTAINED : SEV_DEFERRED;
+      if (sweep.seen[record].source != 7'(cfg.sn_node_id) || sweep.seen[record].severity != expect_severity)
+        env.error($sformatf("SN_NDERR record on %h, syndrome %h: source %0d severity %0d, expected %0d and %0d",
+                            sweep.seen[record].addr, sweep.seen[record].syndrome, sweep.seen[record].source,
+                            sweep.seen[record].severity, cfg.sn_node_id, expect_severity));
+      else env.scoreboard.checks++;
+    end
+
+    // A failure without a record found the file full: every record valid then is of
+    // the same type and takes the overflow bit
+    lost = 0;
+    foreach (log.failures[index]) begin
+      int possibly_valid;
+      if (taken.exists(index)) continue;
+      lost++;
+      possibly_valid = 0;
+      foreach (sweep.seen[record]) begin
+        int written;
+        if (!matched.exists(record)) continue;
+        written = log.failures[matched[record]].cycle;
+        // A bit set after the record was read is not sweep.seen
+        if (written <= log.failures[index].cycle + RECORD_SLACK &&
+            sweep.freed_at[record] >= log.failures[index].cycle - RECORD_SLACK &&
+            (sweep.seen[record].overflow || log.failures[index].cycle + RECORD_SLACK >= sweep.sampled_at[record]))
+          possibly_valid++;
+        if (written + RECORD_SLACK <= log.failures[index].cycle &&
+            log.failures[index].cycle + RECORD_SLACK <= sweep.sampled_at[record] && !sweep.seen[record].overflow)
+          env.error($sformatf("record on %h, syndrome %h, was valid when the failure on %h found no free record, but has no overflow bit",
+                              sweep.seen[record].addr, sweep.seen[record].syndrome, log.failures[index].line));
+      end
+      if (possibly_valid < cfg.error_records)
+        env.error($sformatf("failure on %h at cycle %0d has no record, but only %0d records with the overflow bit were valid then",
+                            log.failures[index].line, log.failures[index].cycle, possibly_valid));
+      else env.scoreboard.checks++;
+    end
+
+    // An overflow bit needs a lost failure while its record was valid
+    foreach (sweep.seen[record]) begin
+      bit explained;
+      if (!sweep.seen[record].overflow || !matched.exists(record)) continue;
+      explained = 0;
+      foreach (log.failures[index])
+      if (!taken.exists(index) &&
+          log.failures[index].cycle >= log.failures[matched[record]].cycle - RECORD_SLACK &&
+          log.failures[index].cycle <= sweep.sampled_at[record] + RECORD_SLACK)
+        explained = 1;
+      if (!explained)
+        env.error($sformatf("record on %h, syndrome %h, has the overflow bit with no lost failure",
+                            sweep.seen[record].addr, sweep.seen[record].syndrome));
+    end
+
+    if (status[8] != 1'b1 || status[16] != (dropped.size() != 0) || status[17] != (lost != 0))
+      env.error($sformatf("IRQ_STATUS %h: SN_NDERR, uncontained and overflow bits expected 1, %0d and %0d",
+                          status, dropped.size() != 0, lost != 0));
     else env.scoreboard.checks++;
+    $display("victim_write_fail: %0d failures on %0d lines, %0d records, %0d lost to overflow, %0d lines dropped",
+             log.failures.size(), log.fail_count.size(), matched.size(), lost, dropped.size());
   endtask
 
   // Sixteen owners fill one SF set, and their read fills one SLC set (lines 4,096 apart). Reads
@@ -1327,18 +1472,19 @@ class jun_tests;
 
   // RECOVERY
 
-  // Random traffic with faults on about 1% of data messages and SN requests, and SRAM
-  // flips in every array. Every fault must leave its record, and every request it hits
-  // must end within 4,096 cycles of the later of its issue and the fault.
+  // Random traffic with faults on 0.5% of data messages and SN requests, and SRAM
+  // flips in every array on 0.5% of the transactions, about 1% of transactions in all.
+  // Every fault must leave its record, and every request it hits must end within
+  // 4,096 cycles of the later of its issue and the fault.
   task automatic recovery(int count, int pool);
     if (ram() == null) env.error("SRAM flips need the RAM backdoor");
-    env.settings.fault_permille = 10;
+    env.settings.fault_permille = 5;
     fork
       env.poll_records();
     join_none
     fork
       random_traffic(count, pool);
-      if (ram() != null) ram_fault_thread(count / 100 > 10 ? count / 100 : 10, 0, 1);
+      if (ram() != null) ram_fault_thread(count / 200 > 10 ? count / 200 : 10, 0, 1);
     join
     env.settings.fault_permille = 0;
     env.drain();

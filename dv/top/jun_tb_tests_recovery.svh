@@ -474,6 +474,7 @@
     fault = new();
     fault.line = line;
     fault.source = cfg.hn_node_id;
+    fault.kind = bit_count == 1 ? "sram_single" : "sram_double";
     flipped = 0;
     handle = null;
     case (target)
@@ -578,12 +579,12 @@
     write_line(0, WRITE_NO_SNP_FULL, addr);
     env.drain();
     env.settings.sn_nderr_percent = 0;
-    request(1, READ_ONCE, addr);
+    read_outcome(1, addr, 1, "parked line");
     request(2, READ_NO_SNP, addr);
     write_line(3, WRITE_UNIQUE_PTL, addr, 0);
-    request(4, READ_ONCE, addr);
+    read_outcome(4, addr, 1, "parked line after a partial write");
     write_line(5, WRITE_UNIQUE_FULL, addr);
-    request(6, READ_ONCE, addr);
+    read_outcome(6, addr, 0, "parked line after a full write");
     env.drain();
     env.sweep_records();
     reissued = 0;
@@ -641,6 +642,7 @@
         end else env.scoreboard.checks++;
       end
     end
+    check_fault_mix(label);
     foreach (env.records[index])
       if (env.records[index].err_type inside {ERR_PROTOCOL, ERR_RN_TIMEOUT})
         env.error($sformatf(
@@ -653,6 +655,33 @@
              worst_fault.line), env.mesh.fault_log.faults.size(), env.records.size(), bound_misses);
   endtask
 
+  // The recovery run injects every class, at about 1% of the accepted transactions
+  // taken together
+  task automatic check_fault_mix(string label);
+    string kinds[$] = '{"sram_single", "sram_double", "poison", "parity", "rn_derr", "sn_nderr",
+                        "sn_derr", "silent_sn"};
+    int count[string];
+    string text;
+    int permille;
+    if (label != "recovery") return;
+    foreach (env.mesh.fault_log.faults[index]) count[env.mesh.fault_log.faults[index].kind]++;
+    text = "";
+    foreach (kinds[index]) begin
+      if (!count.exists(kinds[index])) begin
+        env.error($sformatf("no %s fault injected", kinds[index]));
+        count[kinds[index]] = 0;
+      end
+      text = {text, $sformatf(" %s %0d", kinds[index], count[kinds[index]])};
+    end
+    permille = env.model.accepted_count == 0 ? 0 :
+        1000 * env.mesh.fault_log.faults.size() / env.model.accepted_count;
+    $display("%s mix:%s, %0d faults in %0d transactions (%0d per mille)", label, text,
+             env.mesh.fault_log.faults.size(), env.model.accepted_count, permille);
+    if (permille < 5 || permille > 20)
+      env.error($sformatf("faults on %0d per mille of the transactions, target about 10", permille));
+    else env.scoreboard.checks++;
+  endtask
+
   // SRAM flips in every array at random times, on an otherwise quiet slice
   task automatic ram_flip_sweep();
     fork
@@ -663,4 +692,360 @@
     env.polling = 0;
     repeat (200) @(env.vif.cb);
     check_fault_log("ram_flip_sweep");
+  endtask
+
+  // POISON ON RN WRITE DATA
+
+  // One POISON record on the line, from the RN that sent the data, naming the beat
+  // and its poisoned words
+  task automatic expect_poison_record(line_addr_t line, int source, bit beat,
+                                      logic [WORDS_PER_BEAT-1:0] words, string what,
+                                      input bit whole_beat_too = 0);
+    int found;
+    env.sweep_records();
+    found = 0;
+    foreach (env.records[index])
+    if (env.records[index].err_type == ERR_POISON && env.records[index].addr == {line, 6'b0}) begin
+      found++;
+      if (env.records[index].source != 7'(source) ||
+          !(env.records[index].syndrome[3:0] == words ||
+            (whole_beat_too && env.records[index].syndrome[3:0] == '1)) ||
+          env.records[index].syndrome[4] != beat || env.records[index].syndrome[5] ||
+          env.records[index].severity != SEV_DEFERRED)
+        env.error($sformatf(
+                  "%s: POISON record source %0d syndrome %h severity %0d, expected source %0d, beat %0d, words %b, RXDAT, deferred",
+                  what, env.records[index].source, env.records[index].syndrome,
+                  env.records[index].severity, source, beat, words));
+    end
+    if (found != 1) env.error($sformatf("%s: %0d POISON records on line %h, expected 1", what, found, line));
+    else env.scoreboard.checks++;
+  endtask
+
+  // Poison bits and RespErr DERR on the data of writes and CopyBacks to Home. Each is
+  // logged once when the data arrives, and a RespErr on a beat with no enabled byte is not.
+  task automatic poison_write_data();
+    tb_data_fault_t fault;
+    tb_line_t data;
+    line_addr_t line;
+    set_mode(MODE_RESET);
+    set_alloc_write_no_snp(0);
+
+    // WriteUniqueFull, word 3 poisoned
+    line = line_of(line_address(1200));
+    fault = no_fault();
+    fault.poison[3] = 1'b1;
+    env.rns[0].write_fault[line] = fault;
+    write_line(0, WRITE_UNIQUE_FULL, line_address(1200));
+    env.drain();
+    expect_poison_record(line, 0, 0, 4'b1000, "WriteUniqueFull poison");
+
+    // WriteUniquePtl, RespErr DERR on beat 1, which has enabled bytes in words 4 and 6.
+    // The poison rule reads either as those two words or as the whole beat.
+    line = line_of(line_address(1201));
+    data = tb_random::line();
+    data.valid = '0;
+    data.valid[39:32] = '1;
+    data.valid[55:48] = 8'h0f;
+    data.valid[3:0] = '1;
+    fault = no_fault();
+    fault.err_beat[1] = 1;
+    env.rns[1].write_fault[line] = fault;
+    request(1, WRITE_UNIQUE_PTL, line_address(1201), data);
+    env.drain();
+    expect_poison_record(line, 1, 1, 4'b0101, "WriteUniquePtl DERR", 1);
+
+    // WriteNoSnpFull that Home writes down, word 6 poisoned
+    line = line_of(line_address(1202));
+    fault = no_fault();
+    fault.poison[6] = 1'b1;
+    env.rns[2].write_fault[line] = fault;
+    write_line(2, WRITE_NO_SNP_FULL, line_address(1202));
+    env.drain();
+    expect_poison_record(line, 2, 1, 4'b0100, "WriteNoSnpFull poison");
+
+    // WriteBackFull of a dirty line, RespErr DERR on beat 0
+    line = line_of(line_address(1203));
+    make_dirty(3, line_address(1203));
+    fault = no_fault();
+    fault.err_beat[0] = 1;
+    env.rns[3].write_fault[line] = fault;
+    request(3, WRITE_BACK_FULL, line_address(1203));
+    env.drain();
+    expect_poison_record(line, 3, 0, 4'b1111, "WriteBackFull DERR");
+
+    // DERR on a beat with no enabled byte is ignored and not logged
+    line = line_of(line_address(1204));
+    data = tb_random::line();
+    data.valid[31:0] = '0;
+    fault = no_fault();
+    fault.err_beat[0] = 1;
+    env.rns[4].write_fault[line] = fault;
+    request(4, WRITE_UNIQUE_PTL, line_address(1204), data);
+    request(5, READ_ONCE, line_address(1204));
+    env.drain();
+    expect_records(ERR_POISON, line, 0);
+  endtask
+
+  // REVIEW CASES
+
+  // SN TxnID of the next request to the SN for a line, and whether it asked for DWT
+  task automatic watch_sn_request(line_addr_t line, tb_sn_request_watch watch);
+    while (watch.txn_id < 0) begin
+      @(env.vif.mon);
+      if (env.vif.mon.sn_txreq_flit_valid && line_of(env.vif.mon.sn_txreq_flit.addr) == line) begin
+        watch.txn_id = env.vif.mon.sn_txreq_flit.txn_id;
+        watch.dwt = env.vif.mon.sn_txreq_flit.do_dwt;
+      end
+    end
+  endtask
+
+  // Bad parity and a poisoned word on data the requester sends straight to the SN.
+  // Each write keeps RespErr OK and leaves one DIRECT_DATA record naming the requester
+  // and the SN TxnID.
+  task automatic direct_data_faults();
+    mode_t mode;
+    mode = MODE_RESET;
+    mode.dwt = 1;
+    set_mode(mode);
+    set_alloc_write_no_snp(0);
+    env.drain();
+    for (int variant = 0; variant < 2; variant++) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      tb_data_fault_t fault;
+      tb_rn_request handle;
+      tb_sn_request_watch watch;
+      int found;
+      addr = line_address(1220 + variant);
+      line = line_of(addr);
+      fault = no_fault();
+      if (variant == 0) fault.parity_flip[1][13] = 1'b1;
+      else fault.poison[2] = 1'b1;
+      env.rns[variant].write_fault[line] = fault;
+      watch = new();
+      fork
+        watch_sn_request(line, watch);
+      join_none
+      issue(variant, variant == 0 ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL, addr,
+            tb_random::line(variant == 0), handle);
+      wait (handle.done);
+      env.drain();
+      request(2, READ_NO_SNP, addr);
+      env.sweep_records();
+      if (!watch.dwt || handle.data_target != cfg.sn_node_id) begin
+        env.error($sformatf("write to line %h did not take DWT", line));
+        continue;
+      end
+      if (handle.resp_err != RESP_ERR_OK)
+        env.error($sformatf("direct write with a data fault completed with RespErr %0d", handle.resp_err));
+      found = 0;
+      foreach (env.records[index])
+      if (env.records[index].err_type == ERR_DIRECT_DATA && env.records[index].addr == {line, 6'b0}) begin
+        found++;
+        if (env.records[index].source != 7'(variant) ||
+            env.records[index].syndrome[7:0] != 8'(watch.txn_id))
+          env.error($sformatf("DIRECT_DATA record source %0d syndrome %h, expected %0d and TxnID %0d",
+                              env.records[index].source, env.records[index].syndrome, variant,
+                              watch.txn_id));
+      end
+      if (found != 1) env.error($sformatf("%0d DIRECT_DATA records on line %h, expected 1", found, line));
+      else env.scoreboard.checks++;
+    end
+  endtask
+
+  // The SN answers a write after the watchdog gave up on it. A newer write of the line
+  // completes first, and the late DBIDResp, answered with WriteDataCancel, must not
+  // bring the older data back.
+  task automatic late_dbid_newer_write();
+    line_addr_t line;
+    tb_line_t newer;
+    tb_rn_request handle;
+    int cancels;
+    line = line_of(line_address(1230));
+    set_mode(MODE_RESET);
+    set_alloc_write_no_snp(0);
+    short_watchdog();
+    env.drain();
+    cancels = 0;
+    fork
+      forever begin
+        @(env.vif.mon);
+        if (env.vif.mon.sn_txdat_flit_valid && env.vif.mon.sn_txdat_flit.opcode == WRITE_DATA_CANCEL)
+          cancels++;
+      end
+    join_none
+    env.sn.line_fault[line] = SN_FAULT_LATE;
+    write_line(0, WRITE_NO_SNP_FULL, line_address(1230));
+    env.drain();
+    expect_records(ERR_SN_TIMEOUT, line, 1);
+    if (cancels != 0) env.error("the late DBIDResp came before the newer write");
+    newer = tb_random::line();
+    request(1, WRITE_NO_SNP_FULL, line_address(1230), newer);
+    env.drain();
+    for (int waited = 0; waited < env.sn.late_cycles + 2000 && cancels < 2; waited++)
+      @(env.vif.cb);
+    repeat (200) @(env.vif.cb);
+    if (cancels != 2)
+      env.error($sformatf("%0d WriteDataCancel beats for the late DBIDResp, expected 2", cancels));
+    env.rns[2].transact_request(env.rns[2].make_request(READ_NO_SNP, line_address(1230)), '0, 0,
+                                handle);
+    if (handle.comp_data.data != newer.data || handle.comp_data.poison != '0 ||
+        handle.resp_err != RESP_ERR_OK)
+      env.error($sformatf("line %h after the late DBIDResp does not read as the newer write", line));
+    else env.scoreboard.checks++;
+  endtask
+
+  // After an SF double-bit error loses the owner's way, the owner writes its dirty line
+  // back. With the SLC holding an older copy the data must replace it, and without one it
+  // goes to memory. A later read gets the written-back data with no error.
+  task automatic sf_lost_owner_copy_back();
+    for (int variant = 0; variant < 2; variant++) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      tb_line_t fresh;
+      tb_rn_request handle;
+      alloc_policy_t alloc;
+      bit flipped;
+      addr = line_address(1240 + variant);
+      line = line_of(addr);
+      alloc = ALLOC_RESET;
+      alloc.read_fill = variant == 0;
+      env.apb_write(REG_ALLOC, 32'(alloc));
+      request(0, READ_UNIQUE, addr);
+      env.drain();
+      if (variant == 0 && !(env.model.lines.exists(line) && env.model.lines[line].slc != SLC_ST_INVALID))
+        env.error($sformatf("ReadUnique left no SLC copy of line %h", line));
+      env.rns[0].state[line] = RN_UD;
+      env.rns[0].cache[line] = tb_random::line();
+      fresh = env.rns[0].cache[line];
+      flipped = 0;
+      for (int wait_cycles = 0; wait_cycles < 100 && !flipped; wait_cycles++) begin
+        flipped = ram().flip_sf_way(line, 2);
+        if (!flipped) @(env.vif.cb);
+      end
+      if (!flipped) begin
+        env.error($sformatf("SF backdoor found no way for line %h", line));
+        continue;
+      end
+      $display("sf_lost_owner_copy_back: %s", ram().last.describe());
+      env.model.mark_imprecise(env.model.sf_set_of(line));
+      begin
+        tb_line_state state;
+        state = env.model.line_state(line);
+        state.presence = '0;
+        state.owner_valid = 0;
+      end
+      request(0, WRITE_BACK_FULL, addr);
+      env.drain();
+      env.rns[2].transact_request(env.rns[2].make_request(READ_ONCE, addr), '0, 0, handle);
+      if (handle.comp_data.data != fresh.data || handle.comp_data.poison != '0 ||
+          handle.resp_err != RESP_ERR_OK)
+        env.error($sformatf("line %h reads stale or poisoned data after the lost owner's WriteBackFull", line));
+      else env.scoreboard.checks++;
+      env.drain();
+      expect_records(ERR_SF_UE, line, 1);
+    end
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+  endtask
+
+  // One dirty victim fails downstream twice, so it is parked poisoned in another way,
+  // whose own dirty line is written back. Reads get the data poisoned with the POISON
+  // RespErr until a full write replaces the line, also after a partial write.
+  function logic [ADDR_W-1:0] victim_set_line(int index);
+    return same_slc_set(index) + 64 * 40;
+  endfunction
+
+  task automatic read_outcome(int rn, logic [ADDR_W-1:0] addr, bit poisoned, string what);
+    tb_rn_request handle;
+    env.rns[rn].transact_request(env.rns[rn].make_request(READ_ONCE, addr), '0, 0, handle);
+    if (poisoned && (handle.comp_data.poison != '1 || handle.resp_err != RESP_ERR_DERR))
+      env.error($sformatf("%s: poison %h RespErr %0d, expected every word poisoned and DERR", what,
+                          handle.comp_data.poison, handle.resp_err));
+    else if (!poisoned && (handle.comp_data.poison != '0 || handle.resp_err != RESP_ERR_OK))
+      env.error($sformatf("%s: poison %h RespErr %0d, expected clean data and OK", what,
+                          handle.comp_data.poison, handle.resp_err));
+    else env.scoreboard.checks++;
+  endtask
+
+  task automatic dirty_victim_parked();
+    line_addr_t line;
+    int reissued;
+    int reissue_failed;
+    for (int way = 0; way < 16; way++) write_line(0, WRITE_UNIQUE_FULL, victim_set_line(way));
+    env.drain();
+    env.sn.line_write_failures = 2;
+    env.sn.failing_line_known = 0;
+    write_line(0, WRITE_UNIQUE_FULL, victim_set_line(16));
+    env.drain();
+
+    // drain does not wait for the reissue of a victim's write
+    for (int waited = 0; waited < 5000 && env.sn.line_write_failures != 0; waited++) @(env.vif.cb);
+    repeat (300) @(env.vif.cb);
+    if (!env.sn.failing_line_known || env.sn.line_write_failures != 0) begin
+      env.error("no victim write failed twice");
+      env.sn.line_write_failures = 0;
+      return;
+    end
+    line = env.sn.failing_line;
+    env.sweep_records();
+    reissued = 0;
+    reissue_failed = 0;
+    foreach (env.records[index])
+    if (env.records[index].err_type == ERR_SN_NDERR) begin
+      if (env.records[index].addr != {line, 6'b0} || env.records[index].severity != SEV_DEFERRED)
+        env.error($sformatf("SN_NDERR record on %h severity %0d, expected line %h and deferred",
+                            env.records[index].addr, env.records[index].severity, line));
+      if (env.records[index].syndrome[9:8] == 2'b01) reissued++;
+      if (env.records[index].syndrome[9:8] == 2'b10) reissue_failed++;
+    end
+    if (reissued != 1 || reissue_failed != 1)
+      env.error($sformatf("SN_NDERR records: %0d marked reissue, %0d marked reissue failed, expected 1 and 1",
+                          reissued, reissue_failed));
+    else env.scoreboard.checks++;
+    read_outcome(1, {line, 6'b0}, 1, "parked victim");
+    write_line(2, WRITE_UNIQUE_PTL, {line, 6'b0}, 0);
+    read_outcome(3, {line, 6'b0}, 1, "parked victim after a partial write");
+    write_line(4, WRITE_UNIQUE_FULL, {line, 6'b0});
+    read_outcome(5, {line, 6'b0}, 0, "parked victim after a full write");
+    for (int way = 0; way <= 16; way++) request(6, READ_ONCE, victim_set_line(way));
+  endtask
+
+  // A DWT write whose SN sends the direct DBIDResp and its notice, then nothing: Home
+  // sends Comp with the SN_TIMEOUT RespErr and no DBIDResp of its own
+  task automatic silent_sn_after_dbid_messages();
+    mode_t mode;
+    mode = MODE_RESET;
+    mode.dwt = 1;
+    set_mode(mode);
+    set_alloc_write_no_snp(0);
+    short_watchdog();
+    env.drain();
+    for (int index = 0; index < 2; index++) begin
+      logic [ADDR_W-1:0] addr;
+      tb_rn_request handle;
+      int home_dbids;
+      addr = line_address(1250 + index);
+      home_dbids = 0;
+      env.sn.line_fault[line_of(addr)] = SN_FAULT_SILENT_AFTER_DBID;
+      issue(index, index == 0 ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL, addr,
+            tb_random::line(index == 0), handle);
+      fork
+        automatic int node = index;
+        while (!handle.done) begin
+          @(env.vif.mon);
+          if (env.vif.mon.txrsp_flit_valid && env.vif.mon.txrsp_flit.tgt_id == NODE_ID_W'(node) &&
+              env.vif.mon.txrsp_flit.txn_id == handle.flit.txn_id &&
+              env.vif.mon.txrsp_flit.opcode inside {DBID_RESP, DBID_RESP_ORD, COMP_DBID_RESP})
+            home_dbids++;
+        end
+      join_none
+      wait (handle.done);
+      env.drain();
+      if (handle.data_target != cfg.sn_node_id) env.error("write data did not go to the SN");
+      if (home_dbids != 0) env.error($sformatf("Home sent %0d DBID responses of its own", home_dbids));
+      if (handle.resp_err != RESP_ERR_DERR)
+        env.error($sformatf("Comp RespErr %0d, expected the SN_TIMEOUT map (DERR)", handle.resp_err));
+      else env.scoreboard.checks++;
+      expect_records(ERR_SN_TIMEOUT, line_of(addr), 1);
+    end
   endtask
