@@ -63,7 +63,7 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
   copy_back_cmo_race persist_copy_back_lost_line observed_cmo_cancel sf_victim_slc_meet \
   flow_write_zero late_dbid_dead_slot ram_flip_sweep reset_mid_traffic own_write_fail \
   lost_write_after_comp event_counter_hold error_record_fill random \
-  back_invalidation_evict_queue
+  back_invalidation_evict_queue victim_waits_for_eviction
 TOP_KNOWN_FAIL ?= victim_write_fail random_small recovery
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
@@ -101,7 +101,7 @@ VERILATOR_TEST_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps
   $(if $(COVERAGE),--coverage-line --coverage-user)
 
 # Units whose own tests pass; their rows of the mutant table run
-MUTANT_UNITS ?= rxreq pocq dbuf pass wflow snp sn slc_data tx ras regs
+MUTANT_UNITS ?= rxreq pocq dbuf pass wflow snp sn sf slc_data slc_tag tx ras regs
 
 MODELS = $(wildcard dv/murphi/*.m)
 MODEL_RESULTS = $(patsubst dv/murphi/%.m,$(BUILD)/model/%.result,$(MODELS))

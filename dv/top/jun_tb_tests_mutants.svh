@@ -18,6 +18,7 @@ class jun_register_tests;
     case (name)
       "event_counter_hold": event_counter_hold();
       "error_record_fill": error_record_fill();
+      "victim_waits_for_eviction": victim_waits_for_eviction();
       default: found = 0;
     endcase
   endtask
@@ -83,5 +84,64 @@ class jun_register_tests;
             $sformatf("record %0d: address %h_%h, expected %h", index, addr_high, addr_low, addr));
       env.apb_write(REG_ERR_BASE + 12'(16 * index), 32'h1);
     end
+  endtask
+
+  // SF VICTIM AND EVICTION QUEUE
+
+  // The rounds of back_invalidation_evict_queue with a slow SN, so that the SF victim's
+  // dirty data can meet the SLC victim of the same line in the eviction queue and wait
+  // there for the SN's Comp. A pass that meets a buffer entry waits until the entry
+  // leaves, so the race's two requests and its victim pass replay at most once each,
+  // however long the SN takes.
+  task automatic victim_waits_for_eviction();
+    localparam int RacePasses = 3;
+    alloc_policy_t alloc;
+    int unsigned counts[string];
+    int latency_min;
+    bit fixed_latency;
+    alloc = ALLOC_RESET;
+    alloc.read_fill = 0;
+    env.apb_write(REG_ALLOC, 32'(alloc));
+    latency_min = env.settings.sn_latency_min;
+    fixed_latency = env.settings.sn_fixed_latency;
+    for (int round = 0; round < 6; round++) begin
+      logic [ADDR_W-1:0] addr;
+      int gap;
+      addr = tests.coherence.line_address(700 + round);
+      gap = round * 6 - 6;
+      tests.write_line(1, WRITE_UNIQUE_FULL, addr);
+      tests.coherence.plain(0, READ_UNIQUE, addr);
+      tests.coherence.store_local(0, addr);
+      for (int way = 1; way < 16; way++)
+      tests.write_line(4, WRITE_UNIQUE_FULL, tests.coherence.same_slc_set(700 + round, 8 * way + 1));
+      for (int way = 1; way < 16; way++)
+      tests.coherence.plain(2 + way % 2, READ_SHARED, tests.coherence.same_sf_set(700 + round, way));
+      env.drain();
+
+      env.settings.sn_fixed_latency = 1;
+      env.settings.sn_latency_min = 200;
+      tests.reach.clear_events();
+      fork
+        begin
+          if (gap < 0) repeat (-gap) @(env.vif.cb);
+          tests.coherence.plain(2, READ_SHARED, tests.coherence.same_sf_set(700 + round, 16));
+        end
+        begin
+          if (gap > 0) repeat (gap) @(env.vif.cb);
+          tests.write_line(5, WRITE_UNIQUE_FULL, tests.coherence.same_slc_set(700 + round, 8 * 16 + 1));
+        end
+      join
+      env.drain();
+      tests.reach.read_events(counts);
+      env.settings.sn_fixed_latency = fixed_latency;
+      env.settings.sn_latency_min = latency_min;
+      $display("victim_waits_for_eviction: round %0d, %0d passes, %0d replays", round,
+               counts["passes"], counts["replays"]);
+      check(counts["replays"] <= RacePasses,
+            $sformatf("round %0d: %0d passes replayed while the SN held the victim writes",
+                      round, counts["replays"]));
+      tests.coherence.plain(6, READ_ONCE, addr);
+    end
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
   endtask
 endclass
