@@ -94,11 +94,22 @@ TOP_VERILATOR_TESTS ?= write_unique_full_miss flow_reads flow_writes retry_storm
 TOP_VERILATOR_RESULTS = $(foreach test,$(TOP_VERILATOR_TESTS),$(foreach seed,$(SEEDS),$(BUILD)/verilator-top/$(test)/seed$(seed).result))
 seed_of = $(patsubst seed%,%,$(*F))
 
+# Line and branch coverage of rtl/ comes from the unit tests and the top-level
+# tests below, each on seed 1, built with COVERAGE=1 under $(BUILD)/coverage.
+# COVERAGE_TOP_FAIL and COVERAGE_UNIT_FAIL list the tests that fail in Verilator
+# only, each in the README's known issues. ref_model holds no RTL.
+COVERAGE_TOP_FAIL ?= random_carried reset_carried_traffic reset_first_cycle dbuf_bit_flip
+COVERAGE_UNIT_FAIL ?= dbuf slc_scrub
+COVERAGE_TOP_TESTS ?= $(filter-out $(COVERAGE_TOP_FAIL),$(TOP_PASSING))
+COVERAGE_UNITS ?= $(filter-out ref_model $(COVERAGE_UNIT_FAIL),$(TESTS))
+COVERAGE_RESULTS = $(patsubst %,$(BUILD)/coverage/verilator/%/seed1.result,$(COVERAGE_UNITS)) \
+  $(patsubst %,$(BUILD)/coverage/verilator-top/%/seed1.result,$(COVERAGE_TOP_TESTS))
+
 # Testbench code is not held to the RTL lint rules, so Verilator warnings stay
 # in the build log instead of stopping the build.
 VERILATOR_TEST_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
   --x-assign unique --x-initial unique --build-jobs 2 \
-  $(if $(COVERAGE),--coverage-line --coverage-user)
+  $(if $(COVERAGE),--coverage-line --coverage-user --build-jobs $(JOBS))
 
 # Units whose own tests pass; their rows of the mutant table run
 MUTANT_UNITS ?= rxreq pocq dbuf pass wflow snp sn slc_data tx ras regs
@@ -165,6 +176,16 @@ test-verilator:
 
 top-verilator:
 	$(call run_all,verilator-top,top verilator: ,$(TOP_VERILATOR_RESULTS))
+
+# Fails when a run fails or a figure cannot be computed, and marks a figure
+# under 90% without failing
+coverage:
+	@rm -f $(COVERAGE_RESULTS)
+	@$(MAKE) -O -j$(JOBS) BUILD=$(BUILD)/coverage COVERAGE=1 $(COVERAGE_RESULTS) || true
+	@python3 dv/coverage/summary.py --exclusions dv/coverage/exclusions --sets "$(LINT_SETS)" \
+	  --out $(BUILD)/coverage $(COVERAGE_RESULTS)
+
+.PHONY: coverage
 
 elab:
 	$(call run_all,elab,elab: ,$(ELAB_RESULTS))
