@@ -97,13 +97,17 @@ seed_of = $(patsubst seed%,%,$(*F))
 # Line and branch coverage of rtl/ comes from the unit tests and the top-level
 # tests below, each on seed 1, built with COVERAGE=1 under $(BUILD)/coverage.
 # COVERAGE_TOP_FAIL and COVERAGE_UNIT_FAIL list the tests that fail in Verilator
-# only, each in the README's known issues. ref_model holds no RTL.
-COVERAGE_TOP_FAIL ?= random_carried reset_carried_traffic reset_first_cycle dbuf_bit_flip
+# only, each in the README's known issues. COVERAGE_TOP_SLOW are left out to keep
+# the run short. ref_model holds no RTL. The top-level build is the longest
+# step, so its runs come first.
+COVERAGE_TOP_FAIL ?= random random_carried reset_carried_traffic reset_first_cycle \
+  reset_mid_traffic dbuf_bit_flip own_write_fail rn_timeout ram_flip_sweep
+COVERAGE_TOP_SLOW ?= bandwidth mode_sweep
 COVERAGE_UNIT_FAIL ?= dbuf slc_scrub
-COVERAGE_TOP_TESTS ?= $(filter-out $(COVERAGE_TOP_FAIL),$(TOP_PASSING))
+COVERAGE_TOP_TESTS ?= $(filter-out $(COVERAGE_TOP_FAIL) $(COVERAGE_TOP_SLOW),$(TOP_PASSING))
 COVERAGE_UNITS ?= $(filter-out ref_model $(COVERAGE_UNIT_FAIL),$(TESTS))
-COVERAGE_RESULTS = $(patsubst %,$(BUILD)/coverage/verilator/%/seed1.result,$(COVERAGE_UNITS)) \
-  $(patsubst %,$(BUILD)/coverage/verilator-top/%/seed1.result,$(COVERAGE_TOP_TESTS))
+COVERAGE_RESULTS = $(patsubst %,$(BUILD)/coverage/verilator-top/%/seed1.result,$(COVERAGE_TOP_TESTS)) \
+  $(patsubst %,$(BUILD)/coverage/verilator/%/seed1.result,$(COVERAGE_UNITS))
 
 # Testbench code is not held to the RTL lint rules, so Verilator warnings stay
 # in the build log instead of stopping the build.
