@@ -96,16 +96,18 @@ seed_of = $(patsubst seed%,%,$(*F))
 
 # Line and branch coverage of rtl/ comes from the unit tests and the top-level
 # tests below, each on seed 1, built with COVERAGE=1 under $(BUILD)/coverage.
-# COVERAGE_TOP_FAIL and COVERAGE_UNIT_FAIL list the tests that fail in Verilator
-# only, each in the README's known issues. COVERAGE_TOP_SLOW are left out to keep
-# the run short. ref_model holds no RTL. The top-level build is the longest
-# step, so its runs come first.
-COVERAGE_TOP_FAIL ?= random random_carried reset_carried_traffic reset_first_cycle \
-  reset_mid_traffic dbuf_bit_flip own_write_fail rn_timeout ram_flip_sweep
-COVERAGE_TOP_SLOW ?= bandwidth mode_sweep
-COVERAGE_UNIT_FAIL ?= dbuf slc_scrub
-COVERAGE_TOP_TESTS ?= $(filter-out $(COVERAGE_TOP_FAIL) $(COVERAGE_TOP_SLOW),$(TOP_PASSING))
-COVERAGE_UNITS ?= $(filter-out ref_model $(COVERAGE_UNIT_FAIL),$(TESTS))
+# The lists hold the runs that add lines, branches or cover bins to the others.
+# The test plan names the tests left out, which either add nothing or fail in
+# Verilator only. The top-level build is the longest step, so its runs come first.
+COVERAGE_TOP_TESTS ?= flow_cmo back_invalidation_evict_queue lost_write_after_comp \
+  flow_copy_back scrub_single_bit shared_line_flows silent_sn_dwt flow_write_zero \
+  excl_write_no_snp resperr_map retry_storm dwt_persist_poison copy_back_snoop_race \
+  flow_writes excl_clean_unique slc_bit_flip copy_back_resp_i_miss sf_double_bit \
+  silent_sn_dmt sf_victim_slc_meet shared_line_cmo flow_reads excl_race \
+  observed_cmo_cancel error_record_fill parity_rxdat flow_dataless cancel_after_snoop \
+  ordered_stream_set_fill poison_snoop_data persist_copy_back_lost_line \
+  silent_sn_after_dbid excl_make_read_unique late_dbid_dead_slot
+COVERAGE_UNITS ?= rxreq pocq ram sn
 COVERAGE_RESULTS = $(patsubst %,$(BUILD)/coverage/verilator-top/%/seed1.result,$(COVERAGE_TOP_TESTS)) \
   $(patsubst %,$(BUILD)/coverage/verilator/%/seed1.result,$(COVERAGE_UNITS))
 

@@ -130,17 +130,205 @@ Cover points
 ============
 
 The checker covers RetryAck, PCrdGrant, a back-invalidation snoop, both TX credits
-exhausted, a DWT request, a WriteDataCancel sent downstream and the interrupt.
+exhausted, a DWT request, a WriteDataCancel sent downstream and the interrupt
+(``c_retry``, ``c_grant``, ``c_back_invalidation``, ``c_tx_stall``, ``c_dwt``,
+``c_cancel_down``, ``c_irq``).
 
 The covergroup ``jun_coverage::cg_pass`` is sampled at the end of every pass. Its
 coverpoints are the flow, the SF class, the SLC state as the pass found it (with a
 bin for a clean copy that may have been dropped) and the Home choice (plain,
 combined responses, DWT, allocation, write-through, CMO at Home, CMO to memory, Comp
 alone). It crosses flow with each of the others, and flow and choice with the SF
-class and with the SLC state. The crosses are plain, so bins that no flow can reach
-(a read with DWT, for example) stay in the totals. Verilator reports
-``get_coverage`` as 0, so coverage is read from the coverage data file of a
-``COVERAGE=1`` run.
+class and with the SLC state. Two smaller covergroups go with it. ``cg_exclusive``
+crosses the opcode of an exclusive access with its outcome (load, passing store,
+failing store), and ``cg_snoop`` crosses each snoop type with the data its answer
+carried and with its Resp. The crosses are plain, so bins that no flow can reach
+(a read with DWT, for example) stay in the totals.
+
+Verilator counts all of these in the coverage run below, the cover properties as
+user points and the covergroups bin by bin, in the same data files as the line
+points. The simulator counts none of them for the figures. Verilator reports
+``get_coverage`` as 0, so the figures come from the data files only.
+
+Code coverage
+=============
+
+``make coverage`` builds the unit tests and ``tb_jun_hn`` in Verilator with
+``COVERAGE=1`` under ``build/coverage``, runs each of them once on seed 1, merges
+their data files with ``verilator_coverage`` and prints lines, branches and cover
+points, for the whole of ``rtl/`` and per unit. ``dv/coverage/summary.py`` does the
+merge and the count. It fails when a run of the list fails or a figure cannot be
+computed, and marks a figure under the 90% target without failing. It also writes
+``uncovered.txt`` (uncovered line runs, largest first, and every branch never
+taken), ``excluded.txt`` and one file of bin counts per covergroup into
+``build/coverage``.
+
+We count what ``--coverage-line`` instruments:
+
+* A line is a source line of a statement that Verilator places in a block point.
+  It is covered when a block holding it ran at least once.
+* A branch is one arm of a decision. Each arm of an ``if`` and ``else if`` chain
+  and its ``else`` is a branch, and an ``if`` without ``else`` has an implicit
+  ``else`` arm. Each case item is a branch (no arm is added for a missing
+  ``default``), and so is each side of a ``?:`` operator.
+* Points of one source line count once, whatever the instance or parameter set,
+  so a line of ``jun_fifo`` is covered when any FIFO ran it.
+* Expression and toggle coverage are not counted.
+
+A unit is the lint set whose file list names the file (``rtl/<set>.f``). Files of
+``rtl/common`` and ``jun_pkg`` count under ``common``, and the buffer queue, offer
+and lookup check files, which both ``sf`` and ``slc_tag`` list, count once under
+``sf/slc_tag``. Testbench files are never counted.
+
+Each exclusion is a line of ``dv/coverage/exclusions`` with its reason. The
+regions that synthesis never reads (``ifndef SYNTHESIS``, which hold the assertions
+and the RAM backdoor), the RAM backdoor include, the simulation models of the ASAP7
+macros in ``rtl/common/sim``, and the constant functions that size the RAM tiling
+and the SECDED tables at elaboration are left out. Nothing else is.
+
+Some logic is in no figure, because Verilator gives it no point:
+
+* A continuous assignment has no line point. Only a ``?:`` inside it gives branch
+  points.
+* The functions of ``jun_pkg`` carry no points.
+
+Coverage run
+------------
+
+We ran every unit test and every test of ``TOP_PASSING`` once in the coverage build
+on seed 1. The runs that pass were then taken one at a time, each time the one that
+adds the most covered lines, branches and cover bins to those already taken. The
+34 top-level tests and the unit tests ``rxreq``, ``pocq``, ``ram`` and ``sn``
+reached everything that all passing runs together reached, so these are the lists
+of ``make coverage`` (``COVERAGE_TOP_TESTS``, ``COVERAGE_UNITS``). A longer list
+can be given on the command line.
+
+The passing runs left out added nothing: ``write_unique_full_miss``, ``latency``,
+``evict_or_evict_comp``, ``cancel_allocating_miss``, ``write_back_race``,
+``evict_snoop_race``, ``read_unique_copy_back``, ``dmt_late_comp_ack``,
+``persist_cancel_dirty_owner``, ``persist_cancel_dirty_slc``, ``scrub_double_bit``,
+``poison_policy``, ``excl_monitor_full``, ``excl_local_load_store``,
+``copy_back_cmo_race``, ``event_counter_hold`` and the unit tests ``fifo``,
+``link``, ``ram_flops``, ``reset_sync``, ``rr_arb`` and ``secded``. ``ref_model``
+holds no RTL. ``bandwidth`` and ``mode_sweep`` had not finished after two CPU
+minutes each and were stopped, so they are in neither group.
+
+The tests below pass in the simulator but fail in Verilator, so they are out of the
+figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Tests, seed 1
+     - Failure in Verilator
+   * - ``random``, ``random_carried``, ``reset_carried_traffic``,
+       ``reset_mid_traffic``, ``reset_first_cycle``, unit test ``slc_scrub``
+     - jun_slc_data's ``bank_one_access_per_two_cycles`` assertion
+   * - ``rn_timeout``, ``ram_flip_sweep``
+     - jun_regs's ``apb_enable_within_select`` assertion (penable without psel)
+   * - ``dbuf_bit_flip``
+     - no ERR_DBUF_CE record after the dbuf bit flip
+   * - ``own_write_fail``, unit test ``dbuf``
+     - one word of a poisoned line read back without poison
+
+Because every random test fails in Verilator, the figures rest on directed tests
+alone. The figures of the 38 runs are these, and the full list of passing runs
+gave the same:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 121 of 123 (98.4%)
+     - 64 of 65 (98.5%)
+   * - dbuf
+     - 307 of 310 (99.0%)
+     - 90 of 94 (95.7%)
+   * - jun_hn
+     - 161 of 164 (98.2%)
+     - 62 of 66 (93.9%)
+   * - pass
+     - 358 of 370 (96.8%)
+     - 175 of 204 (85.8%)
+   * - pocq
+     - 318 of 318 (100%)
+     - 123 of 123 (100%)
+   * - ras
+     - 168 of 172 (97.7%)
+     - 49 of 58 (84.5%)
+   * - regs
+     - 98 of 108 (90.7%)
+     - 45 of 57 (78.9%)
+   * - rxreq
+     - 305 of 305 (100%)
+     - 124 of 124 (100%)
+   * - sf
+     - 140 of 141 (99.3%)
+     - 49 of 51 (96.1%)
+   * - sf/slc_tag
+     - 34 of 34 (100%)
+     - 14 of 14 (100%)
+   * - slc_data
+     - 230 of 232 (99.1%)
+     - 121 of 127 (95.3%)
+   * - slc_tag
+     - 166 of 177 (93.8%)
+     - 75 of 81 (92.6%)
+   * - sn
+     - 441 of 449 (98.2%)
+     - 117 of 121 (96.7%)
+   * - snp
+     - 215 of 228 (94.3%)
+     - 75 of 84 (89.3%)
+   * - tx
+     - 96 of 96 (100%)
+     - 24 of 24 (100%)
+   * - wflow
+     - 630 of 673 (93.6%)
+     - 249 of 269 (92.6%)
+   * - All RTL
+     - 3,788 of 3,900 (97.1%)
+     - 1,456 of 1,562 (93.2%)
+
+Branches of pass, ras, regs and snp are under the 90% target. The cover points
+reached 257 of 690 (37.2%): all 7 cover properties, 161 of 559 bins of ``cg_pass``,
+18 of 35 of ``cg_exclusive`` and 71 of 89 of ``cg_snoop``. Most ``cg_pass`` cross
+bins cannot be reached by any flow.
+
+The run is meant to take under 10 minutes on 8 idle cores, which has not been
+shown. We measured its parts on a shared machine with ``JOBS=2`` while the load
+average stood between 30 and 120 on 8 cores:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Step
+     - Wall time
+     - CPU time
+   * - Build of ``tb_jun_hn`` with ``COVERAGE=1`` (Verilator converts in about
+       40 s, and the C++ is about 100 MB)
+     - 27.5 min
+     - 20.5 min
+   * - Builds and runs of all 12 unit tests
+     - 41.6 min
+     - 26.1 min
+   * - The 34 top-level runs
+     - 19 to 155 s each
+     - 535 s in all, 40 s at most
+   * - Merge and count
+     - 32 s
+     - 6 s
+
+The build of ``tb_jun_hn`` decides the time. ``COVERAGE=1`` passes
+``--build-jobs $(JOBS)``, so on 8 cores its C++ is compiled in eight parts at once.
+From the CPU times above we expect about 6 minutes on 8 idle cores, which still
+has to be measured.
 
 
 Tests

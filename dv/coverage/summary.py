@@ -188,6 +188,7 @@ def main():
         dat = result.with_suffix(".dat")
         if not dat.exists() or dat.stat().st_size == 0:
             fail(f"no coverage data {dat}")
+        read_points(dat)
         data.append(str(dat))
 
     # MERGE
