@@ -1,8 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the Verilator coverage data of the coverage runs and print the figures."""
-
 import argparse
-import fnmatch
 import re
 import subprocess
 import sys
