@@ -97,11 +97,28 @@ TOP_VERILATOR_TESTS ?= write_unique_full_miss flow_reads flow_writes retry_storm
 TOP_VERILATOR_RESULTS = $(foreach test,$(TOP_VERILATOR_TESTS),$(foreach seed,$(SEEDS),$(BUILD)/verilator-top/$(test)/seed$(seed).result))
 seed_of = $(patsubst seed%,%,$(*F))
 
+# Line and branch coverage of rtl/ comes from the unit tests and the top-level
+# tests below, each on seed 1, built with COVERAGE=1 under $(BUILD)/coverage.
+# The lists hold the runs that add lines, branches or cover bins to the others.
+# The test plan names the tests left out, which either add nothing or fail in
+# Verilator only. The top-level build is the longest step, so its runs come first.
+COVERAGE_TOP_TESTS ?= flow_cmo back_invalidation_evict_queue lost_write_after_comp \
+  flow_copy_back scrub_single_bit shared_line_flows silent_sn_dwt flow_write_zero \
+  excl_write_no_snp resperr_map retry_storm dwt_persist_poison copy_back_snoop_race \
+  flow_writes excl_clean_unique slc_bit_flip copy_back_resp_i_miss sf_double_bit \
+  silent_sn_dmt sf_victim_slc_meet shared_line_cmo flow_reads excl_race \
+  observed_cmo_cancel error_record_fill parity_rxdat flow_dataless cancel_after_snoop \
+  ordered_stream_set_fill poison_snoop_data persist_copy_back_lost_line \
+  silent_sn_after_dbid excl_make_read_unique late_dbid_dead_slot
+COVERAGE_UNITS ?= rxreq pocq ram sn
+COVERAGE_RESULTS = $(patsubst %,$(BUILD)/coverage/verilator-top/%/seed1.result,$(COVERAGE_TOP_TESTS)) \
+  $(patsubst %,$(BUILD)/coverage/verilator/%/seed1.result,$(COVERAGE_UNITS))
+
 # Testbench code is not held to the RTL lint rules, so Verilator warnings stay
 # in the build log instead of stopping the build.
 VERILATOR_TEST_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
   --x-assign unique --x-initial unique --build-jobs 2 \
-  $(if $(COVERAGE),--coverage-line --coverage-user)
+  $(if $(COVERAGE),--coverage-line --coverage-user --build-jobs $(JOBS))
 
 # Units whose own tests pass; their rows of the mutant table run
 MUTANT_UNITS ?= rxreq pocq dbuf pass wflow snp sn sf slc_data slc_tag tx ras regs
@@ -168,6 +185,16 @@ test-verilator:
 
 top-verilator:
 	$(call run_all,verilator-top,top verilator: ,$(TOP_VERILATOR_RESULTS))
+
+# Fails when a run fails or a figure cannot be computed, and marks a figure
+# under 90% without failing
+coverage:
+	@rm -f $(COVERAGE_RESULTS)
+	@$(MAKE) -O -j$(JOBS) BUILD=$(BUILD)/coverage COVERAGE=1 $(COVERAGE_RESULTS) || true
+	@python3 dv/coverage/summary.py --exclusions dv/coverage/exclusions --sets "$(LINT_SETS)" \
+	  --out $(BUILD)/coverage $(COVERAGE_RESULTS)
+
+.PHONY: coverage
 
 elab:
 	$(call run_all,elab,elab: ,$(ELAB_RESULTS))
