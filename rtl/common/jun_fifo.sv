@@ -104,6 +104,34 @@ module jun_fifo #(
     assert property (count_q <= Full)
     else $error("jun_fifo: count %0d above depth %0d", count_q, DEPTH);
   end
+
+  // Order
+  // A reference queue holds the pushed words, so every pop must return its oldest word.
+  T            model_q    [$];
+  T            model_head;
+  int unsigned model_size;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_q.delete();
+    end else begin
+      if (pop) void'(model_q.pop_front());
+      if (push) model_q.push_back(in_data);
+    end
+  end
+
+  always_comb begin
+    model_size = model_q.size();
+    model_head = (model_size != 0) ? model_q[0] : out_data;
+  end
+
+  words_in_order :
+  assert property (out_valid |-> model_size != 0 && out_data == model_head)
+  else $error("jun_fifo: head word is not the oldest pushed word");
+
+  words_counted :
+  assert property (model_size == 32'(count_q))
+  else $error("jun_fifo: count %0d, %0d words pushed and not popped", count_q, model_size);
   // verilator lint_on SYNCASYNCNET
 `endif
 

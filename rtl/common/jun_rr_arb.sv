@@ -86,6 +86,35 @@ module jun_rr_arb #(
   advance_needs_grant :
   assert property (advance |-> grant_valid)
   else $error("jun_rr_arb: advance without a grant");
+
+  // Fairness
+  // A requester that holds its request is passed over by fewer than N taken grants.
+  logic [N-1:0][IndexWidth:0] passed_over_q;
+  logic [N-1:0]               passed_over_limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_over_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < N; index++) begin
+        if (!request[index] || (advance && grant[index])) begin
+          passed_over_q[index] <= '0;
+        end else if (advance && !passed_over_limit[index]) begin
+          passed_over_q[index] <= passed_over_q[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      passed_over_limit[index] = 32'(passed_over_q[index]) >= N;
+    end
+  end
+
+  round_robin_fair :
+  assert property (passed_over_limit == '0)
+  else $error("jun_rr_arb: requesters %b passed over %0d times", passed_over_limit, N);
   // verilator lint_on SYNCASYNCNET
 `endif
 
