@@ -257,6 +257,72 @@ module jun_rxreq_excl
   pass_clears_own :
   assert property (update && store_passes |-> set_mask == '0 && (clear_mask & own_q) == own_q)
   else $error("jun_rxreq_excl: passing store keeps its entry");
+
+  // Reference monitor
+  // One line per agent and no capacity. An agent that the monitor dropped for room may
+  // fail where the reference would pass, but never the other way round.
+  localparam int unsigned Agents = 2 ** $bits(excl_agent_t);
+
+  logic [Agents-1:0]                  model_held_q;
+  logic [LINE_ADDR_W-1:0]             model_line_q [Agents];
+  logic                               model_own;
+
+  assign model_own = model_held_q[p3_q.agent] && model_line_q[p3_q.agent] == p3_q.line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_held_q <= '0;
+    end else if (update) begin
+      for (int a = 0; a < Agents; a++) begin
+        if (a != int'(p3_q.agent) && p3_q.clears && !store_fails
+            && model_line_q[a] == p3_q.line) begin
+          model_held_q[a] <= 1'b0;
+        end
+      end
+      if (sets) begin
+        model_held_q[p3_q.agent] <= 1'b1;
+      end else if (store_passes) begin
+        model_held_q[p3_q.agent] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update && sets) model_line_q[p3_q.agent] <= p3_q.line;
+  end
+
+  // The entry written by the last failing store
+  logic                   failed_q;
+  excl_agent_t            failed_agent_q;
+  logic [LINE_ADDR_W-1:0] failed_line_q;
+  logic                   failed_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) failed_q <= 1'b0;
+    else failed_q <= update && store_fails;
+  end
+
+  always_ff @(posedge clk) begin
+    failed_agent_q <= p3_q.agent;
+    failed_line_q  <= p3_q.line;
+  end
+
+  always_comb begin
+    failed_held = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      if (valid_q[i] && agent_q[i] == failed_agent_q && line_q[i] == failed_line_q) begin
+        failed_held = 1'b1;
+      end
+    end
+  end
+
+  store_passes_on_own_entry :
+  assert property (excl_result.store && excl_result.hit |-> model_own)
+  else $error("jun_rxreq_excl: store of agent %h passes without its entry", p3_q.agent);
+
+  failing_store_sets_own :
+  assert property (failed_q |-> failed_held)
+  else $error("jun_rxreq_excl: failing store of agent %h left no entry", failed_agent_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 
