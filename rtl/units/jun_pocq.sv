@@ -550,6 +550,49 @@ module jun_pocq #(
   a_ordered_release :
   assert property (release_valid && entry_q[release_entry].ordered
                    |-> entry_q[release_entry].observed && !dbid_ord_request[release_entry]);
+
+  // Entries appear only by allocation and leave only by release
+  a_entry_by_alloc :
+  assert property (1'b1 |=> (valid_vec & ~$past(valid_vec))
+                            == ($past(alloc_valid) ? $past(free_first) : '0));
+
+  a_entry_by_release :
+  assert property (1'b1 |=> ($past(valid_vec) & ~valid_vec) == $past(valid_vec & releasing));
+
+  // Same-line serialization
+  // At a first-pass pick no other live entry on the line is past the hazard check.
+  logic                   first_pick;
+  logic [LINE_ADDR_W-1:0] first_pick_line;
+  logic [TRACKER_MAX-1:0] line_past_check;
+
+  always_comb begin
+    first_pick = |request_pick || direct_taken;
+    first_pick_line = direct_taken ? alloc_line : '0;
+    for (int e = 0; e < TRACKER_MAX; e++) begin
+      if (request_pick[e]) first_pick_line = first_pick_line | entry_line[e];
+    end
+    for (int e = 0; e < TRACKER_MAX; e++) begin
+      line_past_check[e] = entry_q[e].valid && entry_q[e].phase != ENTRY_WAITING
+          && entry_line[e] == first_pick_line && !request_pick[e];
+    end
+  end
+
+  a_line_serial :
+  assert property (first_pick |-> line_past_check == '0);
+
+  // An ordered write is picked only after the pass of its stream predecessor succeeded
+  logic [TRACKER_MAX-1:0] stream_pred_open;
+
+  always_comb begin
+    for (int e = 0; e < TRACKER_MAX; e++) begin
+      stream_pred_open[e] = entry_q[e].stream_pred_valid
+          && !(entry_q[entry_q[e].stream_pred].valid
+               && entry_q[entry_q[e].stream_pred].phase == ENTRY_PASSED);
+    end
+  end
+
+  a_stream_order :
+  assert property ((request_pick & stream_pred_open) == '0);
   // verilator lint_on SYNCASYNCNET
 `endif
 
