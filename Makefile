@@ -103,6 +103,10 @@ VERILATOR_TEST_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps
 # Units whose own tests pass; their rows of the mutant table run
 MUTANT_UNITS ?= rxreq pocq dbuf pass wflow snp sn slc_data tx ras regs
 
+# Each dv/formal/NAME.sby is one formal job, run in $(BUILD)/formal/NAME
+FORMAL_JOBS = $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
+FORMAL_RESULTS = $(FORMAL_JOBS:%=$(BUILD)/formal/%.result)
+
 MODELS = $(wildcard dv/murphi/*.m)
 MODEL_RESULTS = $(patsubst dv/murphi/%.m,$(BUILD)/model/%.result,$(MODELS))
 
@@ -169,6 +173,9 @@ top-verilator:
 elab:
 	$(call run_all,elab,elab: ,$(ELAB_RESULTS))
 
+formal:
+	$(call run_all,formal,formal: ,$(FORMAL_RESULTS))
+
 model:
 	@command -v rumur >/dev/null || { apt-get update && apt-get install -y rumur; }
 	$(call run_all,model,model: ,$(MODEL_RESULTS))
@@ -194,7 +201,7 @@ check-tools:
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: all lint test known-issues latency bandwidth recovery test-verilator top-verilator elab model synth mutants check-tools clean FORCE
+.PHONY: all lint test known-issues latency bandwidth recovery test-verilator top-verilator elab formal model synth mutants check-tools clean FORCE
 
 # RESULT RULES
 $(BUILD)/lint/%.verilator.result: FORCE
@@ -249,6 +256,9 @@ $(BUILD)/verilator-top/%.result: $(BUILD)/verilator-top/sim FORCE
 	@dv/run_test.sh "verilator top $(*D) seed $(seed_of)" $(basename $@) \
 	  $(BUILD)/verilator-top/sim +test=$(*D) +seed=$(seed_of) +verilator+seed+$(seed_of) \
 	  +verilator+rand+reset+2 $(if $(COVERAGE),+verilator+coverage+file+$(basename $@).dat)
+
+$(BUILD)/formal/%.result: FORCE
+	@dv/formal/run_job.sh $* $(abspath $(BUILD))/formal
 
 $(BUILD)/model/%.result: dv/murphi/%.m FORCE
 	@mkdir -p $(@D)
