@@ -182,18 +182,18 @@ module jun_slc_tag
   // held slot and is stored in the first cycle its bank is free. Because a pass never shares a
   // tag bank with the pass three ahead of it, at most one write waits, for at most three cycles.
   logic                 p4_write_q;
-  logic [SetWidth-1:0]  p4_set_q;
-  logic [ RowBits-1:0]  p4_row_q;
+  logic [ SetWidth-1:0] p4_set_q;
+  logic [  RowBits-1:0] p4_row_q;
   logic                 held_write_q;
-  logic [SetWidth-1:0]  held_set_q;
-  logic [ RowBits-1:0]  held_row_q;
+  logic [ SetWidth-1:0] held_set_q;
+  logic [  RowBits-1:0] held_row_q;
   logic [BankWidth-1:0] p4_bank;
   logic [BankWidth-1:0] held_bank;
   logic                 p4_stored;
   logic                 held_stored;
 
-  assign p4_bank     = p4_set_q[BankWidth-1:0];
-  assign held_bank   = held_set_q[BankWidth-1:0];
+  assign p4_bank = p4_set_q[BankWidth-1:0];
+  assign held_bank = held_set_q[BankWidth-1:0];
   assign held_stored = held_write_q && !(p0_read && p0_bank == held_bank);
   assign p4_stored   = p4_write_q && !(p0_read && p0_bank == p4_bank)
       && !(held_write_q && held_bank == p4_bank);
@@ -224,10 +224,13 @@ module jun_slc_tag
       logic read_here;
       logic held_here;
       logic write_here;
+      logic [RowWidth-1:0] write_row_address;
 
-      assign read_here  = p0_read && p0_bank == BankWidth'(bank);
-      assign held_here  = held_stored && held_bank == BankWidth'(bank);
+      assign read_here = p0_read && p0_bank == BankWidth'(bank);
+      assign held_here = held_stored && held_bank == BankWidth'(bank);
       assign write_here = held_here || (p4_stored && p4_bank == BankWidth'(bank));
+      assign write_row_address = held_here ? held_set_q[SetWidth-1:BankWidth]
+                                           : p4_set_q[SetWidth-1:BankWidth];
 
       jun_ram_sp #(
           .WIDTH(RowBits),
@@ -237,8 +240,7 @@ module jun_slc_tag
           .rst_n       (rst_n),
           .enable      (read_here || write_here),
           .write_enable(write_here),
-          .address     (write_here ? (held_here ? held_set_q[SetWidth-1:BankWidth]
-                                                : p4_set_q[SetWidth-1:BankWidth]) : p0_row),
+          .address     (write_here ? write_row_address : p0_row),
           .write_data  (held_here ? held_row_q : p4_row_q),
           .read_data   (bank_read_data[copy][bank])
       );
@@ -299,7 +301,7 @@ module jun_slc_tag
   // that its read can miss is in the held slot during its P1. That row then replaces both copies.
   logic                        p1_bypass;
   logic                        p2_bypass_q;
-  stored_way_t [Ways-1:0]      p2_bypass_data_q;
+  stored_way_t [     Ways-1:0] p2_bypass_data_q;
   logic        [TreeWidth-1:0] p2_bypass_tree_q;
 
   assign p1_bypass = p1_read && held_write_q && held_set_q == p1_q.set;
