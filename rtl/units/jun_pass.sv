@@ -160,7 +160,7 @@ module jun_pass
   assign requester_bit = RN_MAX'(1) << requester;
   assign cacheable_alloc = p3_info_q.mem_attr.cacheable && p3_info_q.mem_attr.allocate
       && !p3_info_q.mem_attr.device;
-  assign ordered = p3_info_q.order == ORDER_REQUEST;
+  assign ordered = p3_info_q.order inside {ORDER_REQUEST, ORDER_ENDPOINT};
   assign ewa = p3_info_q.mem_attr.early_write_ack;
 
   // SF STATE OF THE LINE

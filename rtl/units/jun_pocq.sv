@@ -210,7 +210,8 @@ module jun_pocq #(
   logic [TRACKER_MAX-1:0] stream_link;
   logic [TRACKER_MAX-1:0] observed_now;
 
-  assign alloc_ordered = alloc_req.req.order == ORDER_REQUEST && is_write(alloc_req.req.info.flow);
+  assign alloc_ordered = alloc_req.req.order inside {ORDER_REQUEST, ORDER_ENDPOINT}
+      && is_write(alloc_req.req.info.flow);
 
   always_comb begin
     for (int e = 0; e < TRACKER_MAX; e++) begin
