@@ -744,6 +744,107 @@ built in Verilator as well.
        fail once or twice, eviction writes that fail, direct reads released before
        and after completion, and a flood of cancels.
 
+Formal
+======
+
+``make formal`` runs every SymbiYosys job of ``dv/formal`` (one ``.sby`` file each,
+with its harness beside it) and prints one line per job with its mode, engine and
+depth. A job passes only when its proof closes, its bounded check finds nothing or
+every cover is reached. A counterexample, an undecided proof, a timeout or a run
+that cannot start fails the target.
+
+Each harness drives the unit's inputs with free values, made legal by the rules of
+the neighbouring units, and keeps a shadow model written from the specification.
+Yosys takes only immediate assertions, so the properties are written that way in
+the harness. The same property is written again as concurrent SVA at the end of
+the unit, where the unit and top-level tests run it in the simulator.
+
+The tracker jobs build a copy of ``jun_pkg`` with ``TRACKER_MAX`` 8 and ``ENTRY_W``
+3, so the tracker has eight slots in all. At 64 slots the model is too large for a
+bounded check of useful depth. The SF victim buffer and the eviction queue are
+idle in these jobs, and the pass outcome comes back in P3 with a free replay bit.
+wflow releases only passed entries and asks for at most one second pass between
+a pass and the release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 34 12 16
+
+   * - Job
+     - Unit and size
+     - Property
+     - Mode
+     - Concurrent twin
+   * - ``common``
+     - ``jun_fifo`` of depth 3, ``jun_rr_arb`` of 8 requesters
+     - The FIFO returns every pushed word once, in push order, and its count and
+       flags follow the words it holds. The grant is one-hot within the
+       requests, and a requester that holds its request is passed over by at
+       most 7 taken grants (7 is reached).
+     - prove, PDR
+     - ``words_in_order``, ``words_counted``, ``round_robin_fair``
+   * - ``rxreq_excl``
+     - ``jun_rxreq_excl`` with 4 entries, 4 agents (SrcID 0 or 1, LPID 0 or 1),
+       2 lines
+     - Load and store classes follow the opcode lists of the flows
+       specification. A store passes exactly when its agent's entry holds the
+       line, against a reference where a load sets the entry, another agent's
+       store clears it, a passing store clears its own and a failing store sets
+       its own.
+     - prove, PDR
+     - ``store_passes_on_own_entry``, ``failing_store_sets_own``
+   * - ``pocq_tracker``
+     - ``jun_pocq`` with 8 entries, 4 SF and SLC sets in 2 banks, 8 lines
+     - An allocation gets the lowest free entry and never a live one. Entries
+       leave only by release. A first pass is taken only by a waiting entry and
+       carries its line. Two live entries on one line are never both past the
+       hazard check, and the one past it is the older.
+     - bounded, depth 20
+     - ``a_entry_by_alloc``, ``a_entry_by_release``, ``a_line_serial``
+   * - ``pocq_order``
+     - as ``pocq_tracker``
+     - A write of an ordered stream (Order 0b10 or 0b11 from one source) starts
+       its first pass only after the passes of all older writes of the stream
+       succeeded. Fails today, see below.
+     - bounded, depth 20
+     - ``a_stream_order``
+   * - ``pocq_order_request``
+     - as ``pocq_tracker``, no Order 0b11
+     - The same property for request-ordered streams alone.
+     - bounded, depth 20
+     - ``a_stream_order``
+   * - ``pocq_progress``
+     - as ``pocq_tracker``
+     - An entry that waits with no older live entry on its line and no unpassed
+       older write in its stream shows in P0 within 14 cycles.
+     - bounded, depth 28
+     - none
+   * - ``pocq_cover``
+     - as ``pocq_tracker``
+     - Reached: allocation, a chain on one line behind a passed entry, a stream
+       member in its pass behind a passed one, a replay, the release of an
+       ordered write and a second pass.
+     - cover, depth 20
+     - none
+
+The tracker checks are bounded. The init sweep takes the first 9 cycles, so
+``pocq_tracker`` and the order jobs cover the first 11 cycles of traffic and
+``pocq_progress`` the first 19. A wait of 13 cycles is already reached by cycle
+25, almost the whole time since the first allocation, so the progress job shows
+no bound that holds for runs of any length, and a ready entry starved by other
+entries' replays is not ruled out. The concurrent twin of the stream order reads the
+tracker's own stream links, so it does not see a write the tracker left out of
+its stream.
+
+``pocq_order`` fails. A write with Order 0b11 is not made a member of its
+source's stream (``alloc_ordered`` tests for 0b10 only), so it can pass before an
+older request-ordered write of the same source, while the interface
+specification handles 0b11 as 0b10.
+
+Not proved: the SF victim buffer and eviction-queue waits of the tracker, the
+held-way records, the retry credits of ``jun_rxreq``, monitor replacement when
+full, and the link credit units.
+
 Not yet covered
 ===============
 

@@ -221,11 +221,27 @@ module fv_pocq (
 
   assign release_valid = release_offer && release_legal;
 
+  // wflow asks for at most one second pass (undo or place) between a pass and the release
+  logic [DEPTH-1:0] second_used_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_used_q <= '0;
+    end else begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (release_valid && release_entry == ENTRY_W'(e)) second_used_q[e] <= 1'b0;
+        else if (second_pass_grant_valid && second_pass_grant_entry == ENTRY_W'(e)) begin
+          second_used_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     second_pass_request = '0;
     second_pass_kind = '{default: PASS_UNDO};
     for (int e = 0; e < DEPTH; e++) begin
-      second_pass_request[e] = second_offer[e] && live_q[e] && passed_q[e];
+      second_pass_request[e] = second_offer[e] && live_q[e] && passed_q[e] && !second_used_q[e];
       second_pass_kind[e] = second_place[e] ? PASS_PLACE : PASS_UNDO;
     end
   end
