@@ -33,6 +33,11 @@ case $status in
   *) verdict=ERROR reason=": exit status $status" ;;
 esac
 
+# PDR can find a counterexample whose trace then fails to convert
+if [[ $verdict == ERROR ]] && grep -q 'returned FAIL' "$out/$name.log"; then
+  verdict=FAIL reason=": counterexample, its trace was not written"
+fi
+
 echo "$verdict $label" >"$out/$name.result"
 echo "$verdict $label (${elapsed} s)$reason"
 if [[ $verdict != PASS ]]; then
