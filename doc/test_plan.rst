@@ -84,13 +84,16 @@ for, so a message that arrives early is reported as early.
   Lines with a transaction, an SN request or victim data in flight at the reset
   are left out of the memory compare until a full-line write makes them known.
 * Data faults are applied per beat: RespErr DERR or NDERR poisons every word of its
-  beat, and bad parity on an enabled byte poisons its word while
+  beat that has an enabled byte, and bad parity on an enabled byte poisons its word while
   ``POISON_POLICY.parity_poison`` is set (RXDAT and SN RXDAT).
 * DWT data is taken as the SN stored it, after its parity check.
 * A snoop response is judged against the table of snoop responses for the snoop's
   opcode and RetToSrc, over every RN state. Clean data in a response that the table
   does not allow is not kept, and dirty data always is. A second response from one
   RN is not counted.
+* When the SN goes silent on a request whose Persist it was to send (or on the
+  DWT write before such a CMO) and no Persist notice came, the model expects
+  Persist from Home.
 * A Write Zero to device memory or with EWA clear invalidates the SLC copy and goes
   downstream as WriteNoSnpZero. With EWA clear its Comp waits for the SN's Comp, so
   it gets DBIDResp then Comp under ``rsp_combined``.
@@ -529,6 +532,12 @@ Errors and recovery
        the model expects
      - Silent subordinate
      - P
+   * - ``silent_persist_owed``
+     - With Persist from the SN, the SN silent on a plain write whose persist CMO was
+       to follow, on a DWT write with the same, and on CleanSharedPersistSep alone
+     - Persist from Home with the time-out RespErr, one SN_TIMEOUT record each
+     - Silent subordinate
+     - KF
    * - ``late_dbid_dead_slot``
      - The SN answers a write past the watchdog (R2)
      - write reissued, the late DBIDResp answered with WriteDataCancel
