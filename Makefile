@@ -64,7 +64,8 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
   flow_write_zero late_dbid_dead_slot ram_flip_sweep reset_mid_traffic own_write_fail \
   lost_write_after_comp event_counter_hold error_record_fill random \
   back_invalidation_evict_queue write_zero_forms requester_held_flows
-TOP_KNOWN_FAIL ?= victim_write_fail random_small recovery snoop_data_extra silent_persist_owed
+TOP_KNOWN_FAIL ?= victim_write_fail random_small recovery snoop_data_extra silent_persist_owed \
+  ordered_read_receipt
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(firstword $(SEEDS)))

@@ -345,6 +345,12 @@ Shared lines and races
      - the read sees the CopyBack's data
      - Same-line serialization
      - P
+   * - ``ordered_read_receipt``
+     - ReadNoSnp and ReadOnce with Order set to request or endpoint order, behind an
+       earlier read of the line whose CompAck comes 300 cycles late
+     - exactly one ReadReceipt, before that CompAck
+     - Read and dataless flows
+     - KF
    * - ``dmt_late_comp_ack``
      - Reads with DMT and ExpCompAck whose CompAck comes 400 cycles late, then
        another RN's ReadUnique
@@ -846,7 +852,8 @@ Not yet covered
 * The recovery run does not time requests hit by faulty snoop data, because the
   snooped RN does not know the request that caused the snoop.
 * The RN model sends no TagOp Match writes or ordered reads outside the directed
-  tests.
+  tests. It accepts ReadReceipt and CompData in either order.
+* Clean CopyBack data allocated under ``copy_back`` and later evicted is not directed.
 * ``flow_writes`` with ``+backpressure`` is in no Makefile list.
 * The SN model answers WriteNoSnpZero with Comp only, never with CompDBIDResp.
 * Two RNs that both return dirty data for one snoop are not directed, because the

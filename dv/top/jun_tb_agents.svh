@@ -315,6 +315,9 @@ class tb_rn_request;
   bit              cmo_seen;
   bit              persist_seen;
   bit              retried;
+  bit              need_receipt;  // ordered ReadNoSnp or ReadOnce
+  int              receipts;
+  int              receipt_cycle    = -1;
   event            finished;
   int              issue_cycle;
   int              done_cycle;
@@ -432,6 +435,7 @@ class jun_rn_model;
     // Persist is owed to CleanSharedPersistSep and to the writes with a persist CMO
     request.need_persist = flit.opcode == CLEAN_SHARED_PERSIST_SEP ||
         (request.need_cmo && op_info(flit.opcode).cmo == CMO_PERSIST_SEP);
+    request.need_receipt = flit.opcode inside {READ_NO_SNP, READ_ONCE} && flit.order != ORDER_NONE;
     request.issue_cycle = mesh.cycle;
     outstanding[txn_id] = request;
     mesh.send_req(flit);
@@ -494,7 +498,10 @@ class jun_rn_model;
           request.resp_err = flit.resp_err;
         end
       end
-      READ_RECEIPT: ;
+      READ_RECEIPT: begin
+        request.receipts++;
+        if (request.receipt_cycle < 0) request.receipt_cycle = mesh.cycle;
+      end
       TAG_MATCH: ;
       default: error($sformatf("unexpected %s", flit.opcode.name()));
     endcase
@@ -746,6 +753,9 @@ class jun_rn_model;
       return;
     if (request.need_cmo && !request.cmo_seen) return;
     if (request.need_persist && !request.persist_seen) return;
+
+    // ReadReceipt and CompData may come in either order
+    if (request.need_receipt && request.receipts == 0) return;
     request.done = 1;
     request.done_cycle = mesh.cycle;
     outstanding.delete(request.flit.txn_id);

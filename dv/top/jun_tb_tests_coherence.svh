@@ -51,6 +51,7 @@ class jun_coherence_tests;
       "write_zero_forms": write_zero_forms();
       "requester_held_flows": requester_held_flows();
       "silent_persist_owed": silent_persist_owed();
+      "ordered_read_receipt": ordered_read_receipt();
       default: found = 0;
     endcase
   endtask
@@ -839,6 +840,45 @@ class jun_coherence_tests;
       env.drain();
       env.expect_record(ERR_SN_TIMEOUT, {line_of(addr), 6'b0}, 1);
       plain(1, READ_NO_SNP, addr);
+    end
+  endtask
+
+  // ReadNoSnp and ReadOnce with each Order value, each behind an earlier read of the
+  // line whose CompAck comes 300 cycles late. ReadReceipt must come exactly once, at
+  // allocation, so before that CompAck lets the earlier read finish.
+  task automatic ordered_read_receipt();
+    for (int variant = 0; variant < 4; variant++) begin
+      logic [ADDR_W-1:0] addr;
+      tb_rn_request done;
+      req_flit_t flit;
+      req_opcode_e opcode;
+      int first_done;
+      addr = line_address(760 + variant);
+      opcode = variant[0] ? READ_ONCE : READ_NO_SNP;
+      env.drain();
+      env.rns[1].comp_ack_delay = 300;
+      fork
+        begin
+          flit = env.rns[1].make_request(variant[0] ? READ_SHARED : READ_NO_SNP, addr);
+          flit.exp_comp_ack = 1'b1;
+          env.rns[1].transact(flit);
+          first_done = env.mesh.cycle;
+        end
+        begin
+          req_flit_t ordered;
+          repeat (20) @(env.vif.cb);
+          ordered = env.rns[2].make_request(opcode, addr);
+          ordered.order = variant[1] ? ORDER_ENDPOINT : ORDER_REQUEST;
+          env.rns[2].transact_request(ordered, '0, 0, done);
+        end
+      join
+      env.rns[1].comp_ack_delay = 0;
+      if (done.receipts != 1)
+        env.error($sformatf("%s ordered: %0d ReadReceipts", opcode.name(), done.receipts));
+      else if (done.receipt_cycle >= first_done + 300)
+        env.error($sformatf("%s ordered: ReadReceipt at cycle %0d, after the earlier read's CompAck at %0d or later",
+                            opcode.name(), done.receipt_cycle, first_done + 300));
+      else env.scoreboard.checks++;
     end
   endtask
 
