@@ -54,11 +54,8 @@ module jun_rxreq #(
   // SIZES
   localparam int unsigned PAIRS = RN_MAX * QOS_CLASSES;
   localparam int unsigned PAIR_W = RN_ID_W + CLASS_W;
-  localparam int unsigned RETRY_QUEUE_DEPTH = 64;
   localparam int unsigned RSP_FIFO_DEPTH = 4;
   localparam int unsigned COUNT_W = ENTRY_W + 1;
-  localparam int unsigned OVERFLOW_W = TXN_ID_W + 1;
-  localparam int unsigned PENDING_W = RN_ID_W + TXN_ID_W + 1;
   localparam logic [COUNT_W-1:0] TRACKER_DEPTH = COUNT_W'(CFG.tracker_depth);
   localparam logic [NODE_ID_W-1:0] HN_NODE_ID = NODE_ID_W'(CFG.hn_node_id);
 
@@ -105,10 +102,6 @@ module jun_rxreq #(
   logic [7:0] reserved_field[QOS_CLASSES];
   logic [COUNT_W-1:0] next_reserved[QOS_CLASSES];
   logic [COUNT_W-1:0] next_pool;
-  logic [PENDING_W-1:0] pending_retries[QOS_CLASSES];
-  logic [COUNT_W-1:0] grant_credits[PAIRS];
-  logic [OVERFLOW_W-1:0] overflow_count[PAIRS];
-  logic [PENDING_W-1:0] overflow_total;
 
   logic release_held;
   logic [CLASS_W-1:0] release_held_class;
@@ -118,22 +111,15 @@ module jun_rxreq #(
   logic pool_room;
   logic pool_room_two;
   logic [PAIRS-1:0] credit_held;
-  logic [PAIRS-1:0] overflow_waiting;
-  logic overflow_mode;
 
   always_comb begin
     for (int c = 0; c < QOS_CLASSES; c++) begin
       reserved_room[c] = reserved_left[c] != '0;
-      class_pending[c] = pending_retries[c] != '0;
-    end
-    for (int p = 0; p < PAIRS; p++) begin
-      credit_held[p] = grant_credits[p] != '0;
     end
   end
 
   assign pool_room = pool_free != '0;
   assign pool_room_two = pool_free > COUNT_W'(1);
-  assign overflow_mode = overflow_total != '0;
   assign retry_busy = class_pending != '0 || credit_held != '0;
 
   // RESERVATION CLAMP
@@ -180,47 +166,13 @@ module jun_rxreq #(
     end
   end
 
-  // GRANT QUEUE
-  logic queue_push;
-  logic queue_space;
-  pair_t queue_push_pair;
+  // RETRY QUEUE HEAD
   logic head_valid;
   pair_t head;
+  logic [PAIR_W-1:0] head_pair;
   logic grant_fire;
-  logic [$clog2(RETRY_QUEUE_DEPTH+1)-1:0] queue_count;
 
-  jun_fifo #(
-      .T    (pair_t),
-      .DEPTH(RETRY_QUEUE_DEPTH)
-  ) u_retry_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (queue_push),
-      .in_ready (queue_space),
-      .in_data  (queue_push_pair),
-      .out_valid(head_valid),
-      .out_ready(grant_fire),
-      .out_data (head),
-      .count    (queue_count)
-  );
-
-  // Overflow retries re-enter the queue in round-robin order over pairs
-  logic [PAIRS-1:0] refill_grant;
-  logic [PAIR_W-1:0] refill_index;
-  logic refill_valid;
-  logic refill;
-
-  jun_rr_arb #(
-      .N(PAIRS)
-  ) u_refill_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (overflow_waiting),
-      .advance    (refill),
-      .grant      (refill_grant),
-      .grant_index(refill_index),
-      .grant_valid(refill_valid)
-  );
+  assign head = pair_t'(head_pair);
 
   // RESPONSE FIFO
   logic                                     rsp_push;
@@ -337,6 +289,23 @@ module jun_rxreq #(
   assign credit_returned = request_valid && decide && outcome == OUTCOME_RETURN_CREDIT;
   assign error_seen = request_valid && decide && error_found;
 
+  // RETRY QUEUE AND CREDITS
+  jun_rxreq_retry #(
+      .CFG(CFG)
+  ) u_retry (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .retry_valid  (new_retry),
+      .retry_pair   (PAIR_W'(request_pair)),
+      .head_valid   (head_valid),
+      .head_pair    (head_pair),
+      .grant        (grant_fire),
+      .consume_valid(credit_used || credit_returned),
+      .consume_pair (PAIR_W'(request_pair)),
+      .class_pending(class_pending),
+      .credit_held  (credit_held)
+  );
+
   // ALLOCATION
   always_comb begin
     alloc_valid = accept;
@@ -389,17 +358,6 @@ module jun_rxreq #(
 
   assign rsp_push = grant_fire || (request_valid && decide
       && (outcome == OUTCOME_RETRY || outcome == OUTCOME_COMPLETE_ERROR));
-
-  // QUEUE AND OVERFLOW CONTROL
-  // While any retry waits outside the queue, new retries wait there too, so none overtakes them.
-  logic direct_push;
-  logic to_overflow;
-
-  assign direct_push = new_retry && !overflow_mode && queue_space;
-  assign to_overflow = new_retry && !direct_push;
-  assign refill = overflow_mode && queue_space && refill_valid;
-  assign queue_push = direct_push || refill;
-  assign queue_push_pair = direct_push ? request_pair : pair_t'(refill_index);
 
   // CLASS TAKES AND FREES
   logic [QOS_CLASSES-1:0] take;
@@ -483,54 +441,6 @@ module jun_rxreq #(
         end
       end
       pool_free <= pool_free + pool_delta;
-    end
-  end
-
-  // PENDING RETRIES PER CLASS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < QOS_CLASSES; c++) pending_retries[c] <= '0;
-    end else begin
-      for (int c = 0; c < QOS_CLASSES; c++) begin
-        logic added;
-        logic granted;
-        added   = new_retry && request_class == CLASS_W'(c);
-        granted = grant_fire && head.qos_class == CLASS_W'(c);
-        if (added && !granted) pending_retries[c] <= pending_retries[c] + PENDING_W'(1);
-        else if (granted && !added) pending_retries[c] <= pending_retries[c] - PENDING_W'(1);
-      end
-    end
-  end
-
-  // PER-PAIR CREDITS AND OVERFLOW
-  // The waiting bits are flopped beside the counts so that the refill arbiter starts from a flop.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int p = 0; p < PAIRS; p++) begin
-        grant_credits[p] <= '0;
-        overflow_count[p] <= '0;
-        overflow_waiting[p] <= 1'b0;
-      end
-      overflow_total <= '0;
-    end else begin
-      for (int p = 0; p < PAIRS; p++) begin
-        logic granted;
-        logic consumed;
-        logic queued;
-        logic requeued;
-        granted  = grant_fire && head == pair_t'(PAIR_W'(p));
-        consumed = (credit_used || credit_returned) && request_pair == pair_t'(PAIR_W'(p));
-        queued   = to_overflow && request_pair == pair_t'(PAIR_W'(p));
-        requeued = refill && refill_grant[p];
-        if (granted && !consumed) grant_credits[p] <= grant_credits[p] + COUNT_W'(1);
-        else if (consumed && !granted) grant_credits[p] <= grant_credits[p] - COUNT_W'(1);
-        if (queued && !requeued) overflow_count[p] <= overflow_count[p] + OVERFLOW_W'(1);
-        else if (requeued && !queued) overflow_count[p] <= overflow_count[p] - OVERFLOW_W'(1);
-        overflow_waiting[p] <= queued || overflow_count[p] > OVERFLOW_W'(1)
-            || (overflow_count[p] == OVERFLOW_W'(1) && !requeued);
-      end
-      if (to_overflow && !refill) overflow_total <= overflow_total + PENDING_W'(1);
-      else if (refill && !to_overflow) overflow_total <= overflow_total - PENDING_W'(1);
     end
   end
 
@@ -647,9 +557,6 @@ module jun_rxreq #(
                      |-> reserved_left[c] < active_reserved[c] || pool_held[c] != '0)
     else $error("jun_rxreq: release of class %0d, which holds no entry", c);
 
-    pending_no_wrap :
-    assert property (new_retry && request_class == CLASS_W'(c) |-> pending_retries[c] != '1)
-    else $error("jun_rxreq: pending retry count of class %0d wrapped", c);
   end
 
   take_has_room :
@@ -660,45 +567,14 @@ module jun_rxreq #(
   assert property (accept_take && grant_fire |-> request_class != head.qos_class)
   else $error("jun_rxreq: fresh accept and grant of class %0d in one cycle", request_class);
 
-  head_is_pending :
-  assert property (head_valid |-> class_pending[head.qos_class])
-  else $error("jun_rxreq: queue head of class %0d has no pending count", head.qos_class);
-
-  overflow_no_wrap :
-  assert property (to_overflow |-> overflow_count[request_pair] != '1)
-  else $error("jun_rxreq: overflow count of pair %0d wrapped", request_pair);
-
-  credit_in_range :
-  assert property (grant_fire |-> grant_credits[head] < TRACKER_DEPTH)
-  else $error("jun_rxreq: pair %0d holds more credits than entries", head);
-
-  queue_push_has_space :
-  assert property (queue_push |-> queue_space)
-  else $error("jun_rxreq: retry queue push while full");
-
   rsp_push_has_space :
   assert property (rsp_push |-> rsp_space)
   else $error("jun_rxreq: response FIFO push while full");
-
-  retries_all_counted :
-  assert property ((PENDING_W + 2)'(pending_retries[0]) + (PENDING_W + 2)'(pending_retries[1])
-                   + (PENDING_W + 2)'(pending_retries[2]) + (PENDING_W + 2)'(pending_retries[3])
-                   == (PENDING_W + 2)'(queue_count) + (PENDING_W + 2)'(overflow_total))
-  else $error("jun_rxreq: pending retries do not match queue and overflow");
 
   rsp_count_matches :
   assert property (rsp_valid == (rsp_count != '0))
   else $error("jun_rxreq: response FIFO count disagrees with its valid");
 
-  overflow_total_matches :
-  assert property (overflow_mode == (overflow_waiting != '0))
-  else $error("jun_rxreq: overflow total disagrees with the per-pair counts");
-
-  for (genvar p = 0; p < PAIRS; p++) begin : gen_pair_checks
-    waiting_matches_count :
-    assert property (overflow_waiting[p] == (overflow_count[p] != '0))
-    else $error("jun_rxreq: waiting bit of pair %0d disagrees with its count", p);
-  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

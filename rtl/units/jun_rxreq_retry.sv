@@ -1,0 +1,212 @@
+// Retry bookkeeping of request ingress: the grant queue, its overflow and the credits per pair.
+module jun_rxreq_retry #(
+    parameter jun_pkg::jun_cfg_t CFG = jun_pkg::JUN_CFG_DEFAULT,
+    localparam int unsigned PAIRS = jun_pkg::RN_MAX * jun_pkg::QOS_CLASSES,
+    localparam int unsigned PAIR_W = jun_pkg::RN_ID_W + jun_pkg::CLASS_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Retry sent to a pair
+    input logic              retry_valid,
+    input logic [PAIR_W-1:0] retry_pair,
+
+    // Queue head and its grant
+    output logic              head_valid,
+    output logic [PAIR_W-1:0] head_pair,
+    input  logic              grant,
+
+    // Credit used by a request or returned
+    input logic              consume_valid,
+    input logic [PAIR_W-1:0] consume_pair,
+
+    // Status
+    output logic [jun_pkg::QOS_CLASSES-1:0] class_pending,
+    output logic [               PAIRS-1:0] credit_held
+);
+  import jun_pkg::*;
+
+  // SIZES
+  localparam int unsigned RETRY_QUEUE_DEPTH = 64;
+  localparam int unsigned COUNT_W = ENTRY_W + 1;
+  localparam int unsigned OVERFLOW_W = TXN_ID_W + 1;
+  localparam int unsigned PENDING_W = RN_ID_W + TXN_ID_W + 1;
+  localparam logic [COUNT_W-1:0] TRACKER_DEPTH = COUNT_W'(CFG.tracker_depth);
+
+  typedef struct packed {
+    logic [RN_ID_W-1:0] rn;
+    logic [CLASS_W-1:0] qos_class;
+  } pair_t;
+
+  pair_t request_pair;
+  pair_t head;
+
+  assign request_pair = pair_t'(retry_pair);
+  assign head_pair    = PAIR_W'(head);
+
+  logic [PENDING_W-1:0] pending_retries[QOS_CLASSES];
+  logic [COUNT_W-1:0] grant_credits[PAIRS];
+  logic [OVERFLOW_W-1:0] overflow_count[PAIRS];
+  logic [PENDING_W-1:0] overflow_total;
+  logic [PAIRS-1:0] overflow_waiting;
+  logic overflow_mode;
+
+  always_comb begin
+    for (int c = 0; c < QOS_CLASSES; c++) begin
+      class_pending[c] = pending_retries[c] != '0;
+    end
+    for (int p = 0; p < PAIRS; p++) begin
+      credit_held[p] = grant_credits[p] != '0;
+    end
+  end
+
+  assign overflow_mode = overflow_total != '0;
+
+  // GRANT QUEUE
+  logic queue_push;
+  logic queue_space;
+  pair_t queue_push_pair;
+  logic [$clog2(RETRY_QUEUE_DEPTH+1)-1:0] queue_count;
+
+  jun_fifo #(
+      .T    (pair_t),
+      .DEPTH(RETRY_QUEUE_DEPTH)
+  ) u_retry_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (queue_push),
+      .in_ready (queue_space),
+      .in_data  (queue_push_pair),
+      .out_valid(head_valid),
+      .out_ready(grant),
+      .out_data (head),
+      .count    (queue_count)
+  );
+
+  // Overflow retries re-enter the queue in round-robin order over pairs
+  logic [PAIRS-1:0] refill_grant;
+  logic [PAIR_W-1:0] refill_index;
+  logic refill_valid;
+  logic refill;
+
+  jun_rr_arb #(
+      .N(PAIRS)
+  ) u_refill_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (overflow_waiting),
+      .advance    (refill),
+      .grant      (refill_grant),
+      .grant_index(refill_index),
+      .grant_valid(refill_valid)
+  );
+
+  // QUEUE AND OVERFLOW CONTROL
+  // While any retry waits outside the queue, new retries wait there too, so none overtakes them.
+  logic direct_push;
+  logic to_overflow;
+
+  assign direct_push = retry_valid && !overflow_mode && queue_space;
+  assign to_overflow = retry_valid && !direct_push;
+  assign refill = overflow_mode && queue_space && refill_valid;
+  assign queue_push = direct_push || refill;
+  assign queue_push_pair = direct_push ? request_pair : pair_t'(refill_index);
+
+  // PENDING RETRIES PER CLASS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < QOS_CLASSES; c++) pending_retries[c] <= '0;
+    end else begin
+      for (int c = 0; c < QOS_CLASSES; c++) begin
+        logic added;
+        logic granted;
+        added   = retry_valid && request_pair.qos_class == CLASS_W'(c);
+        granted = grant && head.qos_class == CLASS_W'(c);
+        if (added && !granted) pending_retries[c] <= pending_retries[c] + PENDING_W'(1);
+        else if (granted && !added) pending_retries[c] <= pending_retries[c] - PENDING_W'(1);
+      end
+    end
+  end
+
+  // PER-PAIR CREDITS AND OVERFLOW
+  // The waiting bits are flopped beside the counts so that the refill arbiter starts from a flop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < PAIRS; p++) begin
+        grant_credits[p] <= '0;
+        overflow_count[p] <= '0;
+        overflow_waiting[p] <= 1'b0;
+      end
+      overflow_total <= '0;
+    end else begin
+      for (int p = 0; p < PAIRS; p++) begin
+        logic granted;
+        logic consumed;
+        logic queued;
+        logic requeued;
+        granted  = grant && head == pair_t'(PAIR_W'(p));
+        consumed = consume_valid && consume_pair == PAIR_W'(p);
+        queued   = to_overflow && request_pair == pair_t'(PAIR_W'(p));
+        requeued = refill && refill_grant[p];
+        if (granted && !consumed) grant_credits[p] <= grant_credits[p] + COUNT_W'(1);
+        else if (consumed && !granted) grant_credits[p] <= grant_credits[p] - COUNT_W'(1);
+        if (queued && !requeued) overflow_count[p] <= overflow_count[p] + OVERFLOW_W'(1);
+        else if (requeued && !queued) overflow_count[p] <= overflow_count[p] - OVERFLOW_W'(1);
+        overflow_waiting[p] <= queued || overflow_count[p] > OVERFLOW_W'(1)
+            || (overflow_count[p] == OVERFLOW_W'(1) && !requeued);
+      end
+      if (to_overflow && !refill) overflow_total <= overflow_total + PENDING_W'(1);
+      else if (refill && !to_overflow) overflow_total <= overflow_total - PENDING_W'(1);
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Reset only disables the properties below. Verilator counts that as a synchronous use of rst_n.
+  // verilator lint_off SYNCASYNCNET
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  for (genvar c = 0; c < QOS_CLASSES; c++) begin : gen_class_checks
+    pending_no_wrap :
+    assert property (retry_valid && request_pair.qos_class == CLASS_W'(c)
+                     |-> pending_retries[c] != '1)
+    else $error("jun_rxreq: pending retry count of class %0d wrapped", c);
+  end
+
+  head_is_pending :
+  assert property (head_valid |-> class_pending[head.qos_class])
+  else $error("jun_rxreq: queue head of class %0d has no pending count", head.qos_class);
+
+  overflow_no_wrap :
+  assert property (to_overflow |-> overflow_count[request_pair] != '1)
+  else $error("jun_rxreq: overflow count of pair %0d wrapped", request_pair);
+
+  credit_in_range :
+  assert property (grant |-> grant_credits[head] < TRACKER_DEPTH)
+  else $error("jun_rxreq: pair %0d holds more credits than entries", head);
+
+  queue_push_has_space :
+  assert property (queue_push |-> queue_space)
+  else $error("jun_rxreq: retry queue push while full");
+
+  retries_all_counted :
+  assert property ((PENDING_W + 2)'(pending_retries[0]) + (PENDING_W + 2)'(pending_retries[1])
+                   + (PENDING_W + 2)'(pending_retries[2]) + (PENDING_W + 2)'(pending_retries[3])
+                   == (PENDING_W + 2)'(queue_count) + (PENDING_W + 2)'(overflow_total))
+  else $error("jun_rxreq: pending retries do not match queue and overflow");
+
+  overflow_total_matches :
+  assert property (overflow_mode == (overflow_waiting != '0))
+  else $error("jun_rxreq: overflow total disagrees with the per-pair counts");
+
+  for (genvar p = 0; p < PAIRS; p++) begin : gen_pair_checks
+    waiting_matches_count :
+    assert property (overflow_waiting[p] == (overflow_count[p] != '0))
+    else $error("jun_rxreq: waiting bit of pair %0d disagrees with its count", p);
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
