@@ -38,6 +38,55 @@ def make(tree, *arguments):
     return subprocess.run(["make", *arguments], cwd=tree, capture_output=True, text=True)
 
 
+# A row whose status starts with "equivalent" is closed by a proof, not a test. The
+# mutated module, renamed, is read beside the unit's own files, both are flattened
+# and the Yosys equivalence passes must prove every output and register equal.
+# A proof that does not close, cannot run or runs out of time fails the row.
+EQUIV_TIMEOUT = 1800
+
+
+def prove_equivalent(row, tree):
+    mutated = tree / row["file"]
+    found = re.search(r"^module\s+(\w+)", mutated.read_text(), re.MULTILINE)
+    if not found:
+        return "proof did not run"
+    name = found.group(1)
+    folder = tree / "build/equiv"
+    folder.mkdir(parents=True, exist_ok=True)
+    renamed = folder / f"{name}_mutant.sv"
+    renamed.write_text(re.sub(rf"^module\s+{name}\b", f"module {name}_mutant", mutated.read_text(),
+                              count=1, flags=re.MULTILINE))
+    script = folder / "equiv.ys"
+    script.write_text("\n".join([
+        f"read_slang -D SYNTHESIS -Wno-range-oob -f {ROOT / 'rtl' / (row['unit'] + '.f')} {renamed}"
+        f" --top {name} --top {name}_mutant",
+        "proc",
+        f"flatten {name} {name}_mutant",
+        "opt_clean",
+        "memory -nomap",
+        "memory_map",
+        "opt_clean",
+        "async2sync",
+        f"equiv_make {name} {name}_mutant equiv",
+        "hierarchy -top equiv",
+        "equiv_simple -seq 2",
+        "equiv_induct -seq 2",
+        "equiv_status -assert",
+        "",
+    ]))
+    try:
+        proved = subprocess.run(["yosys", "-q", "-l", str(folder / "equiv.log"), str(script)], cwd=ROOT,
+                                capture_output=True, text=True, timeout=EQUIV_TIMEOUT)
+    except (OSError, subprocess.TimeoutExpired):
+        return "proof did not run"
+    log = (folder / "equiv.log").read_text() if (folder / "equiv.log").exists() else ""
+    if proved.returncode == 0 and "Equivalence successfully proven!" in log:
+        return "equivalent"
+    if "unproven $equiv cells" in proved.stdout + proved.stderr + log:
+        return "not proved equivalent"
+    return "proof did not run"
+
+
 # A fault that stops the lint or the simulator build is no kill, and neither is a
 # run cut off by the wall-clock limit. Only a finished run that fails counts.
 def run_one(row, work, seeds):
@@ -52,6 +101,8 @@ def run_one(row, work, seeds):
                             cwd=tree, capture_output=True, text=True)
     if linted.returncode != 0:
         return "does not build"
+    if row.get("status", "").startswith("equivalent"):
+        return prove_equivalent(row, tree)
     if row["test"].startswith("top:"):
         return run_top(tree, row["test"][4:], seeds)
     built = make(tree, f"build/sim-build/{row['test']}.result")
@@ -113,10 +164,12 @@ def main():
     failed = 0
     for row, outcome in zip(selected, outcomes):
         waived = row.get("status", "").startswith("waived")
-        good = outcome == "killed" or (outcome == "survived" and waived)
+        good = outcome in ("killed", "equivalent") or (outcome == "survived" and waived)
         failed += not good
         note = ", remove the row" if outcome in ("does not build", "line gone") else ""
         print(f"{'PASS' if good else 'FAIL'} mutant {row['id']} {row['file']}:{row['line']} {outcome}{note}")
+    counts = {kind: outcomes.count(kind) for kind in ("killed", "equivalent", "survived")}
+    print(f"mutants: {counts['killed']} killed, {counts['equivalent']} equivalent, {counts['survived']} survived")
     print(f"mutants: {len(selected) - failed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
