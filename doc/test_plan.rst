@@ -330,6 +330,11 @@ The build of ``tb_jun_hn`` decides the time. ``COVERAGE=1`` passes
 From the CPU times above we expect about 6 minutes on 8 idle cores, which still
 has to be measured.
 
+A complete ``make coverage`` did not finish under that load and was stopped during
+the build of ``tb_jun_hn``. The figures above were therefore counted by
+``dv/coverage/summary.py`` from the data files of the runs in the table, which used
+the build and the commands of the Makefile's coverage rules.
+
 
 Tests
 =====
