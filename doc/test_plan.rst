@@ -153,8 +153,8 @@ points. The simulator counts none of them for the figures. Verilator reports
 Code coverage
 =============
 
-``make coverage`` builds the unit tests and ``tb_jun_hn`` in Verilator with
-``COVERAGE=1`` under ``build/coverage``, runs each of them once on seed 1, merges
+``make coverage`` builds ``tb_jun_hn`` and the unit tests of its list in Verilator
+with ``COVERAGE=1`` under ``build/coverage``, runs each test once on seed 1, merges
 their data files with ``verilator_coverage`` and prints lines, branches and cover
 points, for the whole of ``rtl/`` and per unit. ``dv/coverage/summary.py`` does the
 merge and the count. It fails when a run of the list fails or a figure cannot be
