@@ -171,8 +171,8 @@ points. The simulator counts none of them for the figures. Verilator reports
 Code coverage
 =============
 
-``make coverage`` builds the unit tests and ``tb_jun_hn`` in Verilator with
-``COVERAGE=1`` under ``build/coverage``, runs each of them once on seed 1, merges
+``make coverage`` builds ``tb_jun_hn`` and the unit tests of its list in Verilator
+with ``COVERAGE=1`` under ``build/coverage``, runs each test once on seed 1, merges
 their data files with ``verilator_coverage`` and prints lines, branches and cover
 points, for the whole of ``rtl/`` and per unit. ``dv/coverage/summary.py`` does the
 merge and the count. It fails when a run of the list fails or a figure cannot be
@@ -347,6 +347,11 @@ The build of ``tb_jun_hn`` decides the time. ``COVERAGE=1`` passes
 ``--build-jobs $(JOBS)``, so on 8 cores its C++ is compiled in eight parts at once.
 From the CPU times above we expect about 6 minutes on 8 idle cores, which still
 has to be measured.
+
+A complete ``make coverage`` did not finish under that load and was stopped during
+the build of ``tb_jun_hn``. The figures above were therefore counted by
+``dv/coverage/summary.py`` from the data files of the runs in the table, which used
+the build and the commands of the Makefile's coverage rules.
 
 
 Tests
