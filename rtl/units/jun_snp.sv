@@ -216,41 +216,6 @@ module jun_snp
   assign wdata_valid = dat_valid_q && (dat_route_q == ROUTE_FORWARD);
   assign wdata_flit  = dat_q;
 
-  // REQUEST REGISTER
-  // A transaction snoop is registered before the issue arbiter, so the flow sequencer's
-  // arbitration ends at this register and not in the snoop queue.
-  logic                          request_valid_q;
-  logic                          request_taken;
-  logic        [    ENTRY_W-1:0] request_entry_q;
-  snp_opcode_e                   request_opcode_q;
-  logic        [     RN_MAX-1:0] request_targets_q;
-  logic        [LINE_ADDR_W-1:0] request_line_q;
-  logic                          request_ns_q;
-  logic        [      QOS_W-1:0] request_qos_q;
-  logic                          request_ret_to_src_q;
-
-  assign snoop_req_ready = !request_valid_q || request_taken;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_valid_q <= 1'b0;
-    end else if (snoop_req_ready) begin
-      request_valid_q <= snoop_req_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (snoop_req_valid && snoop_req_ready) begin
-      request_entry_q      <= snoop_req_entry;
-      request_opcode_q     <= snoop_req_opcode;
-      request_targets_q    <= snoop_req_targets;
-      request_line_q       <= snoop_req_line;
-      request_ns_q         <= snoop_req_ns;
-      request_qos_q        <= snoop_req_qos;
-      request_ret_to_src_q <= snoop_req_ret_to_src;
-    end
-  end
-
   // ISSUE
   // verilator lint_off UNUSEDSIGNAL
   logic      [                1:0] issue_grant;  // the index is used instead
@@ -270,7 +235,7 @@ module jun_snp
   ) u_issue_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    ({victim_snoop_valid, request_valid_q} & {2{queue_ready}}),
+      .request    ({victim_snoop_valid, snoop_req_valid} & {2{queue_ready}}),
       .advance    (issue_grant_valid),
       .grant      (issue_grant),
       .grant_index(issue_grant_index),
@@ -279,22 +244,22 @@ module jun_snp
 
   assign open_valid         = issue_grant_valid;
   assign open_victim        = issue_grant_index;
-  assign request_taken      = open_valid && !open_victim;
+  assign snoop_req_ready    = open_valid && !open_victim;
   assign victim_snoop_ready = open_valid && open_victim;
-  assign open_id            = open_victim ? victim_snoop_id : IdWidth'(request_entry_q);
-  assign open_targets       = (open_victim ? victim_snoop_targets : request_targets_q) & RnMask;
+  assign open_id            = open_victim ? victim_snoop_id : IdWidth'(snoop_req_entry);
+  assign open_targets       = (open_victim ? victim_snoop_targets : snoop_req_targets) & RnMask;
 
   always_comb begin
     open_flit                 = '0;
-    open_flit.qos             = open_victim ? '0 : request_qos_q;
+    open_flit.qos             = open_victim ? '0 : snoop_req_qos;
     open_flit.src_id          = HomeId;
     open_flit.txn_id          = TXN_ID_W'(open_id);
     open_flit.tgt_mask        = open_targets;
-    open_flit.opcode          = open_victim ? victim_snoop_opcode : request_opcode_q;
-    open_flit.line_addr       = open_victim ? victim_snoop_line : request_line_q;
-    open_flit.ns              = !open_victim && request_ns_q;
+    open_flit.opcode          = open_victim ? victim_snoop_opcode : snoop_req_opcode;
+    open_flit.line_addr       = open_victim ? victim_snoop_line : snoop_req_line;
+    open_flit.ns              = !open_victim && snoop_req_ns;
     open_flit.do_not_go_to_sd = 1'b1;
-    open_flit.ret_to_src      = !open_victim && request_ret_to_src_q;
+    open_flit.ret_to_src      = !open_victim && snoop_req_ret_to_src;
   end
 
   jun_fifo #(

@@ -198,83 +198,21 @@ module jun_snp_collect
   );
 
   // COMPLETION REPORT
-  // Round robin over groups of eight ids and within each group keeps the arbitration to two
-  // short chains. The grant is registered and its row is read in the next cycle. The id being
-  // read is kept out of the arbitration, because its busy bit clears only at the end of that
-  // cycle.
-  localparam int unsigned GroupSize = 8;
-  localparam int unsigned Groups = Ids / GroupSize;
-  localparam int unsigned GroupWidth = $clog2(Groups);
-  localparam int unsigned MemberWidth = $clog2(GroupSize);
-
-  logic [       Ids-1:0]                  arb_request;
-  logic [    Groups-1:0]                  group_request;
-  logic [    Groups-1:0]                  group_grant;
-  logic [GroupWidth-1:0]                  group_index;
-  logic                                   group_valid;
-  logic [    Groups-1:0][  GroupSize-1:0] member_grant;
-  logic [    Groups-1:0][MemberWidth-1:0] member_index;
-  // A member arbiter's grant counts only when its group is granted.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [    Groups-1:0]                  member_valid;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [       Ids-1:0]                  arb_grant;
-  logic [   IdWidth-1:0]                  arb_index;
-  logic                                   arb_valid;
-  logic [       Ids-1:0]                  report_grant;
-  logic [   IdWidth-1:0]                  report_index;
-  logic                                   report_valid;
-
-  assign arb_request = done_q[Ids-1:0] & ~report_grant;
-
-  for (genvar group = 0; group < Groups; group++) begin : gen_group
-    assign group_request[group] = (arb_request[group*GroupSize+:GroupSize] != '0);
-
-    jun_rr_arb #(
-        .N(GroupSize)
-    ) u_member_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .request    (arb_request[group*GroupSize+:GroupSize]),
-        .advance    (group_valid && group_grant[group]),
-        .grant      (member_grant[group]),
-        .grant_index(member_index[group]),
-        .grant_valid(member_valid[group])
-    );
-  end
+  logic [    Ids-1:0] report_grant;
+  logic [IdWidth-1:0] report_index;
+  logic               report_valid;
 
   jun_rr_arb #(
-      .N(Groups)
-  ) u_group_arb (
+      .N(Ids)
+  ) u_report_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (group_request),
-      .advance    (group_valid),
-      .grant      (group_grant),
-      .grant_index(group_index),
-      .grant_valid(group_valid)
+      .request    (done_q[Ids-1:0]),
+      .advance    (report_valid),
+      .grant      (report_grant),
+      .grant_index(report_index),
+      .grant_valid(report_valid)
   );
-
-  always_comb begin
-    for (int id = 0; id < Ids; id++) begin
-      arb_grant[id] = group_grant[id/GroupSize] && member_grant[id/GroupSize][id%GroupSize];
-    end
-  end
-
-  assign arb_index = (IdWidth'(group_index) << MemberWidth) | IdWidth'(member_index[group_index]);
-  assign arb_valid = group_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_valid <= 1'b0;
-      report_grant <= '0;
-      report_index <= '0;
-    end else begin
-      report_valid <= arb_valid;
-      report_grant <= arb_grant;
-      report_index <= arb_index;
-    end
-  end
 
   // STATE UPDATE
   // A dropped message holds its RN pending, so the dropping bits are clear whenever a snoop
@@ -353,8 +291,8 @@ module jun_snp_collect
         rsp_new.kept[rsp_rn]    = (rsp_flit.resp[1:0] != 2'b00);
         rsp_new.error           = rsp_new.error || !here_rsp_ok;
 
-        row_next                = row;
-        busy_next               = busy_q[id];
+        row_next  = row;
+        busy_next = busy_q[id];
         if (open_hit) begin
           busy_next        = 1'b1;
           row_next         = '0;
@@ -426,7 +364,7 @@ module jun_snp_collect
   row_t                   report_row;
   // verilator lint_on UNUSEDSIGNAL
 
-  // One-hot select from the registered grant
+  // One-hot select, because the arbiter and this select share a cycle.
   always_comb begin
     report_row = '0;
     for (int id = 0; id < Ids; id++) begin
@@ -468,10 +406,6 @@ module jun_snp_collect
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  if (Ids % GroupSize != 0) begin : gen_group_check
-    $error("jun_snp_collect: %0d snoop ids do not fill groups of %0d", Ids, GroupSize);
-  end
-
   // Reset only disables the properties below. Verilator counts that as a synchronous use of rst_n.
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk);
