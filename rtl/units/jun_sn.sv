@@ -665,6 +665,7 @@ module jun_sn
       .rsp_bad_kind  (rsp_notice && !rsp_kind_ok),
       .rsp_comp      (rsp_comp),
       .rsp_line      (info_q[rsp_slot].line),
+      .rsp_requester (info_q[rsp_slot].direct ? info_q[rsp_slot].return_nid : rsp_q.src_id),
       .dat_valid     (dat_valid_q),
       .dat           (dat_q),
       .dat_take      (dat_take),

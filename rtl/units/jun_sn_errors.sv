@@ -22,6 +22,7 @@ module jun_sn_errors
     input logic                        rsp_bad_kind,  // SnNotice of no known kind
     input logic                        rsp_comp,
     input logic      [LINE_ADDR_W-1:0] rsp_line,
+    input logic      [  NODE_ID_W-1:0] rsp_requester,  // sender of the slot's direct write data
 
     // SN RXDAT beat and its match
     input logic                        dat_valid,
@@ -94,7 +95,7 @@ module jun_sn_errors
           err_type: ERR_DIRECT_DATA,
           severity: SEV_DEFERRED,
           addr: {rsp_line, LINE_OFFSET_W'(0)},
-          source: rsp.src_id,
+          source: rsp_requester,
           syndrome: {8'd0, rsp.txn_id}
       };
     end else begin
