@@ -145,8 +145,11 @@ during P0.
        Lookups are registered at the end of P2.
    * - P3
      - ``jun_pass`` decides, with the monitor result (``excl_result``) as an
-       input. The SF row and both tag copies are written at the edge that ends
-       P3, always as whole rows. The pass result goes to ``jun_wflow`` and the
+       input. The SF row is written at the edge that ends P3. The tag row is
+       registered there and stored in both copies in P4, or up to three cycles
+       later in a held slot when a P0 read has its bank. A read of the same set
+       that would miss the held row takes it from the slot in P2. Rows are always
+       written whole. The pass result goes to ``jun_wflow`` and the
        outcome (replay, block, held ways) to ``jun_pocq``. The monitor is
        written at the same edge when the request pass is not replayed.
 
