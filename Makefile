@@ -9,7 +9,7 @@ SEEDS ?= 1 2 3
 TEST_TIMEOUT ?= 600
 export TEST_TIMEOUT
 MODEL_TIMEOUT ?= 300
-REQUIRED_TOOLS = verilator slang timeout cc awk sed python3
+REQUIRED_TOOLS = verilator verilator_coverage slang sby yosys yosys-abc bitwuzla timeout cc awk sed python3
 VERILATOR_VERSION = 5.052
 
 include syn/asap7.mk
@@ -65,9 +65,9 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
   lost_write_after_comp event_counter_hold error_record_fill random \
   back_invalidation_evict_queue random_small write_zero_forms requester_held_flows \
   snoop_data_extra late_dbid_newer_write sf_lost_owner_copy_back dirty_victim_parked \
-  silent_sn_after_dbid_messages victim_waits_for_eviction
-TOP_KNOWN_FAIL ?= victim_write_fail recovery silent_persist_owed ordered_read_receipt \
-  poison_write_data direct_data_faults
+  silent_sn_after_dbid_messages victim_waits_for_eviction victim_write_fail recovery \
+  silent_persist_owed ordered_read_receipt poison_write_data direct_data_faults
+TOP_KNOWN_FAIL ?=
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(firstword $(SEEDS)))
