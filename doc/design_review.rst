@@ -31,8 +31,7 @@ First review
        the victim buffer and the eviction queue and blocks on a match. A victim-buffer
        write-back waits for an eviction-queue entry on the same line.
      - pocq unit test (held masks, blocking on buffer entries); top-level
-       ``sf_victim_slc_meet`` (passing), ``random_small`` and ``victim_write_fail``
-       (known failing)
+       ``sf_victim_slc_meet``, ``random_small`` and ``victim_write_fail`` (passing)
    * - R2
      - With DWT a late SN answers after the watchdog completed the requester, and its
        DBIDResp later lets old data overwrite a newer write. A silent SN leaves the
@@ -42,8 +41,8 @@ First review
        nothing more, check parity on direct data and flag it in Comp. On an abort Home
        sends the owed messages. A late DBIDResp on a dead slot gets WriteDataCancel.
      - top-level ``silent_sn_after_dbid``, ``silent_sn_dwt``, ``silent_sn_dmt``,
-       ``dwt_persist_poison`` and ``late_dbid_dead_slot`` (passing), ``recovery``
-       (known failing)
+       ``dwt_persist_poison``, ``late_dbid_dead_slot``, ``late_dbid_newer_write``,
+       ``direct_data_faults`` and ``recovery`` (passing)
    * - R3
      - An ordered write gets DBIDRespOrd at allocation, then takes DWT, and the SN
        sends a second DBID response.
@@ -140,8 +139,9 @@ Second review
      - high
      - Unplanned valid CopyBack data overwrites the SLC way when the line hits there
        and goes downstream only on an SLC miss.
-     - top-level ``sf_double_bit`` (passing) loses the way of two sharers; the
-       CopyBack of an owner whose way was lost has no directed test
+     - top-level ``sf_double_bit`` (passing) loses the way of two sharers, and
+       ``sf_lost_owner_copy_back`` (passing) the owner's way, with and without an
+       SLC copy
    * - S2
      - Later writes of an ordered stream take every way of a set that their own stream
        predecessor needs, and wait for its completion, so nothing moves.
@@ -156,7 +156,8 @@ Second review
      - high
      - The SN sends Home an SN_NOTICE with each direct DBIDResp, CompData and Persist
        (both or neither). On an abort Home sends only the messages still owed.
-     - top-level ``silent_sn_after_dbid`` (passing)
+     - top-level ``silent_sn_after_dbid`` and ``silent_sn_after_dbid_messages``
+       (passing)
    * - S4
      - A dirty victim's downstream write fails, the line is dropped, and later reads
        return old memory data as good. The same happens to a write already answered
@@ -166,8 +167,8 @@ Second review
        line stays in the SLC as poisoned and barred from eviction, and reads return
        DERR with poison until a full-line write replaces it.
      - sn unit test (writes and eviction writes that fail once or twice); top-level
-       ``own_write_fail`` and ``lost_write_after_comp`` (passing),
-       ``victim_write_fail`` (known failing)
+       ``own_write_fail``, ``lost_write_after_comp``, ``dirty_victim_parked`` and
+       ``victim_write_fail`` (passing)
    * - S5
      - A bit flip in the write buffer RAM is sealed into the SLC under fresh SECDED
        and later read as good data.

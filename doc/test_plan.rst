@@ -517,7 +517,7 @@ Shared lines and races
        offending message, the request completes, memory and SF after a WriteBackFull
        and a ReadOnce
      - Snoop responses, Error records (I)
-     - KF
+     - P
    * - ``copy_back_snoop_race``
      - A CopyBack from RN0 racing RN1's sharing or invalidating read, both orders
      - Resp of the data, read sees the right data
@@ -543,7 +543,7 @@ Shared lines and races
        earlier read of the line whose CompAck comes 300 cycles late
      - exactly one ReadReceipt, before that CompAck
      - Read and dataless flows
-     - KF
+     - P
    * - ``dmt_late_comp_ack``
      - Reads with DMT and ExpCompAck whose CompAck comes 400 cycles late, then
        another RN's ReadUnique
@@ -736,7 +736,7 @@ Errors and recovery
        to follow, on a DWT write with the same, and on CleanSharedPersistSep alone
      - Persist from Home with the time-out RespErr, one SN_TIMEOUT record each
      - Silent subordinate
-     - KF
+     - P
    * - ``late_dbid_dead_slot``
      - The SN answers a write past the watchdog (R2)
      - write reissued, the late DBIDResp answered with WriteDataCancel
@@ -752,11 +752,53 @@ Errors and recovery
      - reissue, line parked poisoned, POISON RespErr on reads until a full write,
        one record per failure with the reissue bits
      - Failed downstream writes, Poisoned SLC lines (I)
-     - KF
+     - P
    * - ``own_write_fail``
      - A WriteNoSnpFull that Home writes down itself fails twice after OK
      - line parked poisoned, POISON RespErr until a full write
      - Writes after the requester's completion
+     - P
+   * - ``dirty_victim_parked``
+     - One dirty SLC victim whose downstream write fails twice (S4), then a partial
+       and a full write to the line
+     - line parked poisoned, reads get poison and the mapped RespErr until the full
+       write, which clears it
+     - Failed downstream writes, Poisoned SLC lines (I)
+     - P
+   * - ``poison_write_data``
+     - WriteUniqueFull, WriteUniquePtl, WriteNoSnpFull and WriteBackFull data with
+       poisoned words or RespErr DERR on one beat, some beats without enabled bytes
+     - one POISON record per faulty beat with enabled bytes, the poison reaches the
+       SN with the data
+     - Poison (I), Errors, containment and recovery (I)
+     - P
+   * - ``direct_data_faults``
+     - Bad parity and poison on DWT data sent straight to the SN (R2)
+     - DIRECT_DATA record naming the requester, the mapped RespErr in Comp
+     - Silent subordinate, Error records (I)
+     - P
+   * - ``late_dbid_newer_write``
+     - A DWT write aborted by the watchdog, a newer write to the line, then the
+       first write's late DBIDResp (R2)
+     - WriteDataCancel for the late DBIDResp, memory keeps the newer write
+     - Silent subordinate
+     - P
+   * - ``sf_lost_owner_copy_back``
+     - An SF double-bit error loses the owner's way, then the owner's WriteBackFull,
+       with the SLC holding a copy and without (S1)
+     - the CopyBack data replaces the SLC copy or goes downstream, a later read sees it
+     - Errors, containment and recovery (I)
+     - P
+   * - ``silent_sn_after_dbid_messages``
+     - The SN sends a direct DBIDResp, then goes silent (S3)
+     - no DBIDResp from Home, Comp with the time-out RespErr, one SN_TIMEOUT record
+     - Silent subordinate
+     - P
+   * - ``victim_waits_for_eviction``
+     - SF victim passes that meet an eviction-queue entry of their line while the SN
+       holds the victim writes 200 cycles
+     - at most one replay per pass in the race (EVT_REPLAYS), data by the scoreboard
+     - SLC allocation
      - P
    * - ``lost_write_after_comp``
      - A downstream write of Home's own data fails after Comp went with OK
@@ -775,7 +817,7 @@ Errors and recovery
      - every fault recorded, every request it hits ends within 4,096 cycles of the
        later of its issue and the fault, no PROTOCOL or RN_TIMEOUT record
      - Recovery bound (I), Error records (I)
-     - KF
+     - P
 
 Random, reset and targets
 -------------------------
@@ -796,6 +838,11 @@ Random, reset and targets
      - P
    * - ``random_small``
      - The same on 16 lines.
+     - all flows
+     - P
+   * - ``random_set_pressure``
+     - As ``random``, with its 64 lines kept in four SLC sets, so that every set
+       evicts and back-invalidates
      - all flows
      - KF
    * - ``random_carried``
@@ -849,11 +896,12 @@ Review cases
      - State
    * - R1
      - ``random_small``, ``victim_write_fail``, ``sf_victim_slc_meet``
-     - ``sf_victim_slc_meet`` P, the other two KF
+     - P
    * - R2
      - ``silent_sn_after_dbid``, ``silent_sn_dwt``, ``silent_sn_dmt``,
-       ``dwt_persist_poison``, ``late_dbid_dead_slot``, ``recovery``
-     - ``late_dbid_dead_slot`` and ``recovery`` KF, the others P
+       ``dwt_persist_poison``, ``late_dbid_dead_slot``, ``late_dbid_newer_write``,
+       ``direct_data_faults``, ``recovery``
+     - P
    * - R3
      - ``ordered_stream_set_fill``, ``mode_sweep``
      - P
@@ -882,18 +930,18 @@ Review cases
      - ``silent_sn_dwt`` (a write and a read of the line after the abort)
      - P
    * - S1
-     - ``sf_double_bit``
-     - P. The test loses the SF way of two sharers. The CopyBack of an owner whose
-       way was lost is not directed.
+     - ``sf_double_bit``, ``sf_lost_owner_copy_back``
+     - P
    * - S2
      - ``ordered_stream_set_fill``
      - P
    * - S3
-     - ``silent_sn_after_dbid``
+     - ``silent_sn_after_dbid``, ``silent_sn_after_dbid_messages``
      - P
    * - S4
-     - ``victim_write_fail``, ``own_write_fail``, ``lost_write_after_comp``
-     - KF
+     - ``victim_write_fail``, ``own_write_fail``, ``lost_write_after_comp``,
+       ``dirty_victim_parked``
+     - P
    * - S5
      - ``dbuf_bit_flip``
      - P

@@ -406,7 +406,13 @@ class jun_tests;
     registers = new(env, this);
   endfunction
 
+  // With set_pressure set, consecutive indices go round that many SLC sets, 512 lines apart
+  int unsigned set_pressure = 0;
+
   function logic [ADDR_W-1:0] line_address(int index);
+    if (set_pressure != 0) begin
+      return base + ADDR_W'(index % set_pressure) * 64 + ADDR_W'(index / set_pressure) * 64 * 512;
+    end
     return base + ADDR_W'(index) * 64;
   endfunction
 
@@ -496,6 +502,10 @@ class jun_tests;
         check_cmo_mix();
       end
       "random_small": random_traffic(2000, 16);
+      "random_set_pressure": begin
+        set_pressure = 4;
+        random_traffic(2000, 64);
+      end
       "reset_mid_traffic": reset_mid_traffic();
       "latency": latency();
       "bandwidth": bandwidth();
