@@ -344,9 +344,9 @@ average stood between 30 and 120 on 8 cores:
      - 6 s
 
 The build of ``tb_jun_hn`` decides the time. ``COVERAGE=1`` passes
-``--build-jobs $(JOBS)``, so on 8 cores its C++ is compiled in eight parts at once.
-From the CPU times above we expect about 6 minutes on 8 idle cores, which still
-has to be measured.
+``--build-jobs $(JOBS)``, but on an otherwise idle machine one of its C++ files
+compiled alone for more than ten minutes while the others waited, so the run does
+not fit in CI's budget and ``make coverage`` is run outside CI.
 
 A complete ``make coverage`` did not finish under that load and was stopped during
 the build of ``tb_jun_hn``. The figures above were therefore counted by
