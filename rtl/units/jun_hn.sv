@@ -440,17 +440,9 @@ module jun_hn
   logic sn_event_valid;
   logic [DBUF_LINE_W-1:0] sn_event_owner;
   logic sn_event_comp;
-  // The flow sequencer handles no downstream CMO or aborted wait yet, and it sees write data
-  // leave through the slot completion.
-  // verilator lint_off UNUSEDSIGNAL
   logic sn_event_comp_cmo;
   logic sn_event_dbid;
-  logic sn_event_data_fault;
-  logic sn_done_comp;
-  logic sn_done_comp_cmo;
   logic sn_done_persist_notice;
-  logic sn_done_data_fault;
-  logic sn_done_put_back;
   logic sn_retry_valid;
   logic [DBUF_LINE_W-1:0] sn_retry_owner;
   resp_err_e sn_retry_resp_err;
@@ -458,6 +450,13 @@ module jun_hn
   logic sn_put_back_valid;
   logic [DBUF_LINE_W-1:0] sn_put_back_owner;
   logic [LINE_ADDR_W-1:0] sn_put_back_line;
+  // The flow sequencer has these from the SN events, and jun_sn logs data faults itself.
+  // verilator lint_off UNUSEDSIGNAL
+  logic sn_event_data_fault;
+  logic sn_done_comp;
+  logic sn_done_comp_cmo;
+  logic sn_done_data_fault;
+  logic sn_done_put_back;
   // verilator lint_on UNUSEDSIGNAL
   logic sn_done_aborted;
   logic sn_done_dbid_notice;
