@@ -299,17 +299,14 @@ module jun_pass_flow
           if (comp_alone) begin
             flow.rsp_comp   = 1'b1;
             flow.expect_ack = 1'b1;
-          end else if (cmo_down) begin
-            flow.rsp_comp_dbid = !ordered;
-            flow.rsp_comp      = ordered;
-            flow.expect_data   = 1'b1;
-            flow.copy_back     = 1'b1;
           end else begin
             flow.rsp_comp_dbid = !ordered;
             flow.rsp_comp      = ordered;
             flow.expect_data   = 1'b1;
             flow.copy_back     = 1'b1;
-            if (!sf_owner_self || (slc_valid_copy && !slc_dirty)) begin
+            if (cmo_down) begin
+              // Placement is decided with the CMO above
+            end else if (!sf_owner_self || (slc_valid_copy && !slc_dirty)) begin
               // A clean copy stays clean unless the data comes dirty, so a place pass marks it.
               flow.place = PLACE_SECOND;
             end else if (slc_hit) begin
