@@ -74,7 +74,8 @@ a whole unit.
    * - ``jun_sf``
      - ``jun_sf_victim`` (victim buffer), ``jun_lookup_check``
    * - ``jun_slc_tag``
-     - ``jun_slc_tag_evict`` (eviction queue, reissue, put-back), ``jun_lookup_check``
+     - ``jun_slc_tag_store`` (tag banks, held write, checked read and its bypass) with
+       ``jun_lookup_check``, ``jun_slc_tag_evict`` (eviction queue, reissue, put-back)
    * - ``jun_slc_data``
      - ``jun_slc_scrub`` (patrol scrubber)
    * - ``jun_wflow``

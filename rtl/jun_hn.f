@@ -22,6 +22,7 @@ rtl/units/jun_buffer_queue.sv
 rtl/units/jun_sf_victim.sv
 rtl/units/jun_sf.sv
 rtl/units/jun_slc_tag_evict.sv
+rtl/units/jun_slc_tag_store.sv
 rtl/units/jun_slc_tag.sv
 rtl/units/jun_pass_sf.sv
 rtl/units/jun_pass_flow.sv

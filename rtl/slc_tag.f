@@ -8,4 +8,5 @@ rtl/units/jun_buffer_offer.sv
 rtl/units/jun_lookup_check.sv
 rtl/units/jun_buffer_queue.sv
 rtl/units/jun_slc_tag_evict.sv
+rtl/units/jun_slc_tag_store.sv
 rtl/units/jun_slc_tag.sv

@@ -18,8 +18,8 @@ module jun_tb_ram_backdoor;
     virtual function int rows(tb_ram_e ram);
       case (ram)
         RAM_SF: return int'(tb_jun_hn.dut.u_sf.gen_bank[0].u_ram.DEPTH);
-        RAM_TAG0: return int'(tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[0].u_ram.DEPTH);
-        RAM_TAG1: return int'(tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[0].u_ram.DEPTH);
+        RAM_TAG0: return int'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[0].u_ram.DEPTH);
+        RAM_TAG1: return int'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[0].u_ram.DEPTH);
         RAM_SLC_DATA: return int'(tb_jun_hn.dut.u_slc_data.gen_bank[0].u_ram.DEPTH);
         RAM_DBUF: return int'(tb_jun_hn.dut.u_dbuf.gen_bank[0].u_bank.u_ram.DEPTH);
         default: return 0;
@@ -29,8 +29,8 @@ module jun_tb_ram_backdoor;
     virtual function int row_bits(tb_ram_e ram);
       case (ram)
         RAM_SF: return int'(tb_jun_hn.dut.u_sf.gen_bank[0].u_ram.WIDTH);
-        RAM_TAG0: return int'(tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[0].u_ram.WIDTH);
-        RAM_TAG1: return int'(tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[0].u_ram.WIDTH);
+        RAM_TAG0: return int'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[0].u_ram.WIDTH);
+        RAM_TAG1: return int'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[0].u_ram.WIDTH);
         RAM_SLC_DATA: return int'(tb_jun_hn.dut.u_slc_data.gen_bank[0].u_ram.WIDTH);
         RAM_DBUF: return int'(tb_jun_hn.dut.u_dbuf.gen_bank[0].u_bank.u_ram.WIDTH);
         default: return 0;
@@ -61,26 +61,26 @@ module jun_tb_ram_backdoor;
         endcase
         RAM_TAG0:
         case (bank)
-          0: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[0].u_ram.backdoor_read(row));
-          1: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[1].u_ram.backdoor_read(row));
-          2: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[2].u_ram.backdoor_read(row));
-          3: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[3].u_ram.backdoor_read(row));
-          4: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[4].u_ram.backdoor_read(row));
-          5: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[5].u_ram.backdoor_read(row));
-          6: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[6].u_ram.backdoor_read(row));
-          7: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[7].u_ram.backdoor_read(row));
+          0: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[0].u_ram.backdoor_read(row));
+          1: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[1].u_ram.backdoor_read(row));
+          2: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[2].u_ram.backdoor_read(row));
+          3: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[3].u_ram.backdoor_read(row));
+          4: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[4].u_ram.backdoor_read(row));
+          5: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[5].u_ram.backdoor_read(row));
+          6: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[6].u_ram.backdoor_read(row));
+          7: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[7].u_ram.backdoor_read(row));
           default: ;
         endcase
         RAM_TAG1:
         case (bank)
-          0: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[0].u_ram.backdoor_read(row));
-          1: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[1].u_ram.backdoor_read(row));
-          2: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[2].u_ram.backdoor_read(row));
-          3: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[3].u_ram.backdoor_read(row));
-          4: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[4].u_ram.backdoor_read(row));
-          5: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[5].u_ram.backdoor_read(row));
-          6: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[6].u_ram.backdoor_read(row));
-          7: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[7].u_ram.backdoor_read(row));
+          0: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[0].u_ram.backdoor_read(row));
+          1: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[1].u_ram.backdoor_read(row));
+          2: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[2].u_ram.backdoor_read(row));
+          3: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[3].u_ram.backdoor_read(row));
+          4: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[4].u_ram.backdoor_read(row));
+          5: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[5].u_ram.backdoor_read(row));
+          6: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[6].u_ram.backdoor_read(row));
+          7: return tb_ram_row_t'(tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[7].u_ram.backdoor_read(row));
           default: ;
         endcase
         RAM_SLC_DATA:
@@ -129,26 +129,26 @@ module jun_tb_ram_backdoor;
         endcase
         RAM_TAG0:
         case (bank)
-          0: tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[0].u_ram.backdoor_flip(row, bit_index);
-          1: tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[1].u_ram.backdoor_flip(row, bit_index);
-          2: tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[2].u_ram.backdoor_flip(row, bit_index);
-          3: tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[3].u_ram.backdoor_flip(row, bit_index);
-          4: tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[4].u_ram.backdoor_flip(row, bit_index);
-          5: tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[5].u_ram.backdoor_flip(row, bit_index);
-          6: tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[6].u_ram.backdoor_flip(row, bit_index);
-          7: tb_jun_hn.dut.u_slc_tag.gen_copy[0].gen_bank[7].u_ram.backdoor_flip(row, bit_index);
+          0: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[0].u_ram.backdoor_flip(row, bit_index);
+          1: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[1].u_ram.backdoor_flip(row, bit_index);
+          2: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[2].u_ram.backdoor_flip(row, bit_index);
+          3: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[3].u_ram.backdoor_flip(row, bit_index);
+          4: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[4].u_ram.backdoor_flip(row, bit_index);
+          5: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[5].u_ram.backdoor_flip(row, bit_index);
+          6: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[6].u_ram.backdoor_flip(row, bit_index);
+          7: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[0].gen_bank[7].u_ram.backdoor_flip(row, bit_index);
           default: $fatal(1, "RAM backdoor: no bank %0d in %s", bank, ram.name());
         endcase
         RAM_TAG1:
         case (bank)
-          0: tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[0].u_ram.backdoor_flip(row, bit_index);
-          1: tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[1].u_ram.backdoor_flip(row, bit_index);
-          2: tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[2].u_ram.backdoor_flip(row, bit_index);
-          3: tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[3].u_ram.backdoor_flip(row, bit_index);
-          4: tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[4].u_ram.backdoor_flip(row, bit_index);
-          5: tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[5].u_ram.backdoor_flip(row, bit_index);
-          6: tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[6].u_ram.backdoor_flip(row, bit_index);
-          7: tb_jun_hn.dut.u_slc_tag.gen_copy[1].gen_bank[7].u_ram.backdoor_flip(row, bit_index);
+          0: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[0].u_ram.backdoor_flip(row, bit_index);
+          1: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[1].u_ram.backdoor_flip(row, bit_index);
+          2: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[2].u_ram.backdoor_flip(row, bit_index);
+          3: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[3].u_ram.backdoor_flip(row, bit_index);
+          4: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[4].u_ram.backdoor_flip(row, bit_index);
+          5: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[5].u_ram.backdoor_flip(row, bit_index);
+          6: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[6].u_ram.backdoor_flip(row, bit_index);
+          7: tb_jun_hn.dut.u_slc_tag.u_store.gen_copy[1].gen_bank[7].u_ram.backdoor_flip(row, bit_index);
           default: $fatal(1, "RAM backdoor: no bank %0d in %s", bank, ram.name());
         endcase
         RAM_SLC_DATA:

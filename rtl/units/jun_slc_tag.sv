@@ -102,7 +102,6 @@ module jun_slc_tag
   localparam int unsigned BankWidth = $clog2(Banks);
   localparam int unsigned SetWidth = $clog2(CFG.slc_sets);
   localparam int unsigned Rows = CFG.slc_sets / Banks;
-  localparam int unsigned RowWidth = SetWidth - BankWidth;
   localparam int unsigned TagWidth = LINE_ADDR_W - SetWidth;
   localparam int unsigned DataWidth = $bits(slc_state_e) + TagWidth;
   localparam int unsigned CheckWidth = secded_check_width(DataWidth);
@@ -163,107 +162,15 @@ module jun_slc_tag
     end
   end
 
-  // P0 READ ADDRESS
-  // Bank = set mod banks, row = set / banks, the same in both copies. The init sweep reads
-  // nothing.
-  logic                 p0_read;
-  logic [BankWidth-1:0] p0_bank;
-  logic [ RowWidth-1:0] p0_row;
-
-  assign p0_read = pass_valid && pass_req.kind != PASS_INIT;
-  assign p0_bank = p0_stage.set[BankWidth-1:0];
-  assign p0_row  = p0_stage.set[SetWidth-1:BankWidth];
-
-  // BANKS
-  logic                                         p3_write;
-  logic [BankWidth-1:0]                         p3_bank;
-  logic [  RowBits-1:0]                         write_row;
-  logic [   Copies-1:0][Banks-1:0][RowBits-1:0] bank_read_data;
-
-  assign p3_bank = p3_set_q[BankWidth-1:0];
-
-  // P4 WRITE
-  // The row that P3 builds is registered and stored in P4, which keeps the pass decision off
-  // the macro inputs. The P0 read always gets its bank. A P4 write that meets it waits in the
-  // held slot and is stored in the first cycle its bank is free. Because a pass never shares a
-  // tag bank with the pass three ahead of it, at most one write waits, for at most three cycles.
-  logic                 p4_write_q;
-  logic [ SetWidth-1:0] p4_set_q;
-  logic [  RowBits-1:0] p4_row_q;
-  logic                 held_write_q;
-  logic [ SetWidth-1:0] held_set_q;
-  logic [  RowBits-1:0] held_row_q;
-  logic [BankWidth-1:0] p4_bank;
-  logic [BankWidth-1:0] held_bank;
-  logic                 p4_stored;
-  logic                 held_stored;
-
-  assign p4_bank = p4_set_q[BankWidth-1:0];
-  assign held_bank = held_set_q[BankWidth-1:0];
-  assign held_stored = held_write_q && !(p0_read && p0_bank == held_bank);
-  assign p4_stored   = p4_write_q && !(p0_read && p0_bank == p4_bank)
-      && !(held_write_q && held_bank == p4_bank);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p4_write_q   <= 1'b0;
-      held_write_q <= 1'b0;
-    end else begin
-      p4_write_q   <= p3_write;
-      held_write_q <= (p4_write_q && !p4_stored) || (held_write_q && !held_stored);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p3_write) begin
-      p4_set_q <= p3_set_q;
-      p4_row_q <= write_row;
-    end
-    if (p4_write_q && !p4_stored) begin
-      held_set_q <= p4_set_q;
-      held_row_q <= p4_row_q;
-    end
-  end
-
-  for (genvar copy = 0; copy < Copies; copy++) begin : gen_copy
-    for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
-      logic read_here;
-      logic held_here;
-      logic write_here;
-      logic [RowWidth-1:0] write_row_address;
-
-      assign read_here = p0_read && p0_bank == BankWidth'(bank);
-      assign held_here = held_stored && held_bank == BankWidth'(bank);
-      assign write_here = held_here || (p4_stored && p4_bank == BankWidth'(bank));
-      assign write_row_address = held_here ? held_set_q[SetWidth-1:BankWidth]
-                                           : p4_set_q[SetWidth-1:BankWidth];
-
-      jun_ram_sp #(
-          .WIDTH(RowBits),
-          .DEPTH(Rows)
-      ) u_ram (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .enable      (read_here || write_here),
-          .write_enable(write_here),
-          .address     (write_here ? write_row_address : p0_row),
-          .write_data  (held_here ? held_row_q : p4_row_q),
-          .read_data   (bank_read_data[copy][bank])
-      );
-    end
-  end
-
-  // P1 AND P2 CHECK
+  // TAG STORE
   // A way is taken from the first copy that decodes, corrected if it needs it. It is lost only
   // when neither copy decodes, and is then read as invalid whatever state it held, so a dirty
   // line in it is gone. Everything read is zeroed for an init pass.
+  logic                                                  p0_read;
   logic                                                  p1_read;
   logic                                                  p2_read;
-  logic        [TreeWidth-1:0]                           checked_tree;
-  stored_way_t [   Copies-1:0][Ways-1:0]                 checked_raw;
-  stored_way_t [   Copies-1:0][Ways-1:0]                 checked_data;
-  logic        [   Copies-1:0][Ways-1:0]                 checked_single;
-  logic        [   Copies-1:0][Ways-1:0]                 checked_double;
+  logic                                                  p3_write;
+  logic        [  RowBits-1:0]                           write_row;
   logic        [TreeWidth-1:0]                           read_tree;
   // Only the first copy's raw ways choose the victim.
   // verilator lint_off UNUSEDSIGNAL
@@ -278,69 +185,30 @@ module jun_slc_tag
   logic        [     Ways-1:0]                           way_fixed;
   logic        [     Ways-1:0]                           way_lost;
 
+  assign p0_read = pass_valid && pass_req.kind != PASS_INIT;
   assign p1_read = p1_valid_q && p1_q.kind != PASS_INIT;
   assign p2_read = p2_valid_q && p2_q.kind != PASS_INIT;
 
-  // The replacement tree is only a hint, so it carries no code and is read from the first copy.
-  jun_lookup_check #(
-      .way_t     (stored_way_t),
-      .WAYS      (Ways),
-      .COPIES    (Copies),
-      .BANKS     (Banks),
-      .ROW_BITS  (RowBits),
-      .EXTRA_BITS(TreeWidth)
-  ) u_check (
+  jun_slc_tag_store #(
+      .CFG  (CFG),
+      .way_t(stored_way_t)
+  ) u_store (
       .clk           (clk),
+      .rst_n         (rst_n),
+      .p0_read       (p0_read),
+      .p0_set        (p0_stage.set),
       .p1_read       (p1_read),
-      .p1_bank       (p1_q.set[BankWidth-1:0]),
-      .bank_read_data(bank_read_data),
-      .raw_data      (checked_raw),
-      .corrected_data(checked_data),
-      .single_error  (checked_single),
-      .double_error  (checked_double),
+      .p1_set        (p1_q.set),
+      .raw_data      (raw_data),
+      .corrected_data(corrected_data),
+      .single_error  (single_error),
+      .double_error  (double_error),
       .syndrome      (syndrome),
-      .extra         (checked_tree)
+      .read_tree     (read_tree),
+      .p3_write      (p3_write),
+      .p3_set        (p3_set_q),
+      .write_row     (write_row)
   );
-
-  // P1 AND P2 BYPASS
-  // A pass on a set is picked only once the pass ahead on that set has left P3, so the one write
-  // that its read can miss is in the held slot during its P1. That row then replaces both copies.
-  logic                        p1_bypass;
-  logic                        p2_bypass_q;
-  stored_way_t [     Ways-1:0] p2_bypass_data_q;
-  logic        [TreeWidth-1:0] p2_bypass_tree_q;
-
-  assign p1_bypass = p1_read && held_write_q && held_set_q == p1_q.set;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p2_bypass_q <= 1'b0;
-    end else begin
-      p2_bypass_q <= p1_bypass;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p1_bypass) begin
-      for (int way = 0; way < Ways; way++) begin
-        p2_bypass_data_q[way] <= held_row_q[way*CodeWidth+:DataWidth];
-      end
-      p2_bypass_tree_q <= held_row_q[TreeBase+:TreeWidth];
-    end
-  end
-
-  always_comb begin
-    for (int copy = 0; copy < Copies; copy++) begin
-      for (int way = 0; way < Ways; way++) begin
-        raw_data[copy][way]       = p2_bypass_q ? p2_bypass_data_q[way] : checked_raw[copy][way];
-        corrected_data[copy][way] = p2_bypass_q ? p2_bypass_data_q[way] : checked_data[copy][way];
-        single_error[copy][way]   = !p2_bypass_q && checked_single[copy][way];
-        double_error[copy][way]   = !p2_bypass_q && checked_double[copy][way];
-      end
-    end
-  end
-
-  assign read_tree = p2_bypass_q ? p2_bypass_tree_q : checked_tree;
 
   for (genvar copy = 0; copy < Copies; copy++) begin : gen_check_copy
     for (genvar way = 0; way < Ways; way++) begin : gen_check_way
@@ -674,17 +542,8 @@ module jun_slc_tag
                    pass_req.slc_set[SetWidth-1:0] == pass_req.line_addr[SetWidth-1:0])
   else $error("jun_slc_tag: set %h does not match line %h", pass_req.slc_set, pass_req.line_addr);
 
-  a_no_bank_meet :
-  assert property (!(p0_read && p3_write && p0_bank == p3_bank))
-  else $error("jun_slc_tag: P0 read and P3 write meet in bank %0d", p0_bank);
 
-  a_one_held_write :
-  assert property (!(p4_write_q && !p4_stored && held_write_q && !held_stored))
-  else $error("jun_slc_tag: a second write waits for bank %0d", p4_bank);
 
-  a_held_write_stored :
-  assert property (held_write_q |-> ##[0:2] held_stored)
-  else $error("jun_slc_tag: the held write of set %h waits past three cycles", held_set_q);
 
   a_no_set_behind_write :
   assert property (p3_write |-> !(p2_valid_q && p2_q.set == p3_set_q)
