@@ -88,8 +88,12 @@ a whole unit.
    * - ``jun_snp``
      - ``jun_snp_collect`` (snoop response rows per snoop id)
    * - ``jun_sn``
-     - ``jun_sn_issue``, ``jun_sn_txdat``, ``jun_sn_report`` (slot completions, retry
-       and failure records), ``jun_sn_errors``, two ``jun_link_rx_stage``
+     - ``jun_sn_slot`` per slot, ``jun_sn_issue`` (slot choice and SN TXREQ),
+       ``jun_sn_rx`` (SN receive links and message match), ``jun_sn_txdat``,
+       ``jun_sn_wait`` (watchdog waits, aborts and their cancels), ``jun_sn_event``
+       (response and late Comp events), ``jun_sn_put_back``, ``jun_sn_report`` (slot
+       completions, retry and failure records), ``jun_sn_errors``, two
+       ``jun_link_rx_stage``
    * - ``jun_ras``
      - ``jun_ras_wdog`` with ``jun_ras_timer`` (SN and RN wait timers)
    * - ``jun_dbuf``, ``jun_tx``

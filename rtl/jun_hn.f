@@ -51,6 +51,9 @@ rtl/units/jun_sn_report.sv
 rtl/units/jun_sn_errors.sv
 rtl/units/jun_sn_slot.sv
 rtl/units/jun_sn_rx.sv
+rtl/units/jun_sn_wait.sv
+rtl/units/jun_sn_event.sv
+rtl/units/jun_sn_put_back.sv
 rtl/units/jun_sn.sv
 rtl/units/jun_tx_arb.sv
 rtl/units/jun_tx.sv

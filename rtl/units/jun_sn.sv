@@ -47,15 +47,15 @@ module jun_sn
     input logic [ENTRY_W-1:0] owner_release_entry,
 
     // Eviction queue write-backs
-    input  logic                       evict_write_valid,
-    output logic                       evict_write_ready,
-    input  logic [EvictIndexWidth-1:0] evict_write_index,
-    input  logic [    LINE_ADDR_W-1:0] evict_write_line,
-    input  logic                       evict_write_reissue,
-    output logic                       evict_done_valid,
-    output logic [EvictIndexWidth-1:0] evict_done_index,
-    output logic                       evict_done_error,
-    output err_report_t                evict_done_report,
+    input  logic                              evict_write_valid,
+    output logic                              evict_write_ready,
+    input  logic        [EvictIndexWidth-1:0] evict_write_index,
+    input  logic        [    LINE_ADDR_W-1:0] evict_write_line,
+    input  logic                              evict_write_reissue,
+    output logic                              evict_done_valid,
+    output logic        [EvictIndexWidth-1:0] evict_done_index,
+    output logic                              evict_done_error,
+    output err_report_t                       evict_done_report,
 
     // Data buffer: write data reader and read data writer
     output logic                     dbuf_read_valid,
@@ -102,11 +102,11 @@ module jun_sn
 
     // Put-back of a line whose write of Home's data failed twice, into the SLC as poisoned. The
     // owner number is also the buffer line that holds the data.
-    output logic                   put_back_valid,
-    output logic [DBUF_LINE_W-1:0] put_back_owner,
-    output logic [LINE_ADDR_W-1:0] put_back_line,
-    output err_report_t            put_back_report, // record of the failed reissue
-    input  logic                   put_back_done,   // line placed in the SLC, or dropped
+    output logic                          put_back_valid,
+    output logic        [DBUF_LINE_W-1:0] put_back_owner,
+    output logic        [LINE_ADDR_W-1:0] put_back_line,
+    output err_report_t                   put_back_report,  // record of the failed reissue
+    input  logic                          put_back_done,    // line placed in the SLC, or dropped
 
     // Watchdog, one wait per slot
     output logic [Slots-1:0] wait_start,
@@ -122,27 +122,27 @@ module jun_sn
   localparam int unsigned SlotSpace = 2 ** SN_SLOT_W;  // slot arrays cover every slot a TxnID names
 
   // SLOT STATE
-  logic        [SlotSpace-1:0]               slot_free;
-  logic        [SlotSpace-1:0]               slot_busy;
-  logic        [SlotSpace-1:0]               slot_done;
-  logic        [SlotSpace-1:0]               slot_resend;
-  logic        [SlotSpace-1:0]               slot_park;
-  logic        [SlotSpace-1:0][SN_GEN_W-1:0] generation_q;
-  expect_t     [SlotSpace-1:0]               expect_q;
-  slot_got_t   [SlotSpace-1:0]               got_q;
-  slot_info_t  [SlotSpace-1:0]               info_q;
-  logic        [SlotSpace-1:0][  DBID_W-1:0] dbid_q;
-  resp_err_e   [SlotSpace-1:0]               resp_err_q;
-  logic        [SlotSpace-1:0]               data_fault_q;
-  logic        [SlotSpace-1:0]               aborted_q;
-  logic        [SlotSpace-1:0]               comp_owed_q;  // Comp taken, its event not yet sent
-  resp_err_e   [SlotSpace-1:0]               comp_err_q;
-  logic        [SlotSpace-1:0]               resent_q;  // second attempt, sent from this slot
-  logic        [SlotSpace-1:0]               parked_q;  // put-back done, completion owed
-  logic        [SlotSpace-1:0]               free_slot;
-  logic        [SlotSpace-1:0]               busy_slot;
-  logic                                      report_valid;  // completion of report_slot taken
-  logic        [SN_SLOT_W-1:0]               report_slot;
+  logic       [SlotSpace-1:0]               slot_free;
+  logic       [SlotSpace-1:0]               slot_busy;
+  logic       [SlotSpace-1:0]               slot_done;
+  logic       [SlotSpace-1:0]               slot_resend;
+  logic       [SlotSpace-1:0]               slot_park;
+  logic       [SlotSpace-1:0][SN_GEN_W-1:0] generation_q;
+  expect_t    [SlotSpace-1:0]               expect_q;
+  slot_got_t  [SlotSpace-1:0]               got_q;
+  slot_info_t [SlotSpace-1:0]               info_q;
+  logic       [SlotSpace-1:0][  DBID_W-1:0] dbid_q;
+  resp_err_e  [SlotSpace-1:0]               resp_err_q;
+  logic       [SlotSpace-1:0]               data_fault_q;
+  logic       [SlotSpace-1:0]               aborted_q;
+  logic       [SlotSpace-1:0]               comp_owed_q;  // Comp taken, its event not yet sent
+  resp_err_e  [SlotSpace-1:0]               comp_err_q;
+  logic       [SlotSpace-1:0]               resent_q;  // second attempt, sent from this slot
+  logic       [SlotSpace-1:0]               parked_q;  // put-back done, completion owed
+  logic       [SlotSpace-1:0]               free_slot;
+  logic       [SlotSpace-1:0]               busy_slot;
+  logic                                     report_valid;  // completion of report_slot taken
+  logic       [SN_SLOT_W-1:0]               report_slot;
 
   always_comb begin
     for (int slot = 0; slot < SlotSpace; slot++) begin
@@ -157,21 +157,6 @@ module jun_sn
   logic       [SN_SLOT_W-1:0] alloc_slot;
   expect_t                    open_expect;
   slot_info_t                 open_info;
-  logic       [SlotSpace-1:0] resend_slots;
-  logic                       resend_valid;
-  logic       [SN_SLOT_W-1:0] resend_slot;
-
-  always_comb begin
-    resend_slot = '0;
-    for (int slot = SlotSpace - 1; slot >= 0; slot--) begin
-      resend_slots[slot] = slot_resend[slot];
-      if (resend_slots[slot]) begin
-        resend_slot = SN_SLOT_W'(slot);
-      end
-    end
-  end
-
-  assign resend_valid = (resend_slots != '0);
 
   jun_sn_issue #(
       .CFG       (CFG),
@@ -190,9 +175,8 @@ module jun_sn
       .evict_write_index  (evict_write_index),
       .evict_write_line   (evict_write_line),
       .evict_write_reissue(evict_write_reissue),
-      .resend_valid       (resend_valid),
-      .resend_slot        (resend_slot),
-      .resend_info        (info_q[resend_slot]),
+      .resend             (slot_resend),
+      .info               (info_q),
       .free_slot          (free_slot),
       .generation         (generation_q),
       .open_valid         (open_valid),
@@ -206,30 +190,30 @@ module jun_sn
   );
 
   // RECEIVE SIDE
-  logic       rsp_in_ready;
-  logic       rsp_valid_q;
+  logic                      rsp_in_ready;
+  logic                      rsp_valid_q;
   // QoS, target and the fields the SN never fills in these messages are not read.
   // verilator lint_off UNUSEDSIGNAL
-  rsp_flit_t  rsp_q;
-  dat_flit_t  dat_q;
+  rsp_flit_t                 rsp_q;
+  dat_flit_t                 dat_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic [SN_SLOT_W-1:0] rsp_slot;
-  logic       rsp_named;
-  logic       rsp_live;
-  logic       rsp_take;
-  logic       rsp_keep_dbid;
-  logic       rsp_cancel;
-  slot_got_t  rsp_set;
-  logic       rsp_comp;
-  logic       rsp_cmo;
-  logic       rsp_notice;
-  logic       rsp_kind_ok;
-  logic       rsp_comp_now;
-  logic       dat_valid_q;
-  logic [SN_SLOT_W-1:0] dat_slot;
-  logic       dat_named;
-  logic       dat_live;
-  logic       dat_take;
+  logic      [SN_SLOT_W-1:0] rsp_slot;
+  logic                      rsp_named;
+  logic                      rsp_live;
+  logic                      rsp_take;
+  logic                      rsp_keep_dbid;
+  logic                      rsp_cancel;
+  slot_got_t                 rsp_set;
+  logic                      rsp_comp;
+  logic                      rsp_cmo;
+  logic                      rsp_notice;
+  logic                      rsp_kind_ok;
+  logic                      rsp_comp_now;
+  logic                      dat_valid_q;
+  logic      [SN_SLOT_W-1:0] dat_slot;
+  logic                      dat_named;
+  logic                      dat_live;
+  logic                      dat_take;
 
   jun_sn_rx #(
       .CFG       (CFG),
@@ -279,33 +263,15 @@ module jun_sn
   );
 
   // WRITE DATA
-  logic       [    Slots-1:0]                  send_request;
-  logic       [    Slots-1:0][DBUF_LINE_W-1:0] send_line;
-  logic       [    Slots-1:0][     DBID_W-1:0] send_dbid;
-  logic       [    Slots-1:0][      QOS_W-1:0] send_qos;
-  tag_op_e    [    Slots-1:0]                  send_tag_op;
-  logic       [    Slots-1:0][   SN_GEN_W-1:0] send_generation;
-  logic                                        send_take_valid;
-  logic       [SN_SLOT_W-1:0]                  send_take_slot;
-  logic                                        sent_valid;
-  sn_txn_id_t                                  sent_txn;
-  logic                                        cancel_valid;
-  logic       [   DBID_W-1:0]                  cancel_dbid;
-  logic                                        cancel_ready;
-  logic                                        cancel_room;
-  logic       [SlotSpace-1:0]                  abort_pending_q;
-
-  always_comb begin
-    for (int slot = 0; slot < Slots; slot++) begin
-      send_request[slot] = busy_slot[slot] && expect_q[slot].dbid && got_q[slot].dbid &&
-          !got_q[slot].data_started && !abort_pending_q[slot];
-      send_line[slot] = info_q[slot].owner;
-      send_dbid[slot] = dbid_q[slot];
-      send_qos[slot] = info_q[slot].qos;
-      send_tag_op[slot] = info_q[slot].tag_op;
-      send_generation[slot] = generation_q[slot];
-    end
-  end
+  logic                       send_take_valid;
+  logic       [SN_SLOT_W-1:0] send_take_slot;
+  logic                       sent_valid;
+  sn_txn_id_t                 sent_txn;
+  logic                       cancel_valid;
+  logic       [   DBID_W-1:0] cancel_dbid;
+  logic                       cancel_ready;
+  logic                       cancel_room;
+  logic       [SlotSpace-1:0] abort_pending;
 
   jun_sn_txdat #(
       .CFG              (CFG),
@@ -315,12 +281,13 @@ module jun_sn
   ) u_txdat (
       .clk                (clk),
       .rst_n              (rst_n),
-      .send_request       (send_request),
-      .send_line          (send_line),
-      .send_dbid          (send_dbid),
-      .send_qos           (send_qos),
-      .send_tag_op        (send_tag_op),
-      .send_generation    (send_generation),
+      .busy               (busy_slot),
+      .expected           (expect_q),
+      .got                (got_q),
+      .info               (info_q),
+      .dbid               (dbid_q),
+      .generation         (generation_q),
+      .abort_pending      (abort_pending),
       .send_take_valid    (send_take_valid),
       .send_take_slot     (send_take_slot),
       .cancel_valid       (cancel_valid),
@@ -340,135 +307,100 @@ module jun_sn
       .credit_return      (sn_txdat_credit_return)
   );
 
-  // ABORTS
-  // Aborts are taken one a cycle, and not in a cycle where a late DBID response already uses the
-  // cancel queue or the queue is full. A slot that completes in the cycle its abort is taken counts
-  // as complete. A slot with an abort pending starts no write data, so the cancel decision below
-  // needs no bypass.
-  logic [SlotSpace-1:0] abort_request;
-  logic [SlotSpace-1:0] abort_onehot;
-  logic [SlotSpace-1:0] abort_candidates;
-  logic                 abort_pick_valid;
-  logic [SN_SLOT_W-1:0] abort_pick;
+  // WAITS AND ABORTS
   logic [SlotSpace-1:0] abort_taken;
   logic [SlotSpace-1:0] complete_now;
-  logic                 abort_cancel;
+  logic [SlotSpace-1:0] sent_hits;
 
-  assign abort_candidates = abort_pending_q & busy_slot;
-  assign abort_pick_valid = (abort_candidates != '0) && !rsp_cancel && cancel_ready;
+  jun_sn_wait #(
+      .CFG(CFG)
+  ) u_wait (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wait_start  (wait_start),
+      .wait_stop   (wait_stop),
+      .wait_abort  (wait_abort),
+      .open_valid  (open_valid),
+      .open_slot   (alloc_slot),
+      .sent        (sent_hits),
+      .busy        (busy_slot),
+      .complete_now(complete_now),
+      .expected    (expect_q),
+      .got         (got_q),
+      .dbid        (dbid_q),
+      .rsp_cancel  (rsp_cancel),
+      .rsp_dbid    (rsp_q.dbid),
+      .pending     (abort_pending),
+      .taken       (abort_taken),
+      .cancel_valid(cancel_valid),
+      .cancel_dbid (cancel_dbid),
+      .cancel_ready(cancel_ready)
+  );
 
-  always_comb begin
-    abort_pick = '0;
-    for (int slot = SlotSpace - 1; slot >= 0; slot--) begin
-      if (abort_candidates[slot]) begin
-        abort_pick = SN_SLOT_W'(slot);
-      end
-    end
-  end
+  // RESPONSE EVENTS
+  logic                 late_any;
+  logic                 late_emit;
+  logic [SN_SLOT_W-1:0] late_slot;
+  logic                 rsp_for_flow;
 
-  always_comb begin
-    abort_onehot = '0;
-    abort_onehot[abort_pick] = abort_pick_valid;
-    abort_request = '0;
-    abort_request[Slots-1:0] = wait_abort;
-  end
+  jun_sn_event u_event (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .comp_owed           (comp_owed_q),
+      .got                 (got_q),
+      .info                (info_q),
+      .comp_err            (comp_err_q),
+      .data_fault          (data_fault_q),
+      .resent              (resent_q),
+      .rsp_take            (rsp_take),
+      .rsp_slot            (rsp_slot),
+      .rsp_set             (rsp_set),
+      .rsp_comp_now        (rsp_comp_now),
+      .rsp_cmo             (rsp_cmo),
+      .rsp_resp_err        (rsp_q.resp_err),
+      .rsp_data_fault      (rsp_q.data_fault),
+      .rsp_for_flow        (rsp_for_flow),
+      .late_any            (late_any),
+      .late_emit           (late_emit),
+      .late_slot           (late_slot),
+      .event_valid         (event_valid),
+      .event_owner         (event_owner),
+      .event_comp          (event_comp),
+      .event_dbid          (event_dbid),
+      .event_comp_cmo      (event_comp_cmo),
+      .event_dbid_notice   (event_dbid_notice),
+      .event_data_notice   (event_data_notice),
+      .event_persist_notice(event_persist_notice),
+      .event_resp_err      (event_resp_err),
+      .event_data_fault    (event_data_fault)
+  );
 
-  assign abort_taken = abort_onehot & ~complete_now;
-
-  // The DBID has come but no beat has left, so the SN still waits for data. Such a slot cannot
-  // complete in this cycle, so its abort is always taken.
-  assign abort_cancel = abort_pick_valid && expect_q[abort_pick].dbid &&
-      got_q[abort_pick].dbid && !got_q[abort_pick].data_started;
-
-  assign cancel_valid = rsp_cancel || abort_cancel;
-  assign cancel_dbid = rsp_cancel ? rsp_q.dbid : dbid_q[abort_pick];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_pending_q <= '0;
-    end else begin
-      abort_pending_q <= (abort_pending_q | abort_request) & busy_slot & ~abort_onehot;
-    end
-  end
-
-  // LATE COMP EVENTS
-  // A Comp that reaches a write before its data has left, CompDBIDResp in particular, counts only
-  // once both beats are on SN TXDAT. Its event then goes out in a cycle the SN RXRSP path leaves
-  // free, and SN RXRSP is held while one waits, so it waits at most one cycle. A write sent again
-  // sends no events, because its owner answered the requester at the first failure and waits
-  // only for the completion report.
-  logic      [SlotSpace-1:0] late_ready;
-  logic                      late_any;
-  logic      [SN_SLOT_W-1:0] late_slot;
-  logic                      rsp_event;
-  logic                      late_emit;
-  logic                      rsp_for_flow;
-  logic                      rsp_resent;
-
-  always_comb begin
-    late_slot = '0;
-    for (int slot = SlotSpace - 1; slot >= 0; slot--) begin
-      late_ready[slot] = comp_owed_q[slot] && got_q[slot].data_sent;
-      if (late_ready[slot]) begin
-        late_slot = SN_SLOT_W'(slot);
-      end
-    end
-  end
-
-  assign late_any = (late_ready != '0);
-  assign rsp_for_flow = info_q[rsp_slot].owner < DBUF_LINE_W'(DBUF_EVICT_BASE);
-  assign rsp_resent = resent_q[rsp_slot];
-  assign rsp_event = rsp_take && rsp_for_flow && !rsp_resent;
-  assign late_emit = late_any && !rsp_event;
   assign rsp_in_ready = cancel_room && !late_any;
 
   // PUT-BACK REQUEST
-  // The request shown is held until the SLC side reports it done.
-  logic [SlotSpace-1:0] park_slots;
-  logic [SN_SLOT_W-1:0] park_pick;
   logic                 put_back_slot_valid_q;
   logic [SN_SLOT_W-1:0] put_back_slot_q;
 
-  always_comb begin
-    park_pick = '0;
-    for (int slot = SlotSpace - 1; slot >= 0; slot--) begin
-      park_slots[slot] = slot_park[slot];
-      if (park_slots[slot]) begin
-        park_pick = SN_SLOT_W'(slot);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      put_back_slot_valid_q <= 1'b0;
-      put_back_slot_q       <= '0;
-    end else if (put_back_slot_valid_q) begin
-      put_back_slot_valid_q <= !put_back_done;
-    end else if (park_slots != '0) begin
-      put_back_slot_valid_q <= 1'b1;
-      put_back_slot_q       <= park_pick;
-    end
-  end
-
-  assign put_back_valid = put_back_slot_valid_q;
-  assign put_back_owner = info_q[put_back_slot_q].owner;
-  assign put_back_line  = info_q[put_back_slot_q].line;
-
-  always_comb begin
-    put_back_report.err_type = aborted_q[put_back_slot_q] ? ERR_SN_TIMEOUT :
-        ((resp_err_q[put_back_slot_q] == RESP_ERR_NDERR) ? ERR_SN_NDERR : ERR_SN_DERR);
-    put_back_report.severity = SEV_DEFERRED;
-    put_back_report.addr = {info_q[put_back_slot_q].line, LINE_OFFSET_W'(0)};
-    put_back_report.source = aborted_q[put_back_slot_q] ? NODE_ID_W'(CFG.hn_node_id) :
-        NODE_ID_W'(CFG.sn_node_id);
-    put_back_report.syndrome = {
-      6'd0, 1'b1, 1'b0, sn_txn_id_t'{generation: generation_q[put_back_slot_q], slot: put_back_slot_q}
-    };
-  end
+  jun_sn_put_back #(
+      .CFG(CFG)
+  ) u_put_back (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .park           (slot_park),
+      .info           (info_q),
+      .generation     (generation_q),
+      .resp_err       (resp_err_q),
+      .aborted        (aborted_q),
+      .slot_valid     (put_back_slot_valid_q),
+      .slot           (put_back_slot_q),
+      .put_back_valid (put_back_valid),
+      .put_back_owner (put_back_owner),
+      .put_back_line  (put_back_line),
+      .put_back_report(put_back_report),
+      .put_back_done  (put_back_done)
+  );
 
   // SLOT UPDATE
-  logic [SlotSpace-1:0] sent_hits;
   logic [SlotSpace-1:0] retry_slots;
 
   for (genvar slot = 0; slot < SlotSpace; slot++) begin : gen_slot
@@ -477,52 +409,52 @@ module jun_sn
           (sent_txn.slot == SN_SLOT_W'(slot)) && (sent_txn.generation == generation_q[slot]);
 
       jun_sn_slot u_slot (
-          .clk                (clk),
-          .rst_n              (rst_n),
-          .open_hit           (open_valid && (alloc_slot == SN_SLOT_W'(slot))),
-          .open_expect        (open_expect),
-          .open_info          (open_info),
-          .open_resend        (open_resend),
-          .rsp_hit            (rsp_take && (rsp_slot == SN_SLOT_W'(slot))),
-          .rsp_set            (rsp_set),
-          .rsp_resp_err       (rsp_q.resp_err),
-          .rsp_data_fault     (rsp_q.data_fault),
-          .rsp_keep_dbid      (rsp_keep_dbid),
-          .rsp_dbid           (rsp_q.dbid),
-          .rsp_comp           (rsp_comp),
-          .rsp_comp_now       (rsp_comp_now),
-          .rsp_for_flow       (rsp_for_flow),
-          .dat_hit            (dat_take && (dat_slot == SN_SLOT_W'(slot))),
-          .dat_beat           (dat_q.beat),
-          .dat_resp_err       (dat_q.resp_err),
-          .take_hit           (send_take_valid && (send_take_slot == SN_SLOT_W'(slot))),
-          .sent_hit           (sent_hits[slot]),
-          .late_hit           (late_emit && (late_slot == SN_SLOT_W'(slot))),
-          .abort_taken        (abort_taken[slot]),
-          .report_hit         (report_valid && (report_slot == SN_SLOT_W'(slot))),
+          .clk(clk),
+          .rst_n(rst_n),
+          .open_hit(open_valid && (alloc_slot == SN_SLOT_W'(slot))),
+          .open_expect(open_expect),
+          .open_info(open_info),
+          .open_resend(open_resend),
+          .rsp_hit(rsp_take && (rsp_slot == SN_SLOT_W'(slot))),
+          .rsp_set(rsp_set),
+          .rsp_resp_err(rsp_q.resp_err),
+          .rsp_data_fault(rsp_q.data_fault),
+          .rsp_keep_dbid(rsp_keep_dbid),
+          .rsp_dbid(rsp_q.dbid),
+          .rsp_comp(rsp_comp),
+          .rsp_comp_now(rsp_comp_now),
+          .rsp_for_flow(rsp_for_flow),
+          .dat_hit(dat_take && (dat_slot == SN_SLOT_W'(slot))),
+          .dat_beat(dat_q.beat),
+          .dat_resp_err(dat_q.resp_err),
+          .take_hit(send_take_valid && (send_take_slot == SN_SLOT_W'(slot))),
+          .sent_hit(sent_hits[slot]),
+          .late_hit(late_emit && (late_slot == SN_SLOT_W'(slot))),
+          .abort_taken(abort_taken[slot]),
+          .report_hit(report_valid && (report_slot == SN_SLOT_W'(slot))),
           .put_back_hit       (put_back_done && put_back_slot_valid_q &&
                                (put_back_slot_q == SN_SLOT_W'(slot))),
           .owner_release_valid(owner_release_valid),
           .owner_release_entry(owner_release_entry),
-          .slot_free          (slot_free[slot]),
-          .slot_busy          (slot_busy[slot]),
-          .slot_done          (slot_done[slot]),
-          .slot_resend        (slot_resend[slot]),
-          .slot_park          (slot_park[slot]),
-          .complete_now       (complete_now[slot]),
-          .retry              (retry_slots[slot]),
-          .generation_q       (generation_q[slot]),
-          .expect_q           (expect_q[slot]),
-          .got_q              (got_q[slot]),
-          .info_q             (info_q[slot]),
-          .dbid_q             (dbid_q[slot]),
-          .resp_err_q         (resp_err_q[slot]),
-          .data_fault_q       (data_fault_q[slot]),
-          .aborted_q          (aborted_q[slot]),
-          .comp_owed_q        (comp_owed_q[slot]),
-          .comp_err_q         (comp_err_q[slot]),
-          .resent_q           (resent_q[slot]),
-          .parked_q           (parked_q[slot])
+          .slot_free(slot_free[slot]),
+          .slot_busy(slot_busy[slot]),
+          .slot_done(slot_done[slot]),
+          .slot_resend(slot_resend[slot]),
+          .slot_park(slot_park[slot]),
+          .complete_now(complete_now[slot]),
+          .retry(retry_slots[slot]),
+          .generation_q(generation_q[slot]),
+          .expect_q(expect_q[slot]),
+          .got_q(got_q[slot]),
+          .info_q(info_q[slot]),
+          .dbid_q(dbid_q[slot]),
+          .resp_err_q(resp_err_q[slot]),
+          .data_fault_q(data_fault_q[slot]),
+          .aborted_q(aborted_q[slot]),
+          .comp_owed_q(comp_owed_q[slot]),
+          .comp_err_q(comp_err_q[slot]),
+          .resent_q(resent_q[slot]),
+          .parked_q(parked_q[slot])
       );
     end else begin : gen_absent
       assign slot_free[slot]    = 1'b0;
@@ -548,52 +480,12 @@ module jun_sn
     end
   end
 
-  // FREE COUNT AND WAITS
-  // The watchdog sees each wait start and stop one cycle late, which its coarse ticks absorb.
+  // FREE COUNT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_slots <= FreeWidth'(Slots);
-      wait_start <= '0;
-      wait_stop  <= '0;
     end else begin
       free_slots <= FreeWidth'($countones(free_slot));
-      for (int slot = 0; slot < Slots; slot++) begin
-        wait_start[slot] <= (open_valid && (alloc_slot == SN_SLOT_W'(slot))) || sent_hits[slot];
-        wait_stop[slot]  <= complete_now[slot] || abort_taken[slot];
-      end
-    end
-  end
-
-  // RESPONSE EVENT
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_valid <= 1'b0;
-    end else begin
-      event_valid <= rsp_event || late_emit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rsp_event) begin
-      event_owner          <= info_q[rsp_slot].owner;
-      event_comp           <= rsp_comp_now;
-      event_dbid           <= rsp_set.dbid;
-      event_comp_cmo       <= rsp_cmo;
-      event_dbid_notice    <= rsp_set.dbid_notice;
-      event_data_notice    <= rsp_set.data_notice;
-      event_persist_notice <= rsp_set.persist_notice;
-      event_resp_err       <= rsp_q.resp_err;
-      event_data_fault     <= rsp_comp_now && rsp_q.data_fault;
-    end else if (late_emit) begin
-      event_owner          <= info_q[late_slot].owner;
-      event_comp           <= 1'b1;
-      event_dbid           <= 1'b0;
-      event_comp_cmo       <= 1'b0;
-      event_dbid_notice    <= 1'b0;
-      event_data_notice    <= 1'b0;
-      event_persist_notice <= 1'b0;
-      event_resp_err       <= comp_err_q[late_slot];
-      event_data_fault     <= data_fault_q[late_slot];
     end
   end
 
@@ -694,9 +586,6 @@ module jun_sn
   assert property (send_take_valid |-> busy_slot[send_take_slot])
   else $error("jun_sn: write data of slot %0d started while the slot is idle", send_take_slot);
 
-  abort_cancel_taken :
-  assert property (abort_cancel |-> abort_taken[abort_pick])
-  else $error("jun_sn: cancel for slot %0d whose abort was not taken", abort_pick);
 
   write_after_ready :
   assert property (dbuf_write_valid |-> $past(dbuf_write_ready, 2))
@@ -706,23 +595,9 @@ module jun_sn
   assert property (free_slots <= FreeWidth'(Slots))
   else $error("jun_sn: %0d free slots", free_slots);
 
-  cancel_never_lost :
-  assert property (cancel_valid |-> cancel_ready)
-  else $error("jun_sn: WriteDataCancel for DBID %0d offered to a full queue", cancel_dbid);
 
-  late_event_waits_one :
-  assert property (late_any && !late_emit |=> late_emit)
-  else $error("jun_sn: late Comp event of slot %0d held back twice", late_slot);
 
-  put_back_held :
-  assert property (put_back_valid && !put_back_done |=> put_back_valid && $stable(
-      {put_back_owner, put_back_line}
-  ))
-  else $error("jun_sn: put-back request of owner %0d dropped or changed", $past(put_back_owner));
 
-  put_back_answered :
-  assert property (put_back_done |-> put_back_valid)
-  else $error("jun_sn: put-back done with no request");
 
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -25,12 +25,9 @@ module jun_sn_issue
     input  logic [    LINE_ADDR_W-1:0] evict_write_line,
     input  logic                       evict_write_reissue,
 
-    // Failed writes sent again from their own slot
-    input logic                       resend_valid,
-    input logic       [SN_SLOT_W-1:0] resend_slot,
-    input slot_info_t                 resend_info,
-
     // Slot table
+    input  logic       [SlotSpace-1:0]               resend,       // failed write to send again
+    input  slot_info_t [SlotSpace-1:0]               info,
     input  logic       [SlotSpace-1:0]               free_slot,
     input  logic       [SlotSpace-1:0][SN_GEN_W-1:0] generation,
     output logic                                     open_valid,
@@ -50,23 +47,33 @@ module jun_sn_issue
   localparam logic [SIZE_W-1:0] LineSize = SIZE_W'(LINE_OFFSET_W);
 
   // SLOT CHOICE
+  // A failed write is sent again from its own slot.
   logic                       any_free;
   logic                       link_ready;
   logic       [SN_SLOT_W-1:0] free_pick;
+  logic                       resend_valid;
+  logic       [SN_SLOT_W-1:0] resend_slot;
+  slot_info_t                 resend_info;
   sn_txn_id_t                 open_txn;
 
   always_comb begin
-    free_pick = '0;
+    free_pick   = '0;
+    resend_slot = '0;
     for (int slot = SlotSpace - 1; slot >= 0; slot--) begin
       if (free_slot[slot]) begin
         free_pick = SN_SLOT_W'(slot);
       end
+      if (resend[slot]) begin
+        resend_slot = SN_SLOT_W'(slot);
+      end
     end
   end
 
-  assign any_free  = (free_slot != '0);
-  assign open_slot = open_resend ? resend_slot : free_pick;
-  assign open_txn  = '{generation: generation[open_slot], slot: open_slot};
+  assign any_free     = (free_slot != '0);
+  assign resend_valid = (resend != '0);
+  assign resend_info  = info[resend_slot];
+  assign open_slot    = open_resend ? resend_slot : free_pick;
+  assign open_txn     = '{generation: generation[open_slot], slot: open_slot};
 
   // SOURCE CHOICE
   // A write sent again goes first, since it holds its slot already and is rare.

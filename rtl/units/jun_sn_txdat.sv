@@ -6,20 +6,25 @@ module jun_sn_txdat
     parameter type dat_flit_t = jun_pkg::dat_flit_t,
     parameter type beat_t = jun_pkg::dbuf_beat_t,
     parameter int unsigned DBUF_READ_LATENCY = 2,
-    localparam int unsigned Slots = CFG.sn_slots
+    localparam int unsigned Slots = CFG.sn_slots,
+    localparam int unsigned SlotSpace = 2 ** SN_SLOT_W
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Slots whose DBID has come and whose data is still to go
-    input  logic    [    Slots-1:0]                  send_request,
-    input  logic    [    Slots-1:0][DBUF_LINE_W-1:0] send_line,
-    input  logic    [    Slots-1:0][     DBID_W-1:0] send_dbid,
-    input  logic    [    Slots-1:0][      QOS_W-1:0] send_qos,
-    input  tag_op_e [    Slots-1:0]                  send_tag_op,
-    input  logic    [    Slots-1:0][   SN_GEN_W-1:0] send_generation,
+    // Slot table
+    input  logic       [SlotSpace-1:0]               busy,
+    // Only the DBID, write data progress, owner, QoS and tag operation of a slot are read.
+    // verilator lint_off UNUSEDSIGNAL
+    input  expect_t    [SlotSpace-1:0]               expected,
+    input  slot_got_t  [SlotSpace-1:0]               got,
+    input  slot_info_t [SlotSpace-1:0]               info,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic       [SlotSpace-1:0][  DBID_W-1:0] dbid,
+    input  logic       [SlotSpace-1:0][SN_GEN_W-1:0] generation,
+    input  logic       [SlotSpace-1:0]               abort_pending,    // starts no write data
     output logic                                     send_take_valid,
-    output logic    [SN_SLOT_W-1:0]                  send_take_slot,
+    output logic       [SN_SLOT_W-1:0]               send_take_slot,
 
     // WriteDataCancel for a DBID response that reached no live slot
     input  logic              cancel_valid,
@@ -67,6 +72,27 @@ module jun_sn_txdat
     sn_txn_id_t txn;
     logic       last;  // second beat of a write
   } out_entry_t;
+
+  // SEND REQUESTS
+  // A slot asks to send once its DBID has come and until its first beat starts.
+  logic    [Slots-1:0]                  send_request;
+  logic    [Slots-1:0][DBUF_LINE_W-1:0] send_line;
+  logic    [Slots-1:0][     DBID_W-1:0] send_dbid;
+  logic    [Slots-1:0][      QOS_W-1:0] send_qos;
+  tag_op_e [Slots-1:0]                  send_tag_op;
+  logic    [Slots-1:0][   SN_GEN_W-1:0] send_generation;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      send_request[slot] = busy[slot] && expected[slot].dbid && got[slot].dbid &&
+          !got[slot].data_started && !abort_pending[slot];
+      send_line[slot] = info[slot].owner;
+      send_dbid[slot] = dbid[slot];
+      send_qos[slot] = info[slot].qos;
+      send_tag_op[slot] = info[slot].tag_op;
+      send_generation[slot] = generation[slot];
+    end
+  end
 
   // CANCEL QUEUE
   // The queue is never offered a cancel it cannot hold. SN RXRSP is popped only while two places
