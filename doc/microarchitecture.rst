@@ -698,14 +698,14 @@ jun_slc_data and jun_dbuf
      - slc_data to dbuf fill port
      - ``dbuf_write_t``, source FILL
      - Valid/ready. Beat 0 then beat 1, from three cycles after the bank read.
-   * - ``store_req_valid``, ``_ready``, ``_line``, ``_beat``
+   * - ``store_req_valid``, ``_ready``, ``_line``
      - slc_data to dbuf
-     - line and beat
-     - Valid/ready.
-   * - ``store_rsp_valid``, ``store_rsp``
+     - dbuf line
+     - Valid/ready. One request reads both beats of the line.
+   * - ``store_rsp_valid``, ``store_rsp``, ``store_rsp_upper``
      - dbuf to slc_data
-     - ``dbuf_beat_t``
-     - Two cycles after the request is taken.
+     - ``dbuf_beat_t`` each
+     - Beat 0 and beat 1 together, two cycles after the request is taken.
 
 jun_tx, jun_sn and jun_dbuf
 ---------------------------
@@ -873,7 +873,10 @@ eviction-queue entries.
      - SLC line reads (source FILL), with backpressure
 
 Readers are TXDAT (jun_tx), SN TXDAT (jun_sn) and SLC writes (jun_slc_data).
-Each bank grants one reader per cycle in round robin.
+TXDAT and SN TXDAT read one beat a request. The SLC reader reads a whole line,
+and because the two beats of a line sit in different banks, both are read in
+the same cycle. Each bank grants one reader per cycle in round robin, and the
+SLC reader is taken only when both of its banks grant it.
 
 Merge and visibility:
 
@@ -882,13 +885,12 @@ Merge and visibility:
   later beat win. Ports in one cycle apply in port order.
 * The line's ranks are cleared in the cycle after its entry is allocated.
 * A beat offered at cycle *t* is merged at *t* + 1, held in the push register
-  at *t* + 2 and queued for its bank from *t* + 3. A read is admitted to a bank
-  only while its queue is empty and no push for it is registered, so a read
-  taken at *t* + 2 or later returns the beat and a read taken earlier does
-  not.
-* Every queued write is a read-modify-write of the 292-bit row, because the
-  macros have no write mask. Kept words are SECDED-checked and a double error
-  poisons the word.
+  at *t* + 2 and queued for its bank from *t* + 3. A read taken at *t* + 2 or
+  later returns the beat and a read taken earlier does not.
+* A beat that keeps no stored byte of its row (every byte of the beat is taken,
+  or nothing was present) is written without reading the row. Any other beat
+  is a read-modify-write of the 292-bit row, because the macros have no write
+  mask. Kept words are SECDED-checked and a double error poisons the word.
 * Parity is checked per byte on the RXDAT and SN RXDAT ports. A bad byte is
   reported, and it poisons its 64-bit word while ``parity_poison`` is set. RN data with RespErr DERR or NDERR
   is poisoned in every word of the beat. SN read data with an error is
@@ -896,16 +898,93 @@ Merge and visibility:
 * Readers get the bytes present, poison and parity rebuilt from the corrected
   data.
 
+Each bank has one RAM read and one RAM write a cycle, and its write queue
+issues its head every cycle it holds one. The queue head and the readers
+share the read port:
+
+* A head that keeps bytes takes the read port, and no reader is admitted in
+  that cycle.
+* A head that keeps nothing uses only the write port, two cycles later, so a
+  reader can be admitted in the same cycle.
+* A reader is admitted only while no write to its line waits in the bank's
+  push registers or queue. The reader that follows such a write therefore
+  issues at least one cycle after it, and the row it reads is taken from the
+  write bypass of the RAM. A read of another line does not wait.
+
+At most one access a cycle reads the row, so each bank still sends at most one
+SECDED report a cycle.
+
 ``jun_slc_data`` keeps one four-deep request FIFO per bank and serves it in
 order, so a read queued behind a write to the same line sees that write.
 
-* A write at the head waits for its line. One line at a time is fetched from
-  dbuf (beat 0, then beat 1), round robin over the banks whose head is a write.
-  The bank writes once both beats are in.
+* A write at the head fetches its line from dbuf. The fetcher picks one bank a
+  cycle, round robin over the banks whose head is a write that has not been
+  fetched, and holds the pick until dbuf takes it. Fetches of different banks
+  overlap, so up to three are in flight (one offered, two waiting for data).
+* Both beats arrive together two cycles after the request is taken, are
+  encoded and held in the bank's line register. The bank writes in the next
+  cycle it is free.
 * A read issues when the bank is idle and its return register is free. The
   words are checked, corrected and sent to the fill port as beat 0 then
   beat 1.
 * A bank takes one access every other cycle.
+
+The owner of a line keeps it until the SLC write of that line completes
+(``done_valid``), so a line is never cleared or reallocated while its fetch is
+queued or in flight.
+
+Write bandwidth
+---------------
+
+The sustained target is 0.9 RXDAT beats a cycle of full-line WriteBackFull
+hitting the SLC, which is 0.45 line writes a cycle. Each line costs two RXDAT
+beat writes in dbuf, one line read out of dbuf and one SLC data bank write.
+The table gives the load on each resource with lines spread evenly over the
+banks, and with every line falling on the same ``line[0]`` (the worst case
+for dbuf).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 16 16 16
+
+   * - Resource
+     - Capacity a cycle
+     - Even load
+     - Worst load
+     - Queue
+   * - dbuf bank write port
+     - 1 beat
+     - 0.225
+     - 0.45
+     - 8 entries, link ready drops above 4
+   * - dbuf bank read port
+     - 1 beat
+     - 0.225
+     - 0.45
+     - none, readers wait at the port
+   * - SLC fetch request
+     - 1 line
+     - 0.45
+     - 0.45
+     - one held pick, two in flight
+   * - SLC data bank
+     - 0.5 line
+     - 0.11
+     - 0.45
+     - 4 requests, one line register
+   * - SLC data request port
+     - 1 request
+     - 0.45
+     - 0.45
+     - bank FIFO
+
+A WriteBackFull beat to a cleared line keeps no byte, so it takes no read
+slot, and the read port load is the SLC fetch alone. Every resource then runs
+at half its capacity or less, except an SLC data bank that receives every line,
+which the SLC set index spreads over the four banks for consecutive lines.
+The headroom absorbs the cycles in which the two banks of a line grant
+different readers, and the single cycles in which a bank has a pending write
+to the line being fetched.
 
 Index functions and identifiers
 ===============================
@@ -996,7 +1075,10 @@ is the RXREQ flit, and d0 is beat 0 on RXDAT with beat 1 in d1.
      - SLC write request taken by the bank FIFO.
    * - d7
      - slc_data, dbuf
-     - Beat 0 read from dbuf (beat 1 in d8), data back in d9 and d10.
+     - Line fetch offered. The beat 1 write issues from its bank queue.
+   * - d8
+     - slc_data, dbuf
+     - Both beats read from dbuf, data back in d10.
    * - d11
      - slc_data
      - Bank write.
