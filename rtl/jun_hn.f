@@ -40,6 +40,7 @@ rtl/units/jun_slc_scrub.sv
 rtl/units/jun_slc_data_fetch.sv
 rtl/units/jun_slc_data.sv
 rtl/units/jun_dbuf_bank.sv
+rtl/units/jun_dbuf_merge.sv
 rtl/units/jun_dbuf_errors.sv
 rtl/units/jun_dbuf.sv
 rtl/units/jun_snp_collect.sv

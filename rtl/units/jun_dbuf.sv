@@ -6,6 +6,7 @@ module jun_dbuf
     parameter type write_t = dbuf_write_t,
     parameter type beat_t = dbuf_beat_t,
     parameter int unsigned WRITER_LATENCY = 2,  // cycles from a link pop to the writer port
+    parameter bit SLC_LINE_READ = 1'b0,  // the SLC reader takes both beats of a line a request
     localparam int unsigned ErrorSlots = 8,
     localparam int unsigned CheckWidth = secded_check_width(WORD_W + 1)
 ) (
@@ -53,11 +54,12 @@ module jun_dbuf
     input  logic  [DBUF_LINE_W-1:0] slc_req_line,
     input  logic                    slc_req_beat,
     output logic                    slc_rsp_valid,
-    output beat_t                   slc_rsp,
+    output beat_t                   slc_rsp,        // beat 0 of a line read
+    output beat_t                   slc_rsp_upper,  // beat 1 of a line read
 
     // Status
     output logic [DBUF_LINES_MAX-1:0] full,
-    output logic [DBUF_LINES_MAX-1:0] poisoned,  // a word of the line carries poison
+    output logic [DBUF_LINES_MAX-1:0] poisoned, // a word of the line carries poison
 
     output logic      [ErrorSlots-1:0]                     error_valid,
     output err_type_e [ErrorSlots-1:0]                     error_type,
@@ -78,38 +80,13 @@ module jun_dbuf
   localparam int unsigned OccupancyWidth = $clog2(QueueDepth + 3 * Writers + 1);
   localparam int unsigned ReaderWidth = $clog2(Readers);
   localparam int unsigned BankWidth = $clog2(Banks);
-  localparam int unsigned WordBytes = WORD_W / 8;
-
-  // Byte rank: empty, then sources in rising precedence
-  typedef enum logic [1:0] {
-    RANK_EMPTY = 2'd0,
-    RANK_FILL  = 2'd1,
-    RANK_SNOOP = 2'd2,
-    RANK_OWN   = 2'd3
-  } rank_e;
-
-  typedef logic [BE_W-1:0][1:0] beat_rank_t;
+  localparam int unsigned SlcReader = 2;
+  localparam logic [Readers-1:0] LineReader = {SLC_LINE_READ, 2'b00};
 
   function automatic logic line_exists(input int unsigned line);
     return (line < CFG.tracker_depth) ||
         ((line >= DBUF_SF_VICTIM_BASE) && (line < DBUF_SF_VICTIM_BASE + CFG.sf_victim_depth)) ||
         ((line >= DBUF_EVICT_BASE) && (line < DBUF_EVICT_BASE + CFG.evict_depth));
-  endfunction
-
-  function automatic rank_e rank_of(input dbuf_src_e source);
-    case (source)
-      DBUF_SRC_OWN:   return RANK_OWN;
-      DBUF_SRC_SNOOP: return RANK_SNOOP;
-      default:        return RANK_FILL;
-    endcase
-  endfunction
-
-  function automatic logic [BE_W-1:0] present_of(input beat_rank_t rank);
-    logic [BE_W-1:0] present;
-    for (int lane = 0; lane < BE_W; lane++) begin
-      present[lane] = (rank[lane] != RANK_EMPTY);
-    end
-    return present;
   endfunction
 
   function automatic logic [BankWidth-1:0] bank_of(input logic line_odd, input logic beat);
@@ -145,295 +122,134 @@ module jun_dbuf
   assign sn_txdat_rsp = rsp[1];
   assign slc_rsp = rsp[2];
 
-  // LINE CLEARS
-  logic [Lines-1:0] clear_lines;
-
-  always_comb begin
-    clear_lines = '0;
-    for (int line = 0; line < TRACKER_MAX; line++) begin
-      clear_lines[line] = line_clear_valid && (line_clear_line == DBUF_LINE_W'(line));
-    end
-    for (int k = 0; k < SF_VICTIM_MAX; k++) begin
-      clear_lines[DBUF_SF_VICTIM_BASE+k] = victim_clear[k] ||
-          (line_clear_valid && (line_clear_line == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k)));
-    end
-    for (int k = 0; k < EVICT_MAX; k++) begin
-      clear_lines[DBUF_EVICT_BASE+k] = evict_clear[k] ||
-          (line_clear_valid && (line_clear_line == DBUF_LINE_W'(DBUF_EVICT_BASE + k)));
-    end
-  end
-
-  // INPUT REGISTERS
-  logic   [Writers-1:0] in_valid_q;
-  write_t               in_write_q [Writers];
-  logic   [  Lines-1:0] clear_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_q <= '0;
-      clear_q    <= '0;
-    end else begin
-      in_valid_q <= write_valid;
-      clear_q    <= clear_lines;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int port = 0; port < Writers; port++) begin
-      if (write_valid[port]) begin
-        in_write_q[port] <= write_beat[port];
-      end
-    end
-  end
-
-  // PRECEDENCE STATE
-  beat_rank_t [BEATS_PER_LINE-1:0]                     rank_q           [Lines];
-  beat_rank_t [BEATS_PER_LINE-1:0]                     rank_next        [Lines];
-
   // MERGE
-  // Ports are applied in index order, each against the state the ones before it left, so that
-  // the queue order of a bank matches the order the take and keep masks were computed in.
-  logic       [       Writers-1:0][          BE_W-1:0] take;
-  logic       [       Writers-1:0][          BE_W-1:0] keep;
-  logic       [       Writers-1:0][          BE_W-1:0] parity_bad;
-  logic       [       Writers-1:0][WORDS_PER_BEAT-1:0] parity_bad_words;
-  logic       [       Writers-1:0][WORDS_PER_BEAT-1:0] poison_in;
-  logic       [       Writers-1:0][          BE_W-1:0] poison_after;
-  rank_e      [       Writers-1:0]                     new_rank;
-  logic       [          BE_W-1:0]                     byte_poison_q    [Lines][BEATS_PER_LINE];
-  logic       [         Lines-1:0]                     poisoned_q;
+  logic   [Writers-1:0]                                         in_valid_q;
+  write_t                                                       in_write_q       [Writers];
+  logic   [Writers-1:0][WORDS_PER_BEAT-1:0]                     parity_bad_words;
+  logic   [Writers-1:0]                                         push_valid_q;
+  logic   [Writers-1:0][     BankWidth-1:0]                     push_bank_q;
+  logic   [Writers-1:0][   DBUF_LINE_W-1:0]                     push_line_q;
+  logic   [Writers-1:0][          BE_W-1:0]                     push_take_q;
+  logic   [Writers-1:0][          BE_W-1:0]                     push_keep_q;
+  logic   [Writers-1:0][        DATA_W-1:0]                     push_data_q;
+  logic   [Readers-1:0][BEATS_PER_LINE-1:0][          BE_W-1:0] lookup_present;
+  logic   [Readers-1:0][BEATS_PER_LINE-1:0][WORDS_PER_BEAT-1:0] lookup_poison;
+  logic   [Readers-1:0]                                         lookup_marked;
 
-  always_comb begin
-    beat_rank_t after_rank[Writers];
-    logic [BE_W-1:0] after_poison[Writers];
+  jun_dbuf_merge #(
+      .CFG    (CFG),
+      .write_t(write_t),
+      .WRITERS(Writers),
+      .READERS(Readers)
+  ) u_merge (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write_valid      (write_valid),
+      .write_beat       (write_beat),
+      .line_clear_valid (line_clear_valid),
+      .line_clear_line  (line_clear_line),
+      .victim_clear     (victim_clear),
+      .evict_clear      (evict_clear),
+      .parity_poison    (parity_poison),
+      .poison_line_valid(poison_line_valid),
+      .poison_line      (poison_line),
+      .in_valid         (in_valid_q),
+      .in_write         (in_write_q),
+      .parity_bad_words (parity_bad_words),
+      .push_valid       (push_valid_q),
+      .push_bank        (push_bank_q),
+      .push_line        (push_line_q),
+      .push_take        (push_take_q),
+      .push_keep        (push_keep_q),
+      .push_data        (push_data_q),
+      .lookup_line      (req_line),
+      .lookup_present   (lookup_present),
+      .lookup_poison    (lookup_poison),
+      .lookup_marked    (lookup_marked),
+      .full             (full),
+      .poisoned         (poisoned)
+  );
 
-    after_rank = '{default: '0};
-    after_poison = '{default: '0};
-    for (int port = 0; port < Writers; port++) begin
-      beat_rank_t base_rank;
-      logic [DBUF_LINE_W-1:0] line;
-      logic beat;
-      logic [BE_W-1:0] base_poison;
-
-      line = in_write_q[port].line;
-      beat = in_write_q[port].beat;
-      base_rank = (line < DBUF_LINE_W'(Lines)) ? rank_q[line][beat] : '0;
-      base_poison = (line < DBUF_LINE_W'(Lines)) ? byte_poison_q[line][beat] : '0;
-      if ((line < DBUF_LINE_W'(Lines)) && clear_q[line]) begin
-        base_rank   = '0;
-        base_poison = '0;
-      end
-      for (int earlier = 0; earlier < port; earlier++) begin
-        if (in_valid_q[earlier] && (in_write_q[earlier].line == line) &&
-            (in_write_q[earlier].beat == beat)) begin
-          base_rank   = after_rank[earlier];
-          base_poison = after_poison[earlier];
-        end
-      end
-
-      new_rank[port] = rank_of(in_write_q[port].source);
-      for (int lane = 0; lane < BE_W; lane++) begin
-        take[port][lane] = in_valid_q[port] && in_write_q[port].byte_enable[lane] &&
-            (new_rank[port] >= base_rank[lane]);
-        after_rank[port][lane] = take[port][lane] ? new_rank[port] : base_rank[lane];
-        parity_bad[port][lane] = in_valid_q[port] && in_write_q[port].check_parity &&
-            in_write_q[port].byte_enable[lane] &&
-            (in_write_q[port].parity[lane] != ^in_write_q[port].data[8*lane+:8]);
-      end
-      keep[port] = present_of(base_rank) & ~take[port];
-
-      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
-        parity_bad_words[port][word] = |parity_bad[port][word*WordBytes+:WordBytes];
-      end
-      poison_in[port] = in_write_q[port].poison |
-          (parity_poison ? parity_bad_words[port] : '0);
-
-      // Each byte carries the poison of the word its source sent it in, so bytes that a higher
-      // rank overwrites leave no poison behind.
-      for (int lane = 0; lane < BE_W; lane++) begin
-        after_poison[port][lane] = take[port][lane] ? poison_in[port][lane/WordBytes] :
-            base_poison[lane];
-      end
-      poison_after[port] = after_poison[port];
-    end
-  end
-
-  for (genvar line = 0; line < Lines; line++) begin : gen_line
-    if (line_exists(line)) begin : gen_held
-      always_comb begin
-        rank_next[line] = rank_q[line];
-        if (clear_q[line]) begin
-          rank_next[line] = '0;
-        end
-        for (int port = 0; port < Writers; port++) begin
-          if (in_valid_q[port] && (in_write_q[port].line == DBUF_LINE_W'(line))) begin
-            for (int lane = 0; lane < BE_W; lane++) begin
-              if (take[port][lane]) begin
-                rank_next[line][in_write_q[port].beat][lane] = new_rank[port];
-              end
-            end
-          end
-        end
-      end
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          rank_q[line] <= '0;
-        end else begin
-          rank_q[line] <= rank_next[line];
-        end
-      end
-
-      assign full[line] = &{present_of(rank_q[line][1]), present_of(rank_q[line][0])};
-
-      // Byte poison follows the rank, so the flows see it with the line's data.
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          byte_poison_q[line] <= '{default: '0};
-        end else begin
-          if (clear_q[line]) byte_poison_q[line] <= '{default: '0};
-          for (int port = 0; port < Writers; port++) begin
-            if (in_valid_q[port] && (in_write_q[port].line == DBUF_LINE_W'(line)) &&
-                (take[port] != '0)) begin
-              byte_poison_q[line][in_write_q[port].beat] <= poison_after[port];
-            end
-          end
-        end
-      end
-
-      assign poisoned[line] = (byte_poison_q[line][0] != '0) || (byte_poison_q[line][1] != '0) ||
-          poisoned_q[line];
-    end else begin : gen_absent
-      assign rank_next[line]     = '0;
-      assign rank_q[line]        = '0;
-      assign full[line]          = 1'b0;
-      assign byte_poison_q[line] = '{default: '0};
-      assign poisoned[line]      = 1'b0;
-    end
-  end
-
-  // PUSH REGISTERS
-  // The merge result is registered before it enters a bank queue, to keep the rank compare off
-  // the queue pointers. A reader waits while its bank has a push here.
-  logic [Writers-1:0]                     push_valid_q;
-  logic [Writers-1:0][     BankWidth-1:0] push_bank_q;
-  logic [Writers-1:0][   DBUF_LINE_W-1:0] push_line_q;
-  logic [Writers-1:0][          BE_W-1:0] push_take_q;
-  logic [Writers-1:0][          BE_W-1:0] push_keep_q;
-  logic [Writers-1:0][        DATA_W-1:0] push_data_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      push_valid_q <= '0;
-    end else begin
-      for (int port = 0; port < Writers; port++) begin
-        push_valid_q[port] <= in_valid_q[port] && (take[port] != '0);
-      end
-    end
-  end
+  // READER SOURCE POISON
+  // Source poison and the line mark are taken with the request, like the bytes present, and
+  // applied to the result two cycles later.
+  logic [Readers-1:0][BEATS_PER_LINE-1:0][WORDS_PER_BEAT-1:0] read_poison_q;
+  logic [Readers-1:0][BEATS_PER_LINE-1:0][WORDS_PER_BEAT-1:0] result_word_poison_q;
+  logic [Readers-1:0]                                         read_marked_q;
+  logic [Readers-1:0]                                         result_marked_q;
 
   always_ff @(posedge clk) begin
-    for (int port = 0; port < Writers; port++) begin
-      if (in_valid_q[port]) begin
-        push_bank_q[port]   <= bank_of(in_write_q[port].line[0], in_write_q[port].beat);
-        push_line_q[port]   <= in_write_q[port].line;
-        push_take_q[port]   <= take[port];
-        push_keep_q[port]   <= keep[port];
-        push_data_q[port]   <= in_write_q[port].data;
-      end
-    end
-  end
-
-  // POISONED LINES
-  // A line whose SN read was aborted reads as poisoned in every word, whatever beats it holds.
-  // The mark is taken at the read request and applied to the result two cycles later.
-  logic [Readers-1:0] req_poisoned;
-  logic [Readers-1:0] read_poisoned_q;
-  logic [Readers-1:0] result_poisoned_q;
-
-  // Source poison of the words read, taken with the request like the byte ranks
-  logic [Readers-1:0][WORDS_PER_BEAT-1:0] req_word_poison;
-  logic [Readers-1:0][WORDS_PER_BEAT-1:0] read_word_poison_q;
-  logic [Readers-1:0][WORDS_PER_BEAT-1:0] result_word_poison_q;
-
-  always_comb begin
-    for (int reader = 0; reader < Readers; reader++) begin
-      req_word_poison[reader] = '0;
-      if (req_line[reader] < DBUF_LINE_W'(Lines)) begin
-        for (int word = 0; word < WORDS_PER_BEAT; word++) begin
-          req_word_poison[reader][word] =
-              |byte_poison_q[req_line[reader]][req_beat[reader]][word*WordBytes+:WordBytes];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    read_word_poison_q   <= req_word_poison;
-    result_word_poison_q <= read_word_poison_q;
+    read_poison_q        <= lookup_poison;
+    result_word_poison_q <= read_poison_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      poisoned_q <= '0;
+      read_marked_q   <= '0;
+      result_marked_q <= '0;
     end else begin
-      for (int line = 0; line < Lines; line++) begin
-        if (poison_line_valid && (poison_line == DBUF_LINE_W'(line))) begin
-          poisoned_q[line] <= 1'b1;
-        end else if (clear_q[line]) begin
-          poisoned_q[line] <= 1'b0;
+      read_marked_q   <= req_ready & lookup_marked;
+      result_marked_q <= read_marked_q;
+    end
+  end
+
+  // READER TARGETS
+  // A reader asks a bank only when it can be admitted there. The SLC line reader asks both banks
+  // of its line and is taken only in a cycle that both grant it.
+  logic [Readers-1:0][  Banks-1:0] target;
+  logic [  Banks-1:0][Readers-1:0] pending;
+  logic [  Banks-1:0]              merge_waiting;
+  logic [Readers-1:0]              blocked;
+
+  always_comb begin
+    for (int reader = 0; reader < Readers; reader++) begin
+      blocked[reader] = 1'b0;
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (LineReader[reader]) begin
+          target[reader][bank] = req_valid[reader] && (bank[0] == req_line[reader][0]);
+        end else begin
+          target[reader][bank] = req_valid[reader] &&
+              (bank_of(req_line[reader][0], req_beat[reader]) == BankWidth'(bank));
         end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int reader = 0; reader < Readers; reader++) begin
-      req_poisoned[reader] = (poison_line_valid && (poison_line == req_line[reader])) ||
-          ((req_line[reader] < DBUF_LINE_W'(Lines)) && poisoned_q[req_line[reader]]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_poisoned_q   <= '0;
-      result_poisoned_q <= '0;
-    end else begin
-      read_poisoned_q   <= req_valid & req_ready & req_poisoned;
-      result_poisoned_q <= read_poisoned_q;
-    end
-  end
-
-  // READER SELECT
-  logic [Readers-1:0][BankWidth-1:0] req_bank;
-  logic [Readers-1:0][     BE_W-1:0] req_present;
-
-  always_comb begin
-    for (int reader = 0; reader < Readers; reader++) begin
-      req_bank[reader]    = bank_of(req_line[reader][0], req_beat[reader]);
-      req_present[reader] = '0;
-      if (req_line[reader] < DBUF_LINE_W'(Lines)) begin
-        req_present[reader] = present_of(rank_q[req_line[reader]][req_beat[reader]]);
+        if (target[reader][bank] && (pending[bank][reader] || merge_waiting[bank])) begin
+          blocked[reader] = 1'b1;
+        end
       end
     end
   end
 
   // BANKS
-  logic      [Banks-1:0][    CountWidth-1:0] queue_count;
-  logic      [Banks-1:0]                     bank_admit;
-  logic      [Banks-1:0][       Readers-1:0] bank_grant;
-  logic      [Banks-1:0][   ReaderWidth-1:0] bank_grant_index;
-  logic      [Banks-1:0]                     bank_grant_valid;
-  logic      [Banks-1:0]                     result_valid;
-  logic      [Banks-1:0][   ReaderWidth-1:0] result_reader;
-  logic      [Banks-1:0][          BE_W-1:0] result_byte_enable;
-  logic      [Banks-1:0][WORDS_PER_BEAT-1:0] result_poison;
-  logic      [Banks-1:0][        DATA_W-1:0] result_data;
-  logic      [Banks-1:0]                     bank_error_valid;
-  err_type_e [Banks-1:0]                     bank_error_type;
-  logic      [Banks-1:0][   DBUF_LINE_W-1:0] bank_error_line;
-  logic      [Banks-1:0][WORDS_PER_BEAT-1:0] bank_error_words;
-  logic      [Banks-1:0][    CheckWidth-1:0] bank_error_syndrome;
+  logic      [  Banks-1:0][    CountWidth-1:0] queue_count;
+  logic      [  Banks-1:0][       Readers-1:0] bank_grant;
+  logic      [  Banks-1:0][   ReaderWidth-1:0] bank_grant_index;
+  logic      [  Banks-1:0]                     result_valid;
+  logic      [  Banks-1:0][   ReaderWidth-1:0] result_reader;
+  logic      [  Banks-1:0][          BE_W-1:0] result_byte_enable;
+  logic      [  Banks-1:0][WORDS_PER_BEAT-1:0] result_poison;
+  logic      [  Banks-1:0][        DATA_W-1:0] result_data;
+  logic      [  Banks-1:0]                     bank_error_valid;
+  err_type_e [  Banks-1:0]                     bank_error_type;
+  logic      [  Banks-1:0][   DBUF_LINE_W-1:0] bank_error_line;
+  logic      [  Banks-1:0][WORDS_PER_BEAT-1:0] bank_error_words;
+  logic      [  Banks-1:0][    CheckWidth-1:0] bank_error_syndrome;
+
+  logic      [  Banks-1:0]                     read_valid;
+  logic      [Readers-1:0]                     taken;
+
+  // A reader is taken when every bank it targets grants it.
+  always_comb begin
+    for (int reader = 0; reader < Readers; reader++) begin
+      taken[reader] = req_valid[reader];
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (target[reader][bank] && !bank_grant[bank][reader]) begin
+          taken[reader] = 1'b0;
+        end
+      end
+    end
+    for (int bank = 0; bank < Banks; bank++) begin
+      read_valid[bank] = (bank_grant[bank] & taken) != '0;
+    end
+  end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
     logic [Writers-1:0] push_valid;
@@ -448,15 +264,13 @@ module jun_dbuf
       read_line    = '0;
       read_present = '0;
       for (int reader = 0; reader < Readers; reader++) begin
-        request[reader] = req_valid[reader] && (req_bank[reader] == BankWidth'(bank));
+        request[reader] = target[reader][bank] && !blocked[reader];
         if (bank_grant[bank][reader]) begin
           read_line    = req_line[reader];
-          read_present = req_present[reader];
+          read_present = lookup_present[reader][bank/2];
         end
       end
     end
-
-    assign bank_admit[bank] = (queue_count[bank] == '0) && (push_valid == '0);
 
     jun_rr_arb #(
         .N(Readers)
@@ -464,10 +278,13 @@ module jun_dbuf
         .clk        (clk),
         .rst_n      (rst_n),
         .request    (request),
-        .advance    (bank_grant_valid[bank] && bank_admit[bank]),
+        .advance    (read_valid[bank]),
         .grant      (bank_grant[bank]),
         .grant_index(bank_grant_index[bank]),
-        .grant_valid(bank_grant_valid[bank])
+        // A grant is read from the one-hot vector.
+        // verilator lint_off PINCONNECTEMPTY
+        .grant_valid()
+        // verilator lint_on PINCONNECTEMPTY
     );
 
     jun_dbuf_bank #(
@@ -484,7 +301,10 @@ module jun_dbuf
         .push_keep         (push_keep_q),
         .push_data         (push_data_q),
         .queue_count       (queue_count[bank]),
-        .read_valid        (bank_grant_valid[bank] && bank_admit[bank]),
+        .query_line        (req_line),
+        .query_pending     (pending[bank]),
+        .merge_waiting     (merge_waiting[bank]),
+        .read_valid        (read_valid[bank]),
         .read_reader       (bank_grant_index[bank]),
         .read_line         (read_line),
         .read_present      (read_present),
@@ -572,8 +392,11 @@ module jun_dbuf
   assign rxdat_ready    = link_ready_q;
   assign sn_rxdat_ready = link_ready_q;
 
-  // READER HANDSHAKE AND RESULTS
-  logic [Readers-1:0][Banks-1:0] result_match;
+  // READER RESULTS
+  // A single-beat reader hears from the one bank it read. A line reader hears from both banks of
+  // its line in the same cycle, beat 0 going to its first result and beat 1 to the second.
+  logic  [Readers-1:0][Banks-1:0] result_match;
+  beat_t                          rsp_upper    [Readers];
 
   always_comb begin
     for (int reader = 0; reader < Readers; reader++) begin
@@ -584,26 +407,41 @@ module jun_dbuf
     end
   end
 
+  assign req_ready = taken;
+
+  beat_t bank_result[Banks];
+
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      bank_result[bank] = '0;
+      bank_result[bank].byte_enable = result_byte_enable[bank];
+      bank_result[bank].poison      = result_poison[bank] |
+          result_word_poison_q[result_reader[bank]][bank/2] |
+          {WORDS_PER_BEAT{result_marked_q[result_reader[bank]]}};
+      bank_result[bank].parity = byte_parity(result_data[bank]);
+      bank_result[bank].data = result_data[bank];
+    end
+  end
+
   always_comb begin
     for (int reader = 0; reader < Readers; reader++) begin
-      req_ready[reader] = 1'b0;
       rsp_valid[reader] = 1'b0;
       rsp[reader]       = '0;
+      rsp_upper[reader] = '0;
       for (int bank = 0; bank < Banks; bank++) begin
-        if (bank_admit[bank] && bank_grant[bank][reader]) begin
-          req_ready[reader] = 1'b1;
-        end
         if (result_match[reader][bank]) begin
-          rsp_valid[reader]       = 1'b1;
-          rsp[reader].byte_enable = result_byte_enable[bank];
-          rsp[reader].poison      = result_poison[bank] | result_word_poison_q[reader] |
-              {WORDS_PER_BEAT{result_poisoned_q[reader]}};
-          rsp[reader].parity      = byte_parity(result_data[bank]);
-          rsp[reader].data        = result_data[bank];
+          rsp_valid[reader] = 1'b1;
+          if (LineReader[reader] && (bank / 2 == 1)) begin
+            rsp_upper[reader] = bank_result[bank];
+          end else begin
+            rsp[reader] = bank_result[bank];
+          end
         end
       end
     end
   end
+
+  assign slc_rsp_upper = rsp_upper[SlcReader];
 
   // ERROR REPORTS
   jun_dbuf_errors #(
@@ -668,9 +506,15 @@ module jun_dbuf
     ))
     else $error("jun_dbuf: reader %0d dropped or changed a waiting request", reader);
 
-    reader_one_result :
-    assert property ($onehot0(result_match[reader]))
-    else $error("jun_dbuf: two banks answer reader %0d in one cycle", reader);
+    if (LineReader[reader]) begin : gen_line_result
+      reader_both_beats :
+      assert property (result_match[reader] inside {4'b0000, 4'b0101, 4'b1010})
+      else $error("jun_dbuf: line reader %0d answered by banks %b", reader, result_match[reader]);
+    end else begin : gen_beat_result
+      reader_one_result :
+      assert property ($onehot0(result_match[reader]))
+      else $error("jun_dbuf: two banks answer reader %0d in one cycle", reader);
+    end
 
     reader_fixed_latency :
     assert property (req_valid[reader] && req_ready[reader] |-> ##2 rsp_valid[reader])

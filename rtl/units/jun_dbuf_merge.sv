@@ -1,0 +1,342 @@
+// Byte precedence, source poison and line marks of the data buffer, ahead of the bank queues.
+module jun_dbuf_merge
+  import jun_pkg::*;
+#(
+    parameter jun_cfg_t CFG = JUN_CFG_DEFAULT,
+    parameter type write_t = dbuf_write_t,
+    parameter int unsigned WRITERS = 3,
+    parameter int unsigned READERS = 3,
+    localparam int unsigned Lines = DBUF_LINES_MAX,
+    localparam int unsigned BankWidth = $clog2(2 * BEATS_PER_LINE)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic   [WRITERS-1:0] write_valid,
+    input write_t               write_beat [WRITERS],
+
+    input logic                     line_clear_valid,
+    input logic [  DBUF_LINE_W-1:0] line_clear_line,
+    input logic [SF_VICTIM_MAX-1:0] victim_clear,
+    input logic [    EVICT_MAX-1:0] evict_clear,
+
+    input logic                   parity_poison,
+    input logic                   poison_line_valid,
+    input logic [DBUF_LINE_W-1:0] poison_line,
+
+    // Merge stage, for the error reports and the writer backpressure
+    output logic   [WRITERS-1:0]                     in_valid,
+    output write_t                                   in_write        [WRITERS],
+    output logic   [WRITERS-1:0][WORDS_PER_BEAT-1:0] parity_bad_words,
+
+    // Bank queue pushes
+    output logic [WRITERS-1:0]                  push_valid,
+    output logic [WRITERS-1:0][  BankWidth-1:0] push_bank,
+    output logic [WRITERS-1:0][DBUF_LINE_W-1:0] push_line,
+    output logic [WRITERS-1:0][       BE_W-1:0] push_take,
+    output logic [WRITERS-1:0][       BE_W-1:0] push_keep,
+    output logic [WRITERS-1:0][     DATA_W-1:0] push_data,
+
+    // Reader view of each line, taken in the cycle the read is taken
+    input  logic [READERS-1:0][   DBUF_LINE_W-1:0]                     lookup_line,
+    output logic [READERS-1:0][BEATS_PER_LINE-1:0][          BE_W-1:0] lookup_present,
+    output logic [READERS-1:0][BEATS_PER_LINE-1:0][WORDS_PER_BEAT-1:0] lookup_poison,
+    output logic [READERS-1:0]                                         lookup_marked,
+
+    output logic [Lines-1:0] full,
+    output logic [Lines-1:0] poisoned
+);
+
+  localparam int unsigned WordBytes = WORD_W / 8;
+
+  // Byte rank: empty, then sources in rising precedence
+  typedef enum logic [1:0] {
+    RANK_EMPTY = 2'd0,
+    RANK_FILL  = 2'd1,
+    RANK_SNOOP = 2'd2,
+    RANK_OWN   = 2'd3
+  } rank_e;
+
+  typedef logic [BE_W-1:0][1:0] beat_rank_t;
+
+  function automatic logic line_exists(input int unsigned line);
+    return (line < CFG.tracker_depth) ||
+        ((line >= DBUF_SF_VICTIM_BASE) && (line < DBUF_SF_VICTIM_BASE + CFG.sf_victim_depth)) ||
+        ((line >= DBUF_EVICT_BASE) && (line < DBUF_EVICT_BASE + CFG.evict_depth));
+  endfunction
+
+  function automatic rank_e rank_of(input dbuf_src_e source);
+    case (source)
+      DBUF_SRC_OWN:   return RANK_OWN;
+      DBUF_SRC_SNOOP: return RANK_SNOOP;
+      default:        return RANK_FILL;
+    endcase
+  endfunction
+
+  function automatic logic [BE_W-1:0] present_of(input beat_rank_t rank);
+    logic [BE_W-1:0] present;
+    for (int lane = 0; lane < BE_W; lane++) begin
+      present[lane] = (rank[lane] != RANK_EMPTY);
+    end
+    return present;
+  endfunction
+
+  // LINE CLEARS
+  logic [Lines-1:0] clear_lines;
+
+  always_comb begin
+    clear_lines = '0;
+    for (int line = 0; line < TRACKER_MAX; line++) begin
+      clear_lines[line] = line_clear_valid && (line_clear_line == DBUF_LINE_W'(line));
+    end
+    for (int k = 0; k < SF_VICTIM_MAX; k++) begin
+      clear_lines[DBUF_SF_VICTIM_BASE+k] = victim_clear[k] ||
+          (line_clear_valid && (line_clear_line == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k)));
+    end
+    for (int k = 0; k < EVICT_MAX; k++) begin
+      clear_lines[DBUF_EVICT_BASE+k] = evict_clear[k] ||
+          (line_clear_valid && (line_clear_line == DBUF_LINE_W'(DBUF_EVICT_BASE + k)));
+    end
+  end
+
+  // INPUT REGISTERS
+  logic   [WRITERS-1:0] in_valid_q;
+  write_t               in_write_q [WRITERS];
+  logic   [  Lines-1:0] clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= '0;
+      clear_q    <= '0;
+    end else begin
+      in_valid_q <= write_valid;
+      clear_q    <= clear_lines;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < WRITERS; port++) begin
+      if (write_valid[port]) begin
+        in_write_q[port] <= write_beat[port];
+      end
+    end
+  end
+
+  assign in_valid = in_valid_q;
+  assign in_write = in_write_q;
+
+  // PRECEDENCE STATE
+  beat_rank_t [BEATS_PER_LINE-1:0]                     rank_q       [Lines];
+  beat_rank_t [BEATS_PER_LINE-1:0]                     rank_next    [Lines];
+
+  // MERGE
+  // Ports are applied in index order, each against the state the ones before it left, so that
+  // the queue order of a bank matches the order the take and keep masks were computed in.
+  logic       [       WRITERS-1:0][          BE_W-1:0] take;
+  logic       [       WRITERS-1:0][          BE_W-1:0] keep;
+  logic       [       WRITERS-1:0][          BE_W-1:0] parity_bad;
+  logic       [       WRITERS-1:0][WORDS_PER_BEAT-1:0] poison_in;
+  logic       [       WRITERS-1:0][          BE_W-1:0] poison_after;
+  rank_e      [       WRITERS-1:0]                     new_rank;
+  logic       [          BE_W-1:0]                     byte_poison_q[Lines] [BEATS_PER_LINE];
+  logic       [         Lines-1:0]                     marked_q;
+
+  always_comb begin
+    beat_rank_t after_rank[WRITERS];
+    logic [BE_W-1:0] after_poison[WRITERS];
+
+    after_rank   = '{default: '0};
+    after_poison = '{default: '0};
+    for (int port = 0; port < WRITERS; port++) begin
+      beat_rank_t base_rank;
+      logic [DBUF_LINE_W-1:0] line;
+      logic beat;
+      logic [BE_W-1:0] base_poison;
+
+      line = in_write_q[port].line;
+      beat = in_write_q[port].beat;
+      base_rank = (line < DBUF_LINE_W'(Lines)) ? rank_q[line][beat] : '0;
+      base_poison = (line < DBUF_LINE_W'(Lines)) ? byte_poison_q[line][beat] : '0;
+      if ((line < DBUF_LINE_W'(Lines)) && clear_q[line]) begin
+        base_rank   = '0;
+        base_poison = '0;
+      end
+      for (int earlier = 0; earlier < port; earlier++) begin
+        if (in_valid_q[earlier] && (in_write_q[earlier].line == line) &&
+            (in_write_q[earlier].beat == beat)) begin
+          base_rank   = after_rank[earlier];
+          base_poison = after_poison[earlier];
+        end
+      end
+
+      new_rank[port] = rank_of(in_write_q[port].source);
+      for (int lane = 0; lane < BE_W; lane++) begin
+        take[port][lane] = in_valid_q[port] && in_write_q[port].byte_enable[lane] &&
+            (new_rank[port] >= base_rank[lane]);
+        after_rank[port][lane] = take[port][lane] ? new_rank[port] : base_rank[lane];
+        parity_bad[port][lane] = in_valid_q[port] && in_write_q[port].check_parity &&
+            in_write_q[port].byte_enable[lane] &&
+            (in_write_q[port].parity[lane] != ^in_write_q[port].data[8*lane+:8]);
+      end
+      keep[port] = present_of(base_rank) & ~take[port];
+
+      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+        parity_bad_words[port][word] = |parity_bad[port][word*WordBytes+:WordBytes];
+      end
+      poison_in[port] = in_write_q[port].poison | (parity_poison ? parity_bad_words[port] : '0);
+
+      // Each byte carries the poison of the word its source sent it in, so bytes that a higher
+      // rank overwrites leave no poison behind.
+      for (int lane = 0; lane < BE_W; lane++) begin
+        after_poison[port][lane] = take[port][lane] ? poison_in[port][lane/WordBytes] :
+            base_poison[lane];
+      end
+      poison_after[port] = after_poison[port];
+    end
+  end
+
+  for (genvar line = 0; line < Lines; line++) begin : gen_line
+    if (line_exists(line)) begin : gen_held
+      always_comb begin
+        rank_next[line] = rank_q[line];
+        if (clear_q[line]) begin
+          rank_next[line] = '0;
+        end
+        for (int port = 0; port < WRITERS; port++) begin
+          if (in_valid_q[port] && (in_write_q[port].line == DBUF_LINE_W'(line))) begin
+            for (int lane = 0; lane < BE_W; lane++) begin
+              if (take[port][lane]) begin
+                rank_next[line][in_write_q[port].beat][lane] = new_rank[port];
+              end
+            end
+          end
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rank_q[line] <= '0;
+        end else begin
+          rank_q[line] <= rank_next[line];
+        end
+      end
+
+      assign full[line] = &{present_of(rank_q[line][1]), present_of(rank_q[line][0])};
+
+      // Byte poison follows the rank, so the flows see it with the line's data.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          byte_poison_q[line] <= '{default: '0};
+        end else begin
+          if (clear_q[line]) byte_poison_q[line] <= '{default: '0};
+          for (int port = 0; port < WRITERS; port++) begin
+            if (in_valid_q[port] && (in_write_q[port].line == DBUF_LINE_W'(line)) &&
+                (take[port] != '0)) begin
+              byte_poison_q[line][in_write_q[port].beat] <= poison_after[port];
+            end
+          end
+        end
+      end
+
+      assign poisoned[line] = (byte_poison_q[line][0] != '0) || (byte_poison_q[line][1] != '0) ||
+          marked_q[line];
+    end else begin : gen_absent
+      assign rank_next[line]     = '0;
+      assign rank_q[line]        = '0;
+      assign full[line]          = 1'b0;
+      assign byte_poison_q[line] = '{default: '0};
+      assign poisoned[line]      = 1'b0;
+    end
+  end
+
+  // PUSH REGISTERS
+  // The merge result is registered before it enters a bank queue, to keep the rank compare off
+  // the queue pointers.
+  logic [WRITERS-1:0] push_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_valid_q <= '0;
+    end else begin
+      for (int port = 0; port < WRITERS; port++) begin
+        push_valid_q[port] <= in_valid_q[port] && (take[port] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < WRITERS; port++) begin
+      if (in_valid_q[port]) begin
+        push_bank[port] <= {in_write_q[port].beat, in_write_q[port].line[0]};
+        push_line[port] <= in_write_q[port].line;
+        push_take[port] <= take[port];
+        push_keep[port] <= keep[port];
+        push_data[port] <= in_write_q[port].data;
+      end
+    end
+  end
+
+  assign push_valid = push_valid_q;
+
+  // MARKED LINES
+  // A line whose SN read was aborted reads as poisoned in every word, whatever beats it holds.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked_q <= '0;
+    end else begin
+      for (int line = 0; line < Lines; line++) begin
+        if (poison_line_valid && (poison_line == DBUF_LINE_W'(line))) begin
+          marked_q[line] <= 1'b1;
+        end else if (clear_q[line]) begin
+          marked_q[line] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // READER LOOKUP
+  always_comb begin
+    for (int reader = 0; reader < READERS; reader++) begin
+      lookup_present[reader] = '0;
+      lookup_poison[reader]  = '0;
+      lookup_marked[reader]  = poison_line_valid && (poison_line == lookup_line[reader]);
+      if (lookup_line[reader] < DBUF_LINE_W'(Lines)) begin
+        lookup_marked[reader] = lookup_marked[reader] || marked_q[lookup_line[reader]];
+        for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+          lookup_present[reader][beat] = present_of(rank_q[lookup_line[reader]][beat]);
+          for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+            lookup_poison[reader][beat][word] =
+                |byte_poison_q[lookup_line[reader]][beat][word*WordBytes+:WordBytes];
+          end
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Reset only disables the properties below. Verilator counts that as a synchronous use of rst_n.
+  // verilator lint_off SYNCASYNCNET
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  for (genvar port = 0; port < WRITERS; port++) begin : gen_push_check
+    push_masks_disjoint :
+    assert property (push_valid_q[port] |-> (push_take[port] & push_keep[port]) == '0)
+    else $error("jun_dbuf_merge: port %0d both takes and keeps a byte", port);
+
+    push_bank_of_line :
+    assert property (push_valid_q[port] |-> push_bank[port][0] == push_line[port][0])
+    else
+      $error(
+          "jun_dbuf_merge: port %0d pushed line %0d to bank %0d",
+          port,
+          push_line[port],
+          push_bank[port]
+      );
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
