@@ -909,10 +909,16 @@ share the read port:
 * A reader is admitted only while no write to its line waits in the bank's
   push registers or queue. The reader that follows such a write therefore
   issues at least one cycle after it, and the row it reads is taken from the
-  write bypass of the RAM. A read of another line does not wait.
+  write bypass of the RAM.
+* A reader also waits while a write that reads its row waits in the bank. The
+  row reads of a bank, and so its SECDED reports, then keep the order in which
+  the accesses were taken. A reader passes only writes that read nothing.
 
 At most one access a cycle reads the row, so each bank still sends at most one
-SECDED report a cycle.
+SECDED report a cycle. ``jun_dbuf`` builds the SLC reader as a line reader
+when ``SLC_LINE_READ`` is set, as ``jun_hn`` does. With it clear the SLC
+reader reads one beat a request like the other two, which is how the dbuf
+unit testbench builds it.
 
 ``jun_slc_data`` keeps one four-deep request FIFO per bank and serves it in
 order, so a read queued behind a write to the same line sees that write.
