@@ -329,6 +329,7 @@ module jun_hn
   logic slc_store_req_beat;
   logic slc_store_rsp_valid;
   dbuf_beat_t slc_store_rsp;
+  dbuf_beat_t slc_store_rsp_upper;
 
   logic data_error_valid;
   err_type_e data_error_type;
@@ -964,6 +965,7 @@ module jun_hn
   logic             putback_fetch;
   logic       [1:0] putback_fetch_q;
   dbuf_beat_t       slc_store_data;
+  dbuf_beat_t       slc_store_data_upper;
 
   assign putback_fetch = slc_store_req_valid && slc_store_req_ready
       && (slc_store_req_line >= DBUF_LINE_W'(DBUF_EVICT_BASE)
@@ -980,10 +982,13 @@ module jun_hn
   // A parked line of a partial write holds only its own bytes. Every word goes in poisoned, so
   // the bytes it lacks are never read as data and the line counts as whole.
   always_comb begin
-    slc_store_data = slc_store_rsp;
+    slc_store_data       = slc_store_rsp;
+    slc_store_data_upper = slc_store_rsp_upper;
     if (putback_fetch_q[1]) begin
-      slc_store_data.poison      = '1;
-      slc_store_data.byte_enable = '1;
+      slc_store_data.poison            = '1;
+      slc_store_data.byte_enable       = '1;
+      slc_store_data_upper.poison      = '1;
+      slc_store_data_upper.byte_enable = '1;
     end
   end
 
@@ -1008,6 +1013,7 @@ module jun_hn
       .store_req_beat    (slc_store_req_beat),
       .store_rsp_valid   (slc_store_rsp_valid),
       .store_rsp         (slc_store_data),
+      .store_rsp_upper   (slc_store_data_upper),
       .done_valid        (slc_done_valid),
       .done_line         (slc_done_line),
       .done_write        (slc_done_write),
@@ -1053,7 +1059,8 @@ module jun_hn
 
   // DATA BUFFER
   jun_dbuf #(
-      .CFG(CFG)
+      .CFG          (CFG),
+      .SLC_LINE_READ(1'b1)
   ) u_dbuf (
       .clk               (clk),
       .rst_n             (sync_rst_n),
@@ -1091,6 +1098,7 @@ module jun_hn
       .slc_req_beat      (slc_store_req_beat),
       .slc_rsp_valid     (slc_store_rsp_valid),
       .slc_rsp           (slc_store_rsp),
+      .slc_rsp_upper     (slc_store_rsp_upper),
       .full              (dbuf_full),
       .poisoned          (dbuf_poisoned),
       .error_valid       (dbuf_error_valid),

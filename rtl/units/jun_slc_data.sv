@@ -32,20 +32,21 @@ module jun_slc_data
     output logic  [DBUF_LINE_W-1:0] store_req_line,
     output logic                    store_req_beat,
     input  logic                    store_rsp_valid,
-    input  beat_t                   store_rsp,
+    input  beat_t                   store_rsp,        // beat 0
+    input  beat_t                   store_rsp_upper,  // beat 1
 
     // Completion, one slot per bank for writes and one for reads
     output logic [DoneSlots-1:0]                  done_valid,
     output logic [DoneSlots-1:0][DBUF_LINE_W-1:0] done_line,
     output logic [DoneSlots-1:0]                  done_write,
-    output logic [DoneSlots-1:0]                  done_uncorrectable,  // line read out poisoned
+    output logic [DoneSlots-1:0]                  done_uncorrectable, // line read out poisoned
 
     output logic                           error_valid,
     output err_type_e                      error_type,
     output logic      [     SLC_SET_W-1:0] error_set,
     output logic      [     SLC_WAY_W-1:0] error_way,
-    output logic      [   DBUF_LINE_W-1:0] error_line,   // buffer line of the read
-    output logic                           error_scrub,  // found by the scrubber, no line
+    output logic      [   DBUF_LINE_W-1:0] error_line,     // buffer line of the read
+    output logic                           error_scrub,    // found by the scrubber, no line
     output logic                           error_beat,
     output logic      [WORDS_PER_BEAT-1:0] error_words,
     output logic      [    CheckWidth-1:0] error_syndrome,
@@ -128,12 +129,11 @@ module jun_slc_data
   assign req_ready = init_done && queue_in_ready[bank_of(req_set[BankWidth-1:0])];
 
   // WRITE DATA FETCH
-  logic [     Banks-1:0]                  head_write;
-  logic [     Banks-1:0][DBUF_LINE_W-1:0] head_line;
-  logic                                   arrive_valid;
-  logic [ BankWidth-1:0]                  arrive_bank;
-  logic                                   arrive_beat;
-  logic [BeatCodeWidth-1:0]               store_code;
+  logic [        Banks-1:0]                  head_write;
+  logic [        Banks-1:0][DBUF_LINE_W-1:0] head_line;
+  logic                                      arrive_valid;
+  logic [    BankWidth-1:0]                  arrive_bank;
+  logic [LineCodeWidth-1:0]                  store_code;
 
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
@@ -158,9 +158,9 @@ module jun_slc_data
       .store_req_beat (store_req_beat),
       .store_rsp_valid(store_rsp_valid),
       .store_rsp      (store_rsp),
+      .store_rsp_upper(store_rsp_upper),
       .arrive_valid   (arrive_valid),
       .arrive_bank    (arrive_bank),
-      .arrive_beat    (arrive_beat),
       .arrive_code    (store_code)
   );
 
@@ -256,21 +256,21 @@ module jun_slc_data
   assign fill_valid = send_hold_q || send_grant_valid;
 
   // SCRUBBER
-  logic                       scrub_lock;
-  logic [      BankWidth-1:0] scrub_bank;
-  logic [RowAddressWidth-1:0] scrub_row;
-  logic                       scrub_read_request;
-  logic                       scrub_write_request;
-  logic [          Banks-1:0] scrub_read_taken;
-  logic [          Banks-1:0] scrub_write_taken;
-  logic [  LineCodeWidth-1:0] scrub_write_code;
-  logic [  LineCodeWidth-1:0] bank_read_data     [Banks];
-  logic                       scrub_report_valid;
-  logic                       scrub_report_ready;
-  err_type_e                  scrub_report_type;
-  logic                       scrub_report_beat;
-  logic [ WORDS_PER_BEAT-1:0] scrub_report_words;
-  logic [     CheckWidth-1:0] scrub_report_syndrome;
+  logic                            scrub_lock;
+  logic      [      BankWidth-1:0] scrub_bank;
+  logic      [RowAddressWidth-1:0] scrub_row;
+  logic                            scrub_read_request;
+  logic                            scrub_write_request;
+  logic      [          Banks-1:0] scrub_read_taken;
+  logic      [          Banks-1:0] scrub_write_taken;
+  logic      [  LineCodeWidth-1:0] scrub_write_code;
+  logic      [  LineCodeWidth-1:0] bank_read_data        [Banks];
+  logic                            scrub_report_valid;
+  logic                            scrub_report_ready;
+  err_type_e                       scrub_report_type;
+  logic                            scrub_report_beat;
+  logic      [ WORDS_PER_BEAT-1:0] scrub_report_words;
+  logic      [     CheckWidth-1:0] scrub_report_syndrome;
 
   jun_slc_scrub #(
       .BANKS  (Banks),
@@ -305,7 +305,7 @@ module jun_slc_data
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
     logic                       busy_q;
     logic [                1:0] read_pending_q;
-    logic [                1:0] beats_in_q;
+    logic                       line_in_q;
     logic [  LineCodeWidth-1:0] store_code_q;
     logic                       issue_read;
     logic                       issue_write;
@@ -348,7 +348,7 @@ module jun_slc_data
     assign issue_read = head_valid[bank] && !head[bank].write && !busy_q && !init_active_q &&
         !return_reserved_q[bank] && !scrub_held;
     assign issue_write = head_valid[bank] && head[bank].write && !busy_q && !init_active_q &&
-        (beats_in_q == 2'd2) && !scrub_held;
+        line_in_q && !scrub_held;
     assign head_pop[bank] = issue_read || issue_write;
 
     assign ram_enable = (init_active_q && init_phase_q) || issue_read || issue_write ||
@@ -375,17 +375,17 @@ module jun_slc_data
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        beats_in_q <= '0;
+        line_in_q <= 1'b0;
       end else if (issue_write) begin
-        beats_in_q <= '0;
+        line_in_q <= 1'b0;
       end else if (store_arrives) begin
-        beats_in_q <= beats_in_q + 1'b1;
+        line_in_q <= 1'b1;
       end
     end
 
     always_ff @(posedge clk) begin
       if (store_arrives) begin
-        store_code_q[arrive_beat*BeatCodeWidth+:BeatCodeWidth] <= store_code;
+        store_code_q <= store_code;
       end
     end
 
@@ -467,9 +467,9 @@ module jun_slc_data
     assert property (@(posedge clk) !rst_n |-> !ram_enable)
     else $error("jun_slc_data: bank %0d accessed while reset is asserted", bank);
 
-    store_beats_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n) store_arrives |-> beats_in_q < 2'd2)
-    else $error("jun_slc_data: bank %0d received a third write beat", bank);
+    store_line_once :
+    assert property (@(posedge clk) disable iff (!rst_n) store_arrives |-> !line_in_q)
+    else $error("jun_slc_data: bank %0d received a second line for one write", bank);
 
     queue_count_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QueueCountWidth'(QueueDepth))

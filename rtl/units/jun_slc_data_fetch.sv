@@ -1,4 +1,4 @@
-// Write data fetch of the system cache data array: one line at a time out of the data buffer.
+// Write data fetch of the system cache data array: whole lines out of the data buffer, overlapped across banks.
 module jun_slc_data_fetch
   import jun_pkg::*;
 #(
@@ -7,7 +7,8 @@ module jun_slc_data_fetch
     localparam int unsigned BankWidth = (BANKS > 1) ? $clog2(BANKS) : 1,
     localparam int unsigned CheckWidth = secded_check_width(WORD_W + 1),
     localparam int unsigned CodeWidth = WORD_W + 1 + CheckWidth,
-    localparam int unsigned BeatCodeWidth = WORDS_PER_BEAT * CodeWidth
+    localparam int unsigned BeatCodeWidth = WORDS_PER_BEAT * CodeWidth,
+    localparam int unsigned LineCodeWidth = BEATS_PER_LINE * BeatCodeWidth
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,30 +28,30 @@ module jun_slc_data_fetch
     // Parity is not stored, because each word is kept under SECDED and parity is rebuilt on reads.
     // verilator lint_off UNUSEDSIGNAL
     input  beat_t                   store_rsp,
+    input  beat_t                   store_rsp_upper,
     // verilator lint_on UNUSEDSIGNAL
 
-    // Beat that arrives now, encoded for its bank
+    // Line that arrives now, encoded for its bank
     output logic                     arrive_valid,
     output logic [    BankWidth-1:0] arrive_bank,
-    output logic                     arrive_beat,
-    output logic [BeatCodeWidth-1:0] arrive_code
+    output logic [LineCodeWidth-1:0] arrive_code
 );
 
   localparam int unsigned Banks = BANKS;
 
-  // One line at a time is read out of the data buffer, beat 0 then beat 1. The first beat is
-  // offered in the cycle the bank is picked, and the pick is held if the buffer is not ready.
-  logic [      Banks-1:0] fetch_request;
-  logic [      Banks-1:0] fetch_grant;
-  logic [  BankWidth-1:0] fetch_grant_index;
-  logic                   fetch_grant_valid;
-  logic [      Banks-1:0] fetch_started_q;
-  logic                   fetch_hold_q;
-  logic [  BankWidth-1:0] fetch_bank_q;
-  logic                   fetch_beat_q;
-  logic [  BankWidth-1:0] fetch_bank;
-  logic [DBUF_LINE_W-1:0] fetch_line;
-  logic                   fetch_take;
+  // PICK
+  // One bank a cycle is picked among those whose head write has not been fetched, and the pick is
+  // held until the buffer takes it. The next pick can go in the cycle after, so fetches of
+  // different banks overlap.
+  logic [    Banks-1:0] fetch_request;
+  logic [    Banks-1:0] fetch_grant;
+  logic [BankWidth-1:0] fetch_grant_index;
+  logic                 fetch_grant_valid;
+  logic [    Banks-1:0] fetch_started_q;
+  logic                 fetch_hold_q;
+  logic [BankWidth-1:0] fetch_bank_q;
+  logic [BankWidth-1:0] fetch_bank;
+  logic                 fetch_take;
 
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
@@ -71,26 +72,22 @@ module jun_slc_data_fetch
   );
 
   assign fetch_bank      = fetch_hold_q ? fetch_bank_q : fetch_grant_index;
-  assign fetch_line      = head_line[fetch_bank];
   assign store_req_valid = fetch_hold_q || fetch_grant_valid;
-  assign store_req_line  = fetch_line;
-  assign store_req_beat  = fetch_hold_q && fetch_beat_q;
+  assign store_req_line  = head_line[fetch_bank];
+  assign store_req_beat  = 1'b0;  // whole lines, beat 0 first
   assign fetch_take      = store_req_valid && store_req_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_hold_q    <= 1'b0;
       fetch_bank_q    <= '0;
-      fetch_beat_q    <= 1'b0;
       fetch_started_q <= '0;
     end else begin
       if (!fetch_hold_q && fetch_grant_valid) begin
-        fetch_hold_q <= 1'b1;
+        fetch_hold_q <= !fetch_take;
         fetch_bank_q <= fetch_grant_index;
-        fetch_beat_q <= fetch_take;
-      end else if (fetch_hold_q && fetch_take) begin
-        fetch_hold_q <= !fetch_beat_q;
-        fetch_beat_q <= 1'b1;
+      end else if (fetch_take) begin
+        fetch_hold_q <= 1'b0;
       end
       for (int bank = 0; bank < Banks; bank++) begin
         if (!fetch_hold_q && fetch_grant[bank]) begin
@@ -102,10 +99,10 @@ module jun_slc_data_fetch
     end
   end
 
-  // The buffer answers a fixed two cycles after a request is taken.
+  // ANSWERS
+  // The buffer answers a fixed two cycles after a request is taken, with both beats.
   logic [1:0]                fetch_pending_q;
   logic [1:0][BankWidth-1:0] fetch_pending_bank_q;
-  logic [1:0]                fetch_pending_beat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,29 +114,32 @@ module jun_slc_data_fetch
 
   always_ff @(posedge clk) begin
     fetch_pending_bank_q <= {fetch_pending_bank_q[0], fetch_bank};
-    fetch_pending_beat_q <= {fetch_pending_beat_q[0], store_req_beat};
   end
 
-  logic [WORDS_PER_BEAT-1:0][CheckWidth-1:0] store_check;
-  logic [BeatCodeWidth-1:0] store_code;
+  beat_t [BEATS_PER_LINE-1:0] store_beat;
 
-  for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_store_code
-    jun_secded_enc #(
-        .DATA_WIDTH(WORD_W + 1)
-    ) u_encode (
-        .data ({store_rsp.poison[word], store_rsp.data[word*WORD_W+:WORD_W]}),
-        .check(store_check[word])
-    );
+  assign store_beat = {store_rsp_upper, store_rsp};
 
-    assign store_code[word*CodeWidth+:CodeWidth] = {
-      store_check[word], store_rsp.poison[word], store_rsp.data[word*WORD_W+:WORD_W]
-    };
+  for (genvar beat = 0; beat < BEATS_PER_LINE; beat++) begin : gen_store_beat
+    for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_store_code
+      localparam int unsigned Base = beat * BeatCodeWidth + word * CodeWidth;
+      logic [CheckWidth-1:0] check;
+
+      jun_secded_enc #(
+          .DATA_WIDTH(WORD_W + 1)
+      ) u_encode (
+          .data ({store_beat[beat].poison[word], store_beat[beat].data[word*WORD_W+:WORD_W]}),
+          .check(check)
+      );
+
+      assign arrive_code[Base+:CodeWidth] = {
+        check, store_beat[beat].poison[word], store_beat[beat].data[word*WORD_W+:WORD_W]
+      };
+    end
   end
 
   assign arrive_valid = fetch_pending_q[1];
   assign arrive_bank  = fetch_pending_bank_q[1];
-  assign arrive_beat  = fetch_pending_beat_q[1];
-  assign arrive_code  = store_code;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -158,12 +158,18 @@ module jun_slc_data_fetch
   else $error("jun_slc_data_fetch: data buffer answer does not match a request two cycles before");
 
   store_line_whole :
-  assert property (store_rsp_valid |-> store_rsp.byte_enable == '1)
+  assert property (store_rsp_valid |-> store_rsp.byte_enable == '1 &&
+                   store_rsp_upper.byte_enable == '1)
   else
     $error(
-        "jun_slc_data_fetch: line written to the cache is not whole, bytes %h",
+        "jun_slc_data_fetch: line written to the cache is not whole, bytes %h %h",
+        store_rsp_upper.byte_enable,
         store_rsp.byte_enable
     );
+
+  started_bank_waits :
+  assert property (store_req_valid |-> head_valid[fetch_bank] && head_write[fetch_bank])
+  else $error("jun_slc_data_fetch: fetch offered for bank %0d without a head write", fetch_bank);
   // verilator lint_on SYNCASYNCNET
 `endif
 
