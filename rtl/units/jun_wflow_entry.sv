@@ -418,7 +418,8 @@ module jun_wflow_entry
     if (data_in && cancelled) state_d.comp_after_sn = 1'b0;
     if (place_now && !state_q.second_placing) begin
       state_d.snoop_kept       = 1'b0;
-      state_d.place_after_undo = cancelled && state_q.snoop_kept && state_q.allocated;
+      state_d.place_after_undo = (cancelled || (state_q.copy_back
+          && state_q.copy_back_resp == RESP_I)) && state_q.snoop_kept && state_q.allocated;
     end
     if (undo_go) begin
       state_d.act_second   = 1'b1;

@@ -88,7 +88,10 @@ module jun_wflow_place
           RESP_UC, RESP_SC: begin
             place_go = state.allocated ? PLACE_SECOND : PLACE_DROP;
           end
-          RESP_I: undo_go = state.allocated;
+          RESP_I: begin
+            undo_go = state.allocated;
+            if (state.snoop_kept && !state.allocated) place_go = PLACE_SECOND;
+          end
           default: begin
             undo_go      = state.allocated;
             fault_valid  = 1'b1;
