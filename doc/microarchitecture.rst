@@ -698,10 +698,11 @@ jun_slc_data and jun_dbuf
      - slc_data to dbuf fill port
      - ``dbuf_write_t``, source FILL
      - Valid/ready. Beat 0 then beat 1, from three cycles after the bank read.
-   * - ``store_req_valid``, ``_ready``, ``_line``
+   * - ``store_req_valid``, ``_ready``, ``_line``, ``_beat``
      - slc_data to dbuf
      - dbuf line
-     - Valid/ready. One request reads both beats of the line.
+     - Valid/ready. One request reads both beats of the line, and ``_beat`` is
+       held at 0.
    * - ``store_rsp_valid``, ``store_rsp``, ``store_rsp_upper``
      - dbuf to slc_data
      - ``dbuf_beat_t`` each
