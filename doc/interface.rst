@@ -1451,6 +1451,20 @@ ends at its next tick boundary.
   because the data may still arrive. It is logged once and raises the
   interrupt.
 
+A back-invalidation of the SF victim buffer is a wait on RNs too, timed per
+victim buffer entry with the same ``WDOG_TICK`` and ``WDOG_LIMIT``. As for the
+snoops of a transaction, its wait begins in the cycle the snoop engine takes the
+snoop, which can be before the snoop leaves on TXSNP, and ends when its last
+snoop response has been collected. A back-invalidation wait that ends is handled
+as the other RN waits:
+
+* It is never aborted. The victim buffer entry keeps waiting for the responses.
+* It writes one RN_TIMEOUT record (severity info) with the victim line as
+  address, ``hn_node_id`` as source, the snoop ID (64 to 71) in syndrome bits
+  [7:0] and 2 (snoop response) in bits [9:8].
+* It sets ``IRQ_STATUS`` bit 15 (RN_TIMEOUT), and ``irq_err`` rises if
+  ``IRQ_ENABLE`` bit 15 is set.
+
 The limit must exceed the longest legal wait. For a direct write, the wait for
 the SN's Comp includes the requester's time to send its data to the SN. The
 reset values (2,048 cycles) cover the SN's 512-cycle bound, requester data
