@@ -840,7 +840,13 @@ slc_tag, slc_data and dbuf (three parity slots and four SECDED slots) send raw
 reports, which ``jun_hn_errors`` turns into records with the line address. A data
 array report from the scrubber (``error_scrub``) carries address zero.
 
-The back-invalidation snoops of the SF victim buffer are not timed as RN waits.
+``jun_ras_wdog`` numbers its RN waits as snoop IDs: the three waits of each
+tracker entry, then one snoop response wait for each SF victim buffer entry (64
+to 71). ``jun_hn`` takes the back-invalidation starts and stops from the
+handshakes of ``jun_snp`` (``victim_snoop_valid`` with ``victim_snoop_ready``, and
+``victim_done_valid``) and registers them, as ``jun_sn`` does with its SN waits.
+The RN_TIMEOUT record of a back-invalidation reads its line from the victim
+buffer when the record is written.
 
 jun_slc_data and its scrubber
 -----------------------------
@@ -1027,8 +1033,6 @@ The following departures were found by reading the built units and the top.
   RespErr, but a first attempt whose wait was aborted does not, because an aborted
   slot that is resent sends no completion. The responses that wait for that write
   then go only when the resend ends, without the RespErr mapped for a time-out.
-* The back-invalidation snoops of the SF victim buffer are not timed as RN waits,
-  so an RN that never answers one leaves no RN_TIMEOUT record.
 * A Write Zero always sends WriteNoSnpZero downstream at its pass and invalidates
   an SLC copy. It never allocates a zero line under ``ALLOC.write_zero``, which the
   flows specification gives in section SLC allocation.

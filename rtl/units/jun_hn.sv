@@ -412,7 +412,8 @@ module jun_hn
   logic [RN_MAX-1:0] snoop_done_kept;
   logic snoop_done_error;
   // verilator lint_on UNUSEDSIGNAL
-  // Outstanding snoop responses go to the RN watchdog once snoops are timed.
+  // The watchdog takes snoop waits from the flow entries and the back-invalidation handshakes,
+  // so the snoop engine's own list of outstanding snoops is not read.
   // verilator lint_off UNUSEDSIGNAL
   logic [TRACKER_MAX+SF_VICTIM_MAX-1:0] snoop_waiting;
   // verilator lint_on UNUSEDSIGNAL
@@ -1484,37 +1485,61 @@ module jun_hn
       .ce_count_clear    (ce_count_clear)
   );
 
+  // BACK-INVALIDATION WAITS
+  // Registered on their way to the watchdog, as the SN waits are. The snoop engine reports a
+  // back-invalidation done at least one cycle after it took it, so the order is kept.
+  localparam int unsigned Victims = CFG.sf_victim_depth;
+
+  logic [Victims-1:0] victim_wait_start;
+  logic [Victims-1:0] victim_wait_stop;
+
+  always_ff @(posedge clk or negedge sync_rst_n) begin
+    if (!sync_rst_n) begin
+      victim_wait_start <= '0;
+      victim_wait_stop  <= '0;
+    end else begin
+      for (int victim = 0; victim < Victims; victim++) begin
+        victim_wait_start[victim] <= victim_snoop_valid && victim_snoop_ready &&
+            (victim_snoop_id == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + victim));
+        victim_wait_stop[victim] <= victim_done_valid &&
+            (victim_done_id == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + victim));
+      end
+    end
+  end
+
   // RAS
-  // Back-invalidation snoops of the snoop engine are not timed as waits on RNs.
   jun_ras #(
       .CFG    (CFG),
       .REPORTS(Reports)
   ) u_ras (
-      .clk             (clk),
-      .rst_n           (sync_rst_n),
-      .report_valid    (report_valid),
-      .report          (report),
-      .wdog_tick       (wdog_tick),
-      .wdog_limit      (wdog_limit),
-      .resperr_map     (resperr_map),
-      .irq_enable      (irq_enable),
-      .type_resp_err   (type_resp_err),
-      .sn_wait_start   (sn_wait_start),
-      .sn_wait_stop    (sn_wait_stop),
-      .sn_wait_abort   (sn_wait_abort),
-      .rn_wait_start   (rn_wait_start),
-      .rn_wait_stop    (rn_wait_stop),
-      .entry_info      (entry_info),
-      .record_index    (record_index),
-      .record_valid    (record_valid_out),
-      .record_overflow (record_overflow),
-      .record          (record_out),
-      .record_clear    (record_clear),
-      .irq_status      (irq_status),
-      .irq_status_clear(irq_status_clear),
-      .ce_count        (ce_count),
-      .ce_count_clear  (ce_count_clear),
-      .irq_err         (irq_err)
+      .clk              (clk),
+      .rst_n            (sync_rst_n),
+      .report_valid     (report_valid),
+      .report           (report),
+      .wdog_tick        (wdog_tick),
+      .wdog_limit       (wdog_limit),
+      .resperr_map      (resperr_map),
+      .irq_enable       (irq_enable),
+      .type_resp_err    (type_resp_err),
+      .sn_wait_start    (sn_wait_start),
+      .sn_wait_stop     (sn_wait_stop),
+      .sn_wait_abort    (sn_wait_abort),
+      .rn_wait_start    (rn_wait_start),
+      .rn_wait_stop     (rn_wait_stop),
+      .entry_info       (entry_info),
+      .victim_wait_start(victim_wait_start),
+      .victim_wait_stop (victim_wait_stop),
+      .victim_line      (sf_victim_line),
+      .record_index     (record_index),
+      .record_valid     (record_valid_out),
+      .record_overflow  (record_overflow),
+      .record           (record_out),
+      .record_clear     (record_clear),
+      .irq_status       (irq_status),
+      .irq_status_clear (irq_status_clear),
+      .ce_count         (ce_count),
+      .ce_count_clear   (ce_count_clear),
+      .irq_err          (irq_err)
   );
 
   // ASSERTIONS

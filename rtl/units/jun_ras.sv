@@ -9,6 +9,7 @@ module jun_ras
     parameter int unsigned REPORT_DEPTH = 2,
     localparam int unsigned Records = CFG.error_records,
     localparam int unsigned Slots = CFG.sn_slots,
+    localparam int unsigned Victims = CFG.sf_victim_depth,
     localparam int unsigned ErrTypes = 2 ** $bits(err_type_e),
     localparam int unsigned RnWaits = 3,
     localparam int unsigned IrqBits = 18,
@@ -31,15 +32,18 @@ module jun_ras
     output resp_err_e [ErrTypes-1:0] type_resp_err,
 
     // Watchdog
-    input  logic      [      Slots-1:0]              sn_wait_start,
-    input  logic      [      Slots-1:0]              sn_wait_stop,
-    output logic      [      Slots-1:0]              sn_wait_abort,
-    input  logic      [TRACKER_MAX-1:0][RnWaits-1:0] rn_wait_start,
-    input  logic      [TRACKER_MAX-1:0][RnWaits-1:0] rn_wait_stop,
+    input  logic      [      Slots-1:0]                  sn_wait_start,
+    input  logic      [      Slots-1:0]                  sn_wait_stop,
+    output logic      [      Slots-1:0]                  sn_wait_abort,
+    input  logic      [TRACKER_MAX-1:0][    RnWaits-1:0] rn_wait_start,
+    input  logic      [TRACKER_MAX-1:0][    RnWaits-1:0] rn_wait_stop,
     // Only the address and source of an entry are read, for its RN timeout record.
     // verilator lint_off UNUSEDSIGNAL
-    input  req_info_t [TRACKER_MAX-1:0]              entry_info,
+    input  req_info_t [TRACKER_MAX-1:0]                  entry_info,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic      [    Victims-1:0]                  victim_wait_start,
+    input  logic      [    Victims-1:0]                  victim_wait_stop,
+    input  logic      [    Victims-1:0][LINE_ADDR_W-1:0] victim_line,
 
     // Record reads and frees
     input  logic        [RecordIndexW-1:0] record_index,
@@ -68,6 +72,8 @@ module jun_ras
   localparam int unsigned RequesterW = $clog2(Requesters);
   localparam int unsigned ReportW = $bits(err_report_t);
   localparam int unsigned WaitW = $clog2(RnWaits);
+  localparam int unsigned OwnerW = $clog2(TRACKER_MAX + SF_VICTIM_MAX);
+  localparam int unsigned VictimW = $clog2(SF_VICTIM_MAX);
   localparam logic [WaitW-1:0] WaitSnoopResponse = WaitW'(2);
   localparam logic [NODE_ID_W-1:0] HnNodeId = NODE_ID_W'(CFG.hn_node_id);
   localparam logic [15:0] CeCountMax = 16'hFFFF;
@@ -169,45 +175,59 @@ module jun_ras
   end
 
   // WATCHDOG
-  logic               rn_expired;
-  logic               timeout_valid;
-  logic               timeout_ready;
-  logic [ENTRY_W-1:0] timeout_entry;
-  logic [  WaitW-1:0] timeout_wait;
+  logic              rn_expired;
+  logic              timeout_valid;
+  logic              timeout_ready;
+  logic [OwnerW-1:0] timeout_owner;
+  logic [ WaitW-1:0] timeout_wait;
 
   jun_ras_wdog #(
       .CFG     (CFG),
       .RN_WAITS(RnWaits)
   ) u_wdog (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .tick_cycles  (wdog_tick),
-      .limit_ticks  (wdog_limit),
-      .sn_wait_start(sn_wait_start),
-      .sn_wait_stop (sn_wait_stop),
-      .sn_wait_abort(sn_wait_abort),
-      .rn_wait_start(rn_wait_start),
-      .rn_wait_stop (rn_wait_stop),
-      .rn_expired   (rn_expired),
-      .timeout_valid(timeout_valid),
-      .timeout_ready(timeout_ready),
-      .timeout_entry(timeout_entry),
-      .timeout_wait (timeout_wait)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tick_cycles      (wdog_tick),
+      .limit_ticks      (wdog_limit),
+      .sn_wait_start    (sn_wait_start),
+      .sn_wait_stop     (sn_wait_stop),
+      .sn_wait_abort    (sn_wait_abort),
+      .rn_wait_start    (rn_wait_start),
+      .rn_wait_stop     (rn_wait_stop),
+      .victim_wait_start(victim_wait_start),
+      .victim_wait_stop (victim_wait_stop),
+      .rn_expired       (rn_expired),
+      .timeout_valid    (timeout_valid),
+      .timeout_ready    (timeout_ready),
+      .timeout_owner    (timeout_owner),
+      .timeout_wait     (timeout_wait)
   );
 
   // RN TIMEOUT REPORT
   // The RN that is late with a snoop response is one of several targets, so that record names
   // the slice as its source.
+  logic                   timeout_victim;
+  logic [    ENTRY_W-1:0] timeout_entry;
+  logic [    VictimW-1:0] timeout_victim_index;
+  logic [LINE_ADDR_W-1:0] timeout_line;
+  logic [LINE_ADDR_W-1:0] timeout_victim_line;
+
+  assign timeout_victim = (timeout_owner >= OwnerW'(TRACKER_MAX));
+  assign timeout_entry = timeout_owner[ENTRY_W-1:0];
+  assign timeout_victim_index = timeout_owner[VictimW-1:0];
+  assign timeout_victim_line  = (32'(timeout_victim_index) < Victims) ?
+      victim_line[timeout_victim_index] : '0;
+  assign timeout_line = timeout_victim ? timeout_victim_line :
+      entry_info[timeout_entry].addr[ADDR_W-1:LINE_OFFSET_W];
+
   always_comb begin
     queue_head[REPORTS] = '0;
     queue_head[REPORTS].err_type = ERR_RN_TIMEOUT;
     queue_head[REPORTS].severity = SEV_INFO;
-    queue_head[REPORTS].addr = {
-      entry_info[timeout_entry].addr[ADDR_W-1:LINE_OFFSET_W], LINE_OFFSET_W'(0)
-    };
+    queue_head[REPORTS].addr = {timeout_line, LINE_OFFSET_W'(0)};
     queue_head[REPORTS].source = (timeout_wait == WaitSnoopResponse) ? HnNodeId :
         entry_info[timeout_entry].src_id;
-    queue_head[REPORTS].syndrome = {6'd0, timeout_wait, 2'd0, timeout_entry};
+    queue_head[REPORTS].syndrome = {6'd0, timeout_wait, 1'd0, timeout_owner};
   end
 
   // REPORT PICK

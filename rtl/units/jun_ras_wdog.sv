@@ -5,6 +5,9 @@ module jun_ras_wdog
     parameter jun_cfg_t CFG = JUN_CFG_DEFAULT,
     parameter int unsigned RN_WAITS = 3,
     localparam int unsigned Slots = CFG.sn_slots,
+    localparam int unsigned Victims = CFG.sf_victim_depth,
+    localparam int unsigned Owners = TRACKER_MAX + SF_VICTIM_MAX,
+    localparam int unsigned OwnerW = $clog2(Owners),
     localparam int unsigned WaitW = $clog2(RN_WAITS)
 ) (
     input logic clk,
@@ -22,12 +25,16 @@ module jun_ras_wdog
     input logic [TRACKER_MAX-1:0][RN_WAITS-1:0] rn_wait_start,
     input logic [TRACKER_MAX-1:0][RN_WAITS-1:0] rn_wait_stop,
 
+    // Snoop response waits of back-invalidations, per SF victim buffer entry
+    input logic [Victims-1:0] victim_wait_start,
+    input logic [Victims-1:0] victim_wait_stop,
+
     // Ended RN waits, one at a time
-    output logic               rn_expired,     // at least one RN wait ended this cycle
-    output logic               timeout_valid,
-    input  logic               timeout_ready,
-    output logic [ENTRY_W-1:0] timeout_entry,
-    output logic [  WaitW-1:0] timeout_wait
+    output logic              rn_expired,     // at least one RN wait ended this cycle
+    output logic              timeout_valid,
+    input  logic              timeout_ready,
+    output logic [OwnerW-1:0] timeout_owner,  // tracker entry, or snoop ID of a back-invalidation
+    output logic [ WaitW-1:0] timeout_wait
 );
 
   localparam int unsigned CountW = 16;
@@ -85,21 +92,39 @@ module jun_ras_wdog
   end
 
   // RN WAITS
-  logic [TRACKER_MAX-1:0][RN_WAITS-1:0] rn_expire;
-  logic [TRACKER_MAX-1:0][RN_WAITS-1:0] pending_q;
-  logic [TRACKER_MAX-1:0][RN_WAITS-1:0] pending_clear;
-  logic [TRACKER_MAX-1:0]               entry_pending;
+  // Owners are numbered as snoop IDs: tracker entries, then SF victim buffer entries, which
+  // wait only for snoop responses.
+  logic [Owners-1:0][RN_WAITS-1:0] wait_start;
+  logic [Owners-1:0][RN_WAITS-1:0] wait_stop;
+  logic [Owners-1:0][RN_WAITS-1:0] rn_expire;
+  logic [Owners-1:0][RN_WAITS-1:0] pending_q;
+  logic [Owners-1:0][RN_WAITS-1:0] pending_clear;
+  logic [Owners-1:0]               entry_pending;
 
-  for (genvar entry = 0; entry < TRACKER_MAX; entry++) begin : gen_rn_entry
+  always_comb begin
+    wait_start = '0;
+    wait_stop  = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      wait_start[entry] = rn_wait_start[entry];
+      wait_stop[entry]  = rn_wait_stop[entry];
+    end
+    for (int victim = 0; victim < Victims; victim++) begin
+      wait_start[TRACKER_MAX+victim][RN_WAIT_SNOOP] = victim_wait_start[victim];
+      wait_stop[TRACKER_MAX+victim][RN_WAIT_SNOOP]  = victim_wait_stop[victim];
+    end
+  end
+
+  for (genvar entry = 0; entry < Owners; entry++) begin : gen_rn_entry
     for (genvar kind = 0; kind < RN_WAITS; kind++) begin : gen_wait
-      if (entry < Entries) begin : gen_timer
+      if (entry < Entries || (entry >= TRACKER_MAX && entry < TRACKER_MAX + Victims
+          && kind == RN_WAIT_SNOOP)) begin : gen_timer
         jun_ras_timer #(
             .COUNT_W(CountW)
         ) u_timer (
             .clk       (clk),
             .rst_n     (rst_n),
-            .start     (rn_wait_start[entry][kind]),
-            .stop      (rn_wait_stop[entry][kind]),
+            .start     (wait_start[entry][kind]),
+            .stop      (wait_stop[entry][kind]),
             .tick      (tick_q),
             .enable    (enable_q),
             .limit_last(limit_last_q),
@@ -125,18 +150,18 @@ module jun_ras_wdog
   // ENTRY PICK
   // Round robin over entries with an ended wait. The entry in the pick register is masked so
   // that it is not picked twice while its wait is being taken.
-  logic [TRACKER_MAX-1:0] pick_request;
+  logic [Owners-1:0] pick_request;
   // The grant index is registered, so the one-hot grant is not read.
   // verilator lint_off UNUSEDSIGNAL
-  logic [TRACKER_MAX-1:0] pick_grant;
+  logic [Owners-1:0] pick_grant;
   // verilator lint_on UNUSEDSIGNAL
-  logic [    ENTRY_W-1:0] pick_grant_index;
-  logic                   pick_grant_valid;
-  logic                   pick_advance;
-  logic                   pick_valid_q;
-  logic [    ENTRY_W-1:0] pick_entry_q;
-  logic [TRACKER_MAX-1:0] pick_held;
-  logic                   out_free;
+  logic [OwnerW-1:0] pick_grant_index;
+  logic              pick_grant_valid;
+  logic              pick_advance;
+  logic              pick_valid_q;
+  logic [OwnerW-1:0] pick_entry_q;
+  logic [Owners-1:0] pick_held;
+  logic              out_free;
 
   always_comb begin
     pick_held = '0;
@@ -147,7 +172,7 @@ module jun_ras_wdog
   assign pick_advance = pick_grant_valid && (!pick_valid_q || out_free);
 
   jun_rr_arb #(
-      .N(TRACKER_MAX)
+      .N(Owners)
   ) u_entry_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -175,7 +200,7 @@ module jun_ras_wdog
   logic                wait_found;
   logic [   WaitW-1:0] wait_index;
   logic                out_valid_q;
-  logic [ ENTRY_W-1:0] out_entry_q;
+  logic [  OwnerW-1:0] out_entry_q;
   logic [   WaitW-1:0] out_wait_q;
 
   assign entry_waits = pending_q[pick_entry_q];
@@ -210,7 +235,7 @@ module jun_ras_wdog
   end
 
   assign timeout_valid = out_valid_q;
-  assign timeout_entry = out_entry_q;
+  assign timeout_owner = out_entry_q;
   assign timeout_wait  = out_wait_q;
 
   // ASSERTIONS
@@ -220,7 +245,16 @@ module jun_ras_wdog
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n); waits_known :
-  assert property (!$isunknown({sn_wait_start, sn_wait_stop, rn_wait_start, rn_wait_stop}))
+  assert property (!$isunknown(
+      {
+        sn_wait_start,
+        sn_wait_stop,
+        rn_wait_start,
+        rn_wait_stop,
+        victim_wait_start,
+        victim_wait_stop
+      }
+  ))
   else $error("jun_ras_wdog: wait start or stop unknown");
 
   no_abort_when_off :
@@ -233,13 +267,25 @@ module jun_ras_wdog
 
   timeout_held :
   assert property (timeout_valid && !timeout_ready |=> timeout_valid && $stable(
-      {timeout_entry, timeout_wait}
+      {timeout_owner, timeout_wait}
   ))
   else $error("jun_ras_wdog: timeout report changed before it was taken");
 
-  timeout_entry_exists :
-  assert property (timeout_valid |-> 32'(timeout_entry) < Entries)
-  else $error("jun_ras_wdog: timeout of entry %0d beyond the tracker", timeout_entry);
+  timeout_owner_exists :
+  assert property (timeout_valid |-> 32'(timeout_owner) < Entries || (32'(timeout_owner) >=
+                   TRACKER_MAX && 32'(timeout_owner) < TRACKER_MAX + Victims))
+  else
+    $error(
+        "jun_ras_wdog: timeout of owner %0d beyond the tracker and victim buffer", timeout_owner
+    );
+
+  victim_waits_for_snoops :
+  assert property (timeout_valid && 32'(timeout_owner) >= TRACKER_MAX |->
+                   timeout_wait == WaitW'(RN_WAIT_SNOOP))
+  else
+    $error(
+        "jun_ras_wdog: back-invalidation %0d timed out on wait %0d", timeout_owner, timeout_wait
+    );
 
   if (Entries < TRACKER_MAX) begin : gen_unused_check
     unused_entries_quiet :
@@ -247,9 +293,10 @@ module jun_ras_wdog
     else $error("jun_ras_wdog: RN wait started on an entry beyond the tracker");
   end
 
-  pick_within_tracker :
-  assert property (pick_valid_q |-> 32'(pick_entry_q) < Entries)
-  else $error("jun_ras_wdog: picked entry %0d beyond the tracker", pick_entry_q);
+  pick_within_owners :
+  assert property (pick_valid_q |-> 32'(pick_entry_q) < Entries || (32'(pick_entry_q) >=
+                   TRACKER_MAX && 32'(pick_entry_q) < TRACKER_MAX + Victims))
+  else $error("jun_ras_wdog: picked owner %0d beyond the tracker and victim buffer", pick_entry_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 
