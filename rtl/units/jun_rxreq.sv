@@ -78,10 +78,10 @@ module jun_rxreq #(
   logic      request_ready;
   req_flit_t request;
 
-  jun_link_rx #(
+  jun_rxreq_buffer #(
       .FLIT_T(req_flit_t),
       .DEPTH (CFG.link_depth)
-  ) u_link_rx (
+  ) u_buffer (
       .clk          (clk),
       .rst_n        (rst_n),
       .enable       (init_done),

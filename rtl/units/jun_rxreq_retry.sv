@@ -68,7 +68,8 @@ module jun_rxreq_retry #(
   pair_t queue_push_pair;
   logic [$clog2(RETRY_QUEUE_DEPTH+1)-1:0] queue_count;
 
-  jun_fifo #(
+  // The head is registered because the grant and every per-pair credit decode start from it.
+  jun_rxreq_queue #(
       .T    (pair_t),
       .DEPTH(RETRY_QUEUE_DEPTH)
   ) u_retry_queue (

@@ -1,0 +1,92 @@
+// Credited RXREQ receive buffer whose head flit is held in a register.
+module jun_rxreq_buffer #(
+    parameter type FLIT_T = logic [7:0],
+    parameter int unsigned DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic enable,  // credits are given only while high
+
+    input  logic  flit_valid,
+    input  FLIT_T flit,
+    output logic  credit_return, // one pulse per credit
+
+    output logic  out_valid,
+    input  logic  out_ready,
+    output FLIT_T out_flit
+);
+
+  localparam int unsigned CountWidth = $clog2(DEPTH + 1);
+  localparam logic [CountWidth-1:0] Slots = CountWidth'(DEPTH);
+
+  logic [CountWidth-1:0] owed_q;  // buffer slots not yet offered to the transmitter
+  logic [CountWidth-1:0] buffered;
+  logic                  buffer_ready;
+  logic                  issue;
+  logic                  pop;
+
+  // BUFFER
+  // The head flit sits in a register, so the decode in jun_rxreq starts from a flop instead of
+  // from the buffer read pointer.
+  jun_rxreq_queue #(
+      .T    (FLIT_T),
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (flit_valid),
+      .in_ready (buffer_ready),
+      .in_data  (flit),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_flit),
+      .count    (buffered)
+  );
+
+  assign pop   = out_valid && out_ready;
+
+  // CREDITS
+  // Reset leaves every slot owed, so DEPTH credits go out one per cycle once enable rises. A slot
+  // freed by a pop is offered in the same cycle, which keeps one cycle off the credit loop.
+  assign issue = enable && (owed_q != '0 || pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q        <= Slots;
+      credit_return <= 1'b0;
+    end else begin
+      credit_return <= issue;
+      if (issue && !pop) begin
+        owed_q <= owed_q - 1'b1;
+      end else if (pop && !issue) begin
+        owed_q <= owed_q + 1'b1;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (DEPTH == 0 || DEPTH > 15) begin : gen_depth_check
+    $error("jun_rxreq_buffer: DEPTH must be 1 to 15");
+  end
+
+  // Reset only disables the properties below. Verilator counts that as a synchronous use of rst_n.
+  // verilator lint_off SYNCASYNCNET
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); controls_known :
+  assert property (!$isunknown({enable, flit_valid}))
+  else $error("jun_rxreq_buffer: enable or flit_valid unknown");
+
+  flit_needs_credit :
+  assert property (flit_valid |-> 32'(owed_q) + 32'(buffered) < DEPTH && buffer_ready)
+  else $error("jun_rxreq_buffer: flit arrived with no credit outstanding");
+
+  credits_conserved :
+  assert property (32'(owed_q) + 32'(buffered) <= DEPTH)
+  else $error("jun_rxreq_buffer: %0d owed and %0d buffered exceed depth", owed_q, buffered);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
