@@ -130,6 +130,24 @@ module jun_rxreq_retry #(
   end
 
   // PER-PAIR CREDITS AND OVERFLOW
+  // A refill debits its pair's overflow count one cycle late, from requeued_q, because the refill
+  // grant comes from the 64-wide arbiter too late for an adder behind it. The count of a pair is
+  // therefore overflow_count less requeued_q, and the waiting bits are formed from that value.
+  logic [PAIRS-1:0] requeued_q;
+  logic [OVERFLOW_W-1:0] overflow_left[PAIRS];
+  logic [PAIRS-1:0] overflow_several;
+  logic [PAIRS-1:0] overflow_one;
+
+  always_comb begin
+    for (int p = 0; p < PAIRS; p++) begin
+      overflow_left[p] = overflow_count[p] - OVERFLOW_W'(requeued_q[p]);
+      overflow_several[p] = requeued_q[p] ? overflow_count[p] > OVERFLOW_W'(2)
+          : overflow_count[p] > OVERFLOW_W'(1);
+      overflow_one[p] = requeued_q[p] ? overflow_count[p] == OVERFLOW_W'(2)
+          : overflow_count[p] == OVERFLOW_W'(1);
+    end
+  end
+
   // The waiting bits are flopped beside the counts so that the refill arbiter starts from a flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,6 +156,7 @@ module jun_rxreq_retry #(
         overflow_count[p] <= '0;
         overflow_waiting[p] <= 1'b0;
       end
+      requeued_q <= '0;
       overflow_total <= '0;
     end else begin
       for (int p = 0; p < PAIRS; p++) begin
@@ -151,10 +170,9 @@ module jun_rxreq_retry #(
         requeued = refill && refill_grant[p];
         if (granted && !consumed) grant_credits[p] <= grant_credits[p] + COUNT_W'(1);
         else if (consumed && !granted) grant_credits[p] <= grant_credits[p] - COUNT_W'(1);
-        if (queued && !requeued) overflow_count[p] <= overflow_count[p] + OVERFLOW_W'(1);
-        else if (requeued && !queued) overflow_count[p] <= overflow_count[p] - OVERFLOW_W'(1);
-        overflow_waiting[p] <= queued || overflow_count[p] > OVERFLOW_W'(1)
-            || (overflow_count[p] == OVERFLOW_W'(1) && !requeued);
+        if (queued || requeued_q[p]) overflow_count[p] <= overflow_left[p] + OVERFLOW_W'(queued);
+        requeued_q[p] <= requeued;
+        overflow_waiting[p] <= queued || overflow_several[p] || (overflow_one[p] && !requeued);
       end
       if (to_overflow && !refill) overflow_total <= overflow_total + PENDING_W'(1);
       else if (refill && !to_overflow) overflow_total <= overflow_total - PENDING_W'(1);
@@ -181,7 +199,7 @@ module jun_rxreq_retry #(
   else $error("jun_rxreq: queue head of class %0d has no pending count", head.qos_class);
 
   overflow_no_wrap :
-  assert property (to_overflow |-> overflow_count[request_pair] != '1)
+  assert property (to_overflow |-> overflow_left[request_pair] != '1)
   else $error("jun_rxreq: overflow count of pair %0d wrapped", request_pair);
 
   credit_in_range :
@@ -204,7 +222,7 @@ module jun_rxreq_retry #(
 
   for (genvar p = 0; p < PAIRS; p++) begin : gen_pair_checks
     waiting_matches_count :
-    assert property (overflow_waiting[p] == (overflow_count[p] != '0))
+    assert property (overflow_waiting[p] == (overflow_left[p] != '0))
     else $error("jun_rxreq: waiting bit of pair %0d disagrees with its count", p);
   end
   // verilator lint_on SYNCASYNCNET
