@@ -122,7 +122,14 @@ Checks
    * - No DBID reused before release
      - model, ``bind_dbid``
    * - At most one unique owner, consistent with the SF
-     - scoreboard, ``check_ownership`` (SF part waits for the backdoor)
+     - scoreboard, ``check_quiet_line`` on each line once no transaction, RN
+       request or snoop of it has been live for 32 cycles, and on every quiet line
+       an RN holds once in 1,024 cycles. It reads the SF rows through the RAM
+       backdoor. A line the SF does not hold fails only if no back-invalidation of it
+       has gone out within 8,192 cycles, because it may wait in the victim buffer.
+       Sets marked imprecise and sets whose SF rows a test flipped are skipped.
+       ``check_ownership`` checks every held line once the slice is idle and at the
+       end.
    * - Memory equals the last ordered write, cancelled writes leave it unchanged
      - scoreboard at the end, for every line with no dirty copy at Home
    * - CompCMO and Persist never ahead of data at the point of persistence

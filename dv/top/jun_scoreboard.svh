@@ -5,6 +5,7 @@ class jun_scoreboard;
   jun_rn_model   rns                                               [$];
   jun_sn_model   sn;
   tb_sf_backdoor sf_backdoor;
+  tb_ram_flipper flipper;  // sets it flipped are left out of the quiet-line check
   int            errors;
   int            checks;
   int            completions;  // Comp, CompDBIDResp and CompData messages seen
@@ -25,6 +26,15 @@ class jun_scoreboard;
   tb_line_t      sn_rxdat_lines[int];
   int            sn_rxdat_beats[int];
 
+  // lines with nothing live, checked against the SF while traffic runs
+  localparam int SettleCycles = 32;
+  localparam int VictimBound = 8192;
+  int            cycle;
+  int            quiet_from[line_addr_t];  // cycle a busy line turns quiet
+  int            untracked_since[line_addr_t];
+  int            quiet_checks;
+  int            quiet_skips;
+
   function new(jun_ref_model model);
     this.model = model;
   endfunction
@@ -43,6 +53,8 @@ class jun_scoreboard;
     sn_txdat_open = 0;
     sn_rxdat_lines.delete();
     sn_rxdat_beats.delete();
+    quiet_from.delete();
+    untracked_since.delete();
     completions = 0;
   endfunction
 
@@ -131,6 +143,7 @@ class jun_scoreboard;
 
   function void txsnp(snp_flit_t flit);
     void'(model.observe_txsnp(flit));
+    untracked_since.delete(flit.line_addr);
   endfunction
 
   function void sn_txreq(req_flit_t flit);
@@ -313,6 +326,84 @@ class jun_scoreboard;
     check_ownership();
   endfunction
 
+  // QUIET LINES
+
+  // Called every cycle out of reset. A line is busy while a transaction, an RN request,
+  // a back-invalidation or a snoop of it is live, and for SettleCycles after, because the
+  // SF row can be written a few cycles after the model releases a transaction. Each line
+  // is checked when it turns quiet, and every quiet line held by an RN once in 1,024 cycles.
+  function void watch_lines(int now);
+    line_addr_t due[$];
+    cycle = now;
+    foreach (model.live[index]) quiet_from[model.live[index].line] = now + SettleCycles;
+    foreach (model.unresolved[index]) quiet_from[model.unresolved[index].line] = now + SettleCycles;
+    foreach (model.victim_snoops[id]) quiet_from[model.victim_snoops[id].line] = now + SettleCycles;
+    foreach (rns[rn])
+    foreach (rns[rn].outstanding[txn])
+    quiet_from[line_of(rns[rn].outstanding[txn].flit.addr)] = now + SettleCycles;
+
+    foreach (quiet_from[line]) if (quiet_from[line] <= now) due.push_back(line);
+    foreach (due[index]) begin
+      quiet_from.delete(due[index]);
+      check_quiet_line(due[index]);
+    end
+
+    if (now % 1024 != 0) return;
+    foreach (rns[rn])
+    foreach (rns[rn].state[line])
+    if (rns[rn].state[line] != RN_I && !quiet_from.exists(line)) check_quiet_line(line);
+  endfunction
+
+  // At most one unique owner, and a holder has its presence bit and, when unique, the
+  // owner field. A line the SF does not hold may sit in the victim buffer until its
+  // back-invalidation goes out, so it fails only when that has not happened in VictimBound.
+  function void check_quiet_line(line_addr_t line);
+    logic [RN_MAX-1:0] presence;
+    bit owner_valid;
+    int owner;
+    int owners;
+    int holders;
+    int sf_set;
+    bit tracked;
+    sf_set = model.sf_set_of(line);
+    if (sf_backdoor == null || model.imprecise_set.exists(sf_set) ||
+        (flipper != null && flipper.sf_sets_flipped.exists(sf_set))) begin
+      quiet_skips++;
+      return;
+    end
+    tracked = sf_backdoor.read_line(line, presence, owner_valid, owner);
+    if (tracked) untracked_since.delete(line);
+    owners  = 0;
+    holders = 0;
+    foreach (rns[rn]) begin
+      rn_state_e current;
+      current = rns[rn].line_state(line);
+      if (current == RN_I) continue;
+      holders++;
+      if (current inside {RN_UC, RN_UCE, RN_UD, RN_UDP}) owners++;
+      if (!tracked) continue;
+      if (!presence[rn])
+        error($sformatf("quiet line %h: RN%0d holds it in %s without its presence bit", line, rn,
+                        current.name()));
+      if (current inside {RN_UC, RN_UCE, RN_UD, RN_UDP} && !(owner_valid && owner == rn))
+        error($sformatf("quiet line %h: RN%0d owns it in %s, the SF names %s", line, rn,
+                        current.name(), owner_valid ? $sformatf("RN%0d", owner) : "no owner"));
+    end
+    if (owners > 1) error($sformatf("quiet line %h has %0d unique owners", line, owners));
+    if (owners == 1 && holders > 1)
+      error($sformatf("quiet line %h has a unique owner and %0d other holders", line, holders - 1));
+    if (tracked && owner_valid && (presence & ~(RN_MAX'(1) << owner)) != '0)
+      error($sformatf("quiet line %h: SF names RN%0d owner with presence %h", line, owner, presence));
+    if (!tracked && holders > 0) begin
+      if (!untracked_since.exists(line)) untracked_since[line] = cycle;
+      else if (cycle - untracked_since[line] > VictimBound)
+        error($sformatf("quiet line %h: held by %0d RNs, untracked by the SF for %0d cycles", line,
+                        holders, cycle - untracked_since[line]));
+    end
+    quiet_checks++;
+    checks++;
+  endfunction
+
   // END OF TEST
 
   function void final_check();
@@ -322,6 +413,8 @@ class jun_scoreboard;
     if (sf_backdoor == null) error("no SF backdoor, so the SF invariants could not run");
     $display("scoreboard: %0d SF entries checked, %0d completions for %0d accepted requests",
              sf_checks, completions, model.accepted_count);
+    $display("scoreboard: %0d quiet-line checks, %0d skipped in imprecise or flipped SF sets",
+             quiet_checks, quiet_skips);
     foreach (model.lines[line]) begin
       tb_line_t expected;
       string why;

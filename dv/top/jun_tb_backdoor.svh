@@ -44,6 +44,7 @@ class tb_ram_flipper extends tb_ram_backdoor;
   jun_cfg_t cfg;
   jun_ref_model model;  // SLC data the line should hold
   tb_ram_flip last;
+  bit sf_sets_flipped[int];  // raw SF rows of these sets no longer read true
 
   function new(tb_ram_rows rows, jun_cfg_t cfg);
     this.rows = rows;
@@ -77,6 +78,7 @@ class tb_ram_flipper extends tb_ram_backdoor;
       if (!taken) flip.bits.push_back(candidate);
     end
     foreach (flip.bits[index]) rows.flip(ram, bank, row, flip.bits[index]);
+    if (ram == RAM_SF) sf_sets_flipped[row * cfg.sf_banks + bank] = 1;
     last = flip;
     return flip;
   endfunction

@@ -57,6 +57,7 @@ class jun_env;
       if (!vif.mon.rst_n) continue;
       idle_cycles = busy() ? 0 : idle_cycles + 1;
       if (idle_cycles == 64) scoreboard.idle_check();
+      scoreboard.watch_lines(cycle);
       if (trace) trace_flits();
       if (vif.mon.rxreq_flit_valid) scoreboard.rxreq(vif.mon.rxreq_flit);
       if (vif.mon.rxrsp_flit_valid) scoreboard.rxrsp(vif.mon.rxrsp_flit);

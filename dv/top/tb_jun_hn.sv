@@ -198,6 +198,7 @@ module tb_jun_hn;
     env   = new(bus, CFG, settings);
     flipper = new(u_ram_backdoor.rows, CFG);
     env.ram_backdoor = flipper;
+    env.scoreboard.flipper = flipper;
     begin
       tb_sf_peek sf_peek;
       sf_peek = new();
