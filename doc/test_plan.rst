@@ -563,6 +563,14 @@ Shared lines and races
      - dirty SF victims meet SLC fills and victims, no data lost
      - Snoop filter, System level cache
      - P
+   * - ``tag_write_slot``
+     - Sixteen RNs send ReadOnce and WriteUniqueFull to three lines in each of four
+       SLC sets of one tag bank
+     - data by the model. Covers ``tag_write_waits`` (a tag write waits in the held
+       slot while a P0 read has its bank) and ``tag_read_bypass`` (a P2 read takes
+       the row from the slot) must both be hit.
+     - System level cache
+     - P
    * - ``back_invalidation_evict_queue``
      - RN0 holds the line dirty while the SLC holds an older dirty copy, and one read
        evicts it from the SF and one write from the SLC at varying gaps

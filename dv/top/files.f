@@ -3,5 +3,6 @@
 dv/top/jun_hn_if.sv
 dv/top/jun_tb_pkg.sv
 dv/top/jun_tb_ram_backdoor.sv
+dv/top/jun_tb_covers.sv
 dv/top/jun_hn_checker.sv
 dv/top/tb_jun_hn.sv

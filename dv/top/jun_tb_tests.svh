@@ -398,6 +398,7 @@ class jun_tests;
 
   jun_coherence_tests coherence;
   jun_register_tests registers;
+  jun_check_tests checks;
 
   function new(jun_env env);
     this.env = env;
@@ -405,6 +406,7 @@ class jun_tests;
     reach = new(env, this);
     coherence = new(env, this);
     registers = new(env, this);
+    checks = new(env, this);
   endfunction
 
   // With set_pressure set, consecutive indices go round that many SLC sets, 512 lines apart
@@ -515,6 +517,7 @@ class jun_tests;
         bit found;
         coherence.run(name, found);
         if (!found) registers.run(name, found);
+        if (!found) checks.run(name, found);
         if (!found) env.error($sformatf("no test named %s", name));
       end
     endcase

@@ -138,6 +138,10 @@ module tb_jun_hn;
   );
 
   jun_tb_ram_backdoor u_ram_backdoor ();
+  jun_tb_covers u_covers (
+      .clk  (clk),
+      .rst_n(bus.rst_n)
+  );
   // SF BACKDOOR
   // Reads the SF rows behind jun_ram_sp without disturbing them. A stored way is
   // {check, tag, presence, owner_valid, owner}, and a way is valid when a presence bit is set.
@@ -205,6 +209,7 @@ module tb_jun_hn;
       env.scoreboard.sf_backdoor = sf_peek;
     end
     tests = new(env);
+    tests.checks.covers = u_covers.counts;
     $display("test %s, seed %0d, %0d RNs, tracker %0d, SF sets %0d", test_name, settings.seed,
              CFG.rn_count, CFG.tracker_depth, CFG.sf_sets);
 
