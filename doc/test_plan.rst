@@ -559,8 +559,19 @@ Shared lines and races
      - P
    * - ``sf_victim_slc_meet``
      - Sixteen owners fill one SF set and one SLC set, then sixteen new owners evict
-       them with slow CompAcks and snoop answers
-     - dirty SF victims meet SLC fills and victims, no data lost
+       them with slow CompAcks and snoop answers. Then 16 steered rounds: sixteen
+       lines made dirty in turn fill a fresh SF set and its SLC set, a MakeUnique of
+       a seventeenth line takes an SF victim, and the SLC pLRU tree (read and
+       flipped through the RAM backdoor, it has no check bits) is kept pointed at the
+       victim's way while a full write of a line of that SLC set in another SF set
+       allocates 0 to 15 cycles after the back-invalidation. Eight RNs write other
+       sets meanwhile, to keep the write buffer busy.
+     - dirty SF victims meet SLC fills and victims, no data lost. In every round
+       whose write met the held way (cover ``slc_victim_held`` on that line), the
+       write must not have taken that way (tag row through the backdoor), and at
+       least one round must meet it. With the hold removed from the victim choice of
+       ``jun_slc_tag`` in a copy of the RTL, 9 of the 16 rounds failed on seed 1
+       while the model saw no data lost, so the tag check is the one that catches it.
      - Snoop filter, System level cache
      - P
    * - ``tag_write_slot``

@@ -18,6 +18,22 @@ module jun_tb_covers (
   cover property (@(posedge clk) disable iff (!rst_n) tb_jun_hn.dut.u_slc_tag.p2_bypass_q)
     hits["tag_read_bypass"]++;
 
+  // line of the passes in P1 and P2, from the pass in P0
+  logic [LINE_ADDR_W-1:0] p1_line;
+  logic [LINE_ADDR_W-1:0] p2_line;
+  always_ff @(posedge clk) begin
+    p1_line <= tb_jun_hn.dut.u_slc_tag.pass_req.line_addr;
+    p2_line <= p1_line;
+  end
+
+  // the pLRU choice of a pass in P2 is a held way, counted per line too
+  cover property (@(posedge clk) disable iff (!rst_n) tb_jun_hn.dut.u_slc_tag.held_ways[plru_victim(
+      tb_jun_hn.dut.u_slc_tag.p2_tree, '1
+  )]) begin
+    hits["slc_victim_held"]++;
+    hits[$sformatf("slc_victim_held %h", $sampled(p2_line))]++;
+  end
+
   class counts_of_dut extends tb_cover_counts;
     virtual function int count(string name);
       return hits.exists(name) ? hits[name] : 0;

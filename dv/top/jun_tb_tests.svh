@@ -1000,6 +1000,7 @@ class jun_tests;
   // of the first eight make their SLC copies the newest while they stay the oldest in the SF.
   // Sixteen new owners then evict them from the SF, with slow CompAcks and snoop answers, so the
   // dirty victims hit the SLC while the new owners' read fills hold or take the other ways.
+  // Steered rounds follow, in which a write's pLRU choice is the way held for an SF victim.
   task automatic sf_victim_slc_meet();
     for (int index = 0; index < 16; index++)
       make_dirty(index % cfg.rn_count, same_slc_set(index * 8));
@@ -1025,6 +1026,8 @@ class jun_tests;
     env.settings.rn_delay_max = 8;
     for (int index = 0; index < 32; index++)
       request((index + 3) % cfg.rn_count, READ_ONCE, same_slc_set(index * 8));
+    env.drain();
+    checks.steered_victim_meets(16);
   endtask
 
   // RANDOM

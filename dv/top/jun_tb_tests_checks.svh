@@ -67,8 +67,11 @@ class jun_check_tests;
   endfunction
 
   function tb_ram_row_t tag_row(int set_index, int copy = 0);
-    return rows().peek(copy == 0 ? RAM_TAG0 : RAM_TAG1, set_index % cfg.slc_tag_banks,
-                       set_index / cfg.slc_tag_banks);
+    return rows().peek(
+        copy == 0 ? RAM_TAG0 : RAM_TAG1,
+        set_index % cfg.slc_tag_banks,
+        set_index / cfg.slc_tag_banks
+    );
   endfunction
 
   function logic [TreeBits-1:0] slc_tree(int set_index);
@@ -93,6 +96,155 @@ class jun_check_tests;
       return way;
     return -1;
   endfunction
+
+  // Points the SLC pLRU tree of a set at one way by flipping the path bits in both
+  // tag copies. The tree carries no check bits, so the flips raise no error.
+  function void steer_slc_tree(int set_index, int way);
+    logic [TreeBits-1:0] tree;
+    int node;
+    int base;
+    tree = slc_tree(set_index);
+    if (plru_victim(tree, '1) == WAY_W'(way)) return;
+    base = cfg.slc_ways * tag_way_bits();
+    node = 0;
+    for (int level = WAY_W - 1; level >= 0; level--) begin
+      bit upper;
+      upper = (way >> level) & 1;
+      if (tree[node] != upper)
+        for (int copy = 0; copy < 2; copy++)
+        rows().flip(copy == 0 ? RAM_TAG0 : RAM_TAG1, set_index % cfg.slc_tag_banks,
+                    set_index / cfg.slc_tag_banks, base + node);
+      node = 2 * node + 1 + upper;
+    end
+  endfunction
+
+  // SF VICTIM MEETS SLC VICTIM
+
+  // Each round fills one SF set, and so one SLC set, with sixteen lines made dirty one
+  // after another, then a MakeUnique of a seventeenth line takes an SF victim. Once its
+  // back-invalidation is out, the SLC tree is kept pointed at the victim line's way, and
+  // after a gap that differs per round a full write of a line of that SLC set in another
+  // SF set allocates. The way is held from the victim-buffer pass until the victim data
+  // is written, so a write that meets it there must take another way.
+  task automatic steered_victim_meets(int rounds);
+    fork
+      begin
+        for (int round = 0; round < rounds; round++) begin
+          victim_meet_round(round, round);
+        end
+        background_stop = 1;
+      end
+      background_writes();
+    join
+    background_stop = 0;
+    env.settings.rn_delay_max = 8;
+    $display(
+        "sf_victim_slc_meet: %0d steered rounds, %0d of them with the write meeting the held way",
+        rounds, met);
+    check(met > 0, "no allocation met a held SLC way, so the hold was not exercised");
+  endtask
+
+  // Full writes to other SLC sets keep the write buffer and the SLC data banks busy, so
+  // the victim data waits for its write while other passes go on
+  bit background_stop;
+  int met;  // rounds whose write met the held way
+
+  task automatic background_writes();
+    for (int node = 0; node < 8; node++)
+    fork
+      automatic int writer = 8 + node;
+      for (int step = 0; !background_stop; step++)
+      tests.write_line(writer, WRITE_UNIQUE_FULL, line_address(3100 + node * 16 + step % 16));
+    join_none
+    wait fork;
+  endtask
+
+  // Runs in a process of its own, so wait fork waits only for the round's requests
+  task automatic victim_meet_round(int round, int gap);
+    fork
+      victim_meet_steps(round, gap);
+    join
+  endtask
+
+  task automatic victim_meet_steps(int round, int gap);
+    logic [ADDR_W-1:0] lines[$];
+    logic [ADDR_W-1:0] fresh;
+    line_addr_t victim;
+    int victim_way;
+    int meets;
+    int slc_set;
+    int start;
+    bit found;
+    for (int way = 0; way <= cfg.sf_ways; way++)
+      lines.push_back(line_address(round) + ADDR_W'(way) * 64 * ADDR_W'(cfg.sf_sets));
+    slc_set = slc_set_of(line_of(lines[0]));
+    env.settings.rn_delay_max = 0;
+    for (int way = 0; way < cfg.sf_ways; way++) tests.make_dirty(way, lines[way]);
+    repeat (64) @(env.vif.cb);
+
+    fork
+      tests.request(round + 1, MAKE_UNIQUE, lines[cfg.sf_ways]);
+    join_none
+
+    // the back-invalidation names the SF victim
+    start = env.cycle;
+    found = 0;
+    while (!found && env.cycle - start < 2000) begin
+      @(env.vif.cb);
+      foreach (env.model.victim_snoops[id])
+      foreach (lines[way])
+      if (env.model.victim_snoops[id].line == line_of(lines[way])) begin
+        victim = line_of(lines[way]);
+        found  = 1;
+      end
+    end
+    if (!found) begin
+      env.error($sformatf("round %0d: no back-invalidation within 2,000 cycles", round));
+      wait fork;
+      return;
+    end
+    victim_way = slc_way_of(victim);
+
+    if (victim_way < 0) begin
+      env.error($sformatf("round %0d: SF victim %h has no SLC copy to meet", round, victim));
+      wait fork;
+      return;
+    end
+
+    // keep the tree on the victim's way until the write is in
+    repeat (gap) begin
+      steer_slc_tree(slc_set, victim_way);
+      @(env.vif.cb);
+    end
+    fresh = lines[0] + ADDR_W'(cfg.slc_sets) * 64;
+    meets = cover_count($sformatf("slc_victim_held %h", line_of(fresh)));
+    fork
+      tests.write_line(round + 2, WRITE_UNIQUE_FULL, fresh);
+    join_none
+    start = env.cycle;
+    while (env.cycle - start < 64) begin
+      steer_slc_tree(slc_set, victim_way);
+      @(env.vif.cb);
+    end
+    wait fork;
+    repeat (64) @(env.vif.cb);
+
+    // A write whose pLRU choice was the held way must have allocated another one
+    if (cover_count($sformatf("slc_victim_held %h", line_of(fresh))) > meets) begin
+      met++;
+      check(slc_way_of(line_of(fresh)) != victim_way, $sformatf(
+            "round %0d: line %h took SLC way %0d, held for SF victim %h",
+            round,
+            line_of(
+                fresh
+            ),
+            victim_way,
+            victim
+            ));
+    end
+    tests.request(round + 3, READ_ONCE, ADDR_W'(victim) << LINE_OFFSET_W);
+    repeat (64) @(env.vif.cb);
+  endtask
 
   // TAG WRITE SLOT AND BYPASS
 
@@ -127,9 +279,10 @@ class jun_check_tests;
     join
     env.drain();
     env.settings.rn_delay_max = 8;
-    $display("tag_write_slot: %0d cycles with a tag write waiting in the held slot, %0d P2 bypasses",
-             cover_count("tag_write_waits") - slot_before,
-             cover_count("tag_read_bypass") - bypass_before);
+    $display(
+        "tag_write_slot: %0d cycles with a tag write waiting in the held slot, %0d P2 bypasses",
+        cover_count("tag_write_waits") - slot_before, cover_count("tag_read_bypass"
+        ) - bypass_before);
     check(cover_count("tag_write_waits") > slot_before,
           "no tag write waited in the held slot while a read had its bank");
     check(cover_count("tag_read_bypass") > bypass_before,
