@@ -122,7 +122,14 @@ Checks
    * - No DBID reused before release
      - model, ``bind_dbid``
    * - At most one unique owner, consistent with the SF
-     - scoreboard, ``check_ownership`` (SF part waits for the backdoor)
+     - scoreboard, ``check_quiet_line`` on each line once no transaction, RN
+       request or snoop of it has been live for 32 cycles, and on every quiet line
+       an RN holds once in 1,024 cycles. It reads the SF rows through the RAM
+       backdoor. A line the SF does not hold fails only if no back-invalidation of it
+       has gone out within 8,192 cycles, because it may wait in the victim buffer.
+       Sets marked imprecise and sets whose SF rows a test flipped are skipped.
+       ``check_ownership`` checks every held line once the slice is idle and at the
+       end.
    * - Memory equals the last ordered write, cancelled writes leave it unchanged
      - scoreboard at the end, for every line with no dirty copy at Home
    * - CompCMO and Persist never ahead of data at the point of persistence
@@ -552,9 +559,28 @@ Shared lines and races
      - P
    * - ``sf_victim_slc_meet``
      - Sixteen owners fill one SF set and one SLC set, then sixteen new owners evict
-       them with slow CompAcks and snoop answers
-     - dirty SF victims meet SLC fills and victims, no data lost
+       them with slow CompAcks and snoop answers. Then 16 steered rounds: sixteen
+       lines made dirty in turn fill a fresh SF set and its SLC set, a MakeUnique of
+       a seventeenth line takes an SF victim, and the SLC pLRU tree (read and
+       flipped through the RAM backdoor, it has no check bits) is kept pointed at the
+       victim's way while a full write of a line of that SLC set in another SF set
+       allocates 0 to 15 cycles after the back-invalidation. Eight RNs write other
+       sets meanwhile, to keep the write buffer busy.
+     - dirty SF victims meet SLC fills and victims, no data lost. In every round
+       whose write met the held way (cover ``slc_victim_held`` on that line), the
+       write must not have taken that way (tag row through the backdoor), and at
+       least one round must meet it. With the hold removed from the victim choice of
+       ``jun_slc_tag`` in a copy of the RTL, 9 of the 16 rounds failed on seed 1
+       while the model saw no data lost, so the tag check is the one that catches it.
      - Snoop filter, System level cache
+     - P
+   * - ``tag_write_slot``
+     - Sixteen RNs send ReadOnce and WriteUniqueFull to three lines in each of four
+       SLC sets of one tag bank
+     - data by the model. Covers ``tag_write_waits`` (a tag write waits in the held
+       slot while a P0 read has its bank) and ``tag_read_bypass`` (a P2 read takes
+       the row from the slot) must both be hit.
+     - System level cache
      - P
    * - ``back_invalidation_evict_queue``
      - RN0 holds the line dirty while the SLC holds an older dirty copy, and one read

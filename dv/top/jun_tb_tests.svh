@@ -57,6 +57,7 @@ class jun_env;
       if (!vif.mon.rst_n) continue;
       idle_cycles = busy() ? 0 : idle_cycles + 1;
       if (idle_cycles == 64) scoreboard.idle_check();
+      scoreboard.watch_lines(cycle);
       if (trace) trace_flits();
       if (vif.mon.rxreq_flit_valid) scoreboard.rxreq(vif.mon.rxreq_flit);
       if (vif.mon.rxrsp_flit_valid) scoreboard.rxrsp(vif.mon.rxrsp_flit);
@@ -397,6 +398,7 @@ class jun_tests;
 
   jun_coherence_tests coherence;
   jun_register_tests registers;
+  jun_check_tests checks;
 
   function new(jun_env env);
     this.env = env;
@@ -404,6 +406,7 @@ class jun_tests;
     reach = new(env, this);
     coherence = new(env, this);
     registers = new(env, this);
+    checks = new(env, this);
   endfunction
 
   // With set_pressure set, consecutive indices go round that many SLC sets, 512 lines apart
@@ -514,6 +517,7 @@ class jun_tests;
         bit found;
         coherence.run(name, found);
         if (!found) registers.run(name, found);
+        if (!found) checks.run(name, found);
         if (!found) env.error($sformatf("no test named %s", name));
       end
     endcase
@@ -996,6 +1000,7 @@ class jun_tests;
   // of the first eight make their SLC copies the newest while they stay the oldest in the SF.
   // Sixteen new owners then evict them from the SF, with slow CompAcks and snoop answers, so the
   // dirty victims hit the SLC while the new owners' read fills hold or take the other ways.
+  // Steered rounds follow, in which a write's pLRU choice is the way held for an SF victim.
   task automatic sf_victim_slc_meet();
     for (int index = 0; index < 16; index++)
       make_dirty(index % cfg.rn_count, same_slc_set(index * 8));
@@ -1021,6 +1026,8 @@ class jun_tests;
     env.settings.rn_delay_max = 8;
     for (int index = 0; index < 32; index++)
       request((index + 3) % cfg.rn_count, READ_ONCE, same_slc_set(index * 8));
+    env.drain();
+    checks.steered_victim_meets(16);
   endtask
 
   // RANDOM
