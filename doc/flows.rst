@@ -1339,7 +1339,9 @@ RespErr.
 After a DWT write that the SN answered with NDERR or DERR, or whose wait was
 aborted, memory is not known for that line until a later write replaces it. Each
 enabled byte may hold its old or its new value, so tests must not compare those
-bytes or their poison.
+bytes or their poison. The same holds for every byte of the line after a
+WriteNoSnpZero that failed in these ways. Home has no data of its own for it, so
+it does not reissue the write.
 
 Failed downstream writes
 ------------------------
