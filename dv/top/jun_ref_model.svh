@@ -2471,6 +2471,10 @@ class jun_ref_model;
         if (!regs.poison_policy[1]) txn.read_line.poison = '0;
         set_event(txn, EV_READ_DONE);
       end
+      DOWN_ZERO: begin
+        apply_sn_comp(down);
+        mark_memory_unknown(down.line);
+      end
       default: apply_sn_comp(down);
     endcase
   endfunction
