@@ -1021,6 +1021,7 @@ class jun_sn_model;
   logic [15:0] tags[line_addr_t];
   tb_line_t persisted[line_addr_t];
   tb_sn_write waiting_data[int];  // by the DBID the SN gave
+  bit zero_dbids[int];  // DBIDs given to WriteNoSnpZero, which takes no data
   int next_dbid;
   std::mailbox #(rsp_flit_t) rsp_queue = new();
   std::mailbox #(dat_flit_t) dat_queue = new();
@@ -1055,6 +1056,7 @@ class jun_sn_model;
     assembly.delete();
     beats.delete();
     waiting_data.delete();
+    zero_dbids.delete();
     rsp_credits = 0;
     dat_credits = 0;
     txreq_given = 0;
@@ -1241,6 +1243,11 @@ class jun_sn_model;
     late = 0;
     hold = 0;
     silent_after_dbid = 0;
+    // A direct write goes silent before its DBIDResp or after its data, at random
+    if (silent && request.do_dwt && tb_random::chance(50)) begin
+      silent = 0;
+      silent_after_dbid = 1;
+    end
     if (line_fault.exists(line)) begin
       case (line_fault[line])
         SN_FAULT_SILENT: silent = 1;
@@ -1293,8 +1300,16 @@ class jun_sn_model;
         send_direct_rsp(request, PERSIST, NOTICE_PERSIST, resp_err, 0);
       end
       WRITE_NO_SNP_ZERO: begin
-        write_memory(line, zero_line());
-        rsp_queue.put(with_error(request, COMP, resp_err));
+        // Memory after a failed Write Zero is not known, so either image is legal
+        if (resp_err == RESP_ERR_OK || tb_random::chance(50)) write_memory(line, zero_line());
+        if (tb_random::chance(50)) begin
+          rsp_flit_t comp;
+          comp = with_error(request, COMP_DBID_RESP, resp_err);
+          comp.dbid = DBID_W'(next_dbid);
+          zero_dbids[next_dbid] = 1;
+          next_dbid = (next_dbid + 1) % 256;
+          rsp_queue.put(comp);
+        end else rsp_queue.put(with_error(request, COMP, resp_err));
       end
       default: start_write(request, resp_err, silent_after_dbid);
     endcase
@@ -1379,6 +1394,7 @@ class jun_sn_model;
     write.silent = silent && request.do_dwt;
     write.dbid = next_dbid;
     next_dbid = (next_dbid + 1) % 256;
+    zero_dbids.delete(write.dbid);
     waiting_data[write.dbid] = write;
     if (request.do_dwt) begin
       send_direct_rsp(request, DBID_RESP, NOTICE_DBID_RESP, RESP_ERR_OK, write.dbid);
@@ -1423,6 +1439,12 @@ class jun_sn_model;
     bit fault;
     int start;
     start = mesh.epoch;
+    // Home cancels a late CompDBIDResp, which the SN ignores for Write Zero
+    if (!direct && message.header.opcode == WRITE_DATA_CANCEL &&
+        zero_dbids.exists(message.header.txn_id)) begin
+      zero_dbids.delete(message.header.txn_id);
+      return;
+    end
     if (!waiting_data.exists(message.header.txn_id)) begin
       error($sformatf("write data for DBID %0d with no write waiting", message.header.txn_id));
       return;
