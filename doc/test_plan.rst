@@ -811,12 +811,19 @@ Errors and recovery
      - Recovery bound (I)
      - P
    * - ``recovery``
-     - 2,000 random requests on 64 lines with faults on about 1% of write data,
+     - 4,000 random requests on 64 lines with faults on about 1% of write data,
        snoop data and SN requests, and SRAM flips in every array. A background
-       poller reads and frees the records.
-     - every fault recorded, every request it hits ends within 4,096 cycles of the
-       later of its issue and the fault, no PROTOCOL or RN_TIMEOUT record
-     - Recovery bound (I), Error records (I)
+       poller reads and frees the records. The SN answers with NDERR, DERR or
+       silence on every kind of request, WriteNoSnpZero and DWT writes included,
+       and a DWT write goes silent before its DBIDResp or after its data.
+     - every fault recorded. A fault hits the request it was injected on and every
+       request open on its line at that cycle, which covers snoop data and victim
+       writes. Each request hit ends within 4,096 cycles of the later of its
+       acceptance and the fault, with RespErr OK, EXOKAY, the mapped ``POISON``
+       value or the mapped value of an SN fault that hit it. A request that no
+       fault hit carries DERR or NDERR only as the mapped ``POISON`` value after a
+       fault on its line. No PROTOCOL or RN_TIMEOUT record.
+     - Recovery bound (I), Error records (I), RespErr of a completion (I)
      - P
 
 Random, reset and targets
@@ -1191,12 +1198,12 @@ Not yet covered
 ===============
 
 * ``IRQ_STATUS`` and ``irq_err`` are not checked against the injected faults.
-* The recovery run does not time requests hit by faulty snoop data, because the
-  snooped RN does not know the request that caused the snoop.
+* The recovery run ties a fault on snoop data or a victim write to the requests open
+  on its line. A fault that meets no open request on its line (a back-invalidation
+  or victim write with nothing waiting behind it) is checked for its record only.
 * The RN model sends no TagOp Match writes or ordered reads outside the directed
   tests. It accepts ReadReceipt and CompData in either order.
 * Clean CopyBack data allocated under ``copy_back`` and later evicted is not directed.
 * ``flow_writes`` with ``+backpressure`` is in no Makefile list.
-* The SN model answers WriteNoSnpZero with Comp only, never with CompDBIDResp.
 * Two RNs that both return dirty data for one snoop are not directed, because the
   specification does not say which data Home keeps.

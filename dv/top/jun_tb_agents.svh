@@ -125,6 +125,7 @@ class jun_mesh_model;
   int epoch;  // moves on at each reset, which drops older messages
   int cycle;
   tb_fault_log fault_log = new();
+  tb_rn_request requests_by_line[line_addr_t][$];  // every request sent, for the fault checks
   int rn_fault_turn;  // recovery run: kind of the next random fault
   int sn_fault_turn;
 
@@ -323,6 +324,7 @@ class tb_rn_request;
   int              receipt_cycle    = -1;
   event            finished;
   int              issue_cycle;
+  int              first_issue_cycle;  // before any retry
   int              done_cycle;
 endclass
 
@@ -440,7 +442,9 @@ class jun_rn_model;
         (request.need_cmo && op_info(flit.opcode).cmo == CMO_PERSIST_SEP);
     request.need_receipt = flit.opcode inside {READ_NO_SNP, READ_ONCE} && flit.order != ORDER_NONE;
     request.issue_cycle = mesh.cycle;
+    request.first_issue_cycle = mesh.cycle;
     outstanding[txn_id] = request;
+    mesh.requests_by_line[line_of(flit.addr)].push_back(request);
     mesh.send_req(flit);
     wait (request.done);
     completed++;

@@ -605,17 +605,49 @@
 
   // Every fault left its record, and every request it hit ended within 4,096 cycles
   // of the later of its issue and the fault. Prints the worst distance.
+  // The requests a fault hits: the one it was injected on, and every request to its
+  // line that was open when it was injected, which the line's serialization holds
+  // behind the faulted one. Snoop data and victim writes have only the second kind.
+  function void affected_requests(tb_fault fault, ref tb_rn_request affected[$]);
+    affected.delete();
+    if (fault.request != null) affected.push_back(fault.request);
+    if (!env.mesh.requests_by_line.exists(fault.line)) return;
+    foreach (env.mesh.requests_by_line[fault.line][index]) begin
+      tb_rn_request request;
+      request = env.mesh.requests_by_line[fault.line][index];
+      if (request == fault.request || request.first_issue_cycle > fault.cycle) continue;
+      if (request.done && request.done_cycle < fault.cycle) continue;
+      affected.push_back(request);
+    end
+  endfunction
+
+  function string request_name(tb_rn_request request);
+    return $sformatf("%s from RN%0d txn %0d line %h", request.flit.opcode.name(),
+                     request.flit.src_id, request.flit.txn_id, line_of(request.flit.addr));
+  endfunction
+
+  // Each fault leaves its record, and each request it hits ends within 4,096 cycles of
+  // the later of its acceptance and the fault, with a RespErr that the faults on it
+  // allow. A request that no fault hit may carry an error only as poison left on its
+  // line by an earlier fault.
   task automatic check_fault_log(string label);
     int bound_misses;
     int worst;
+    int untied;
+    int tied;
     tb_fault worst_fault;
     bit used[int];
+    bit allowed[tb_rn_request][int];
+    tb_fault first_on_line[line_addr_t];
     env.sweep_records();
     bound_misses = 0;
     worst = 0;
+    untied = 0;
+    tied = 0;
     worst_fault = null;
     foreach (env.mesh.fault_log.faults[index]) begin
       tb_fault fault;
+      tb_rn_request affected[$];
       fault = env.mesh.fault_log.faults[index];
       if (!env.take_record(fault, used))
         env.error($sformatf(
@@ -625,23 +657,63 @@
                   fault.cycle
                   ));
       else env.scoreboard.checks++;
-      if (fault.request != null) begin
+      if (!first_on_line.exists(fault.line) || first_on_line[fault.line].cycle > fault.cycle)
+        first_on_line[fault.line] = fault;
+
+      affected_requests(fault, affected);
+      if (affected.size() == 0) untied++;
+      foreach (affected[item]) begin
+        tb_rn_request request;
         int start;
-        start = fault.cycle > fault.request.issue_cycle ? fault.cycle : fault.request.issue_cycle;
-        if (fault.request.done && fault.request.done_cycle - start > worst) begin
-          worst = fault.request.done_cycle - start;
+        request = affected[item];
+        tied++;
+        if (!allowed.exists(request)) begin
+          allowed[request][int'(RESP_ERR_OK)] = 1;
+          allowed[request][int'(RESP_ERR_EXOKAY)] = 1;
+          allowed[request][int'(env.model.mapped(ERR_POISON))] = 1;
+        end
+        if (fault.err_type inside {ERR_SN_NDERR, ERR_SN_DERR, ERR_SN_TIMEOUT})
+          allowed[request][int'(env.model.mapped(fault.err_type))] = 1;
+        start = fault.cycle > request.issue_cycle ? fault.cycle : request.issue_cycle;
+        if (request.done && request.done_cycle - start > worst) begin
+          worst = request.done_cycle - start;
           worst_fault = fault;
         end
-        if (!fault.request.done || fault.request.done_cycle - start > 4096) begin
+        if (!request.done || request.done_cycle - start > 4096) begin
           bound_misses++;
           env.error($sformatf(
-                    "%s on line %h: request not finished within 4,096 cycles",
+                    "%s at cycle %0d: %s not finished within 4,096 cycles",
                     fault.err_type.name(),
-                    fault.line
+                    fault.cycle,
+                    request_name(
+                        request
+                    )
                     ));
         end else env.scoreboard.checks++;
       end
     end
+
+    // RespErr of every finished request against the faults that hit it
+    foreach (env.mesh.requests_by_line[line]) begin
+      foreach (env.mesh.requests_by_line[line][index]) begin
+        tb_rn_request request;
+        request = env.mesh.requests_by_line[line][index];
+        if (!request.done) continue;
+        if (allowed.exists(request)) begin
+          if (!allowed[request].exists(int'(request.resp_err)))
+            env.error($sformatf("%s: RespErr %0d, which none of the faults on it gives",
+                                request_name(request), request.resp_err));
+          else env.scoreboard.checks++;
+        end else if (request.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) begin
+          if (request.resp_err != env.model.mapped(ERR_POISON) || !first_on_line.exists(line) ||
+              first_on_line[line].cycle > request.done_cycle)
+            env.error($sformatf("%s: RespErr %0d with no fault on the line before it",
+                                request_name(request), request.resp_err));
+          else env.scoreboard.checks++;
+        end
+      end
+    end
+
     check_fault_mix(label);
     foreach (env.records[index])
       if (env.records[index].err_type inside {ERR_PROTOCOL, ERR_RN_TIMEOUT})
@@ -653,6 +725,8 @@
     $display("%s: worst fault to completion %0d cycles%s, %0d faults, %0d records, %0d over the bound",
              label, worst, worst_fault == null ? "" : $sformatf(" (%s on line %h)", worst_fault.err_type.name(),
              worst_fault.line), env.mesh.fault_log.faults.size(), env.records.size(), bound_misses);
+    $display("%s: %0d requests hit by faults, %0d faults with no request open on their line",
+             label, tied, untied);
   endtask
 
   // The recovery run injects every class, at about 1% of the accepted transactions
