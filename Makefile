@@ -48,8 +48,9 @@ TESTS ?= $(sort $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/))))
 per_seed = $(foreach test,$(TESTS),$(foreach seed,$(SEEDS),$(1)/$(test)/seed$(seed).result))
 
 # Top-level tests run tb_jun_hn with +test=NAME. TOP_KNOWN_FAIL lists the tests
-# that fail today, each in the README's known issues. They run on the first seed
-# and are reported, but do not decide the target.
+# that fail today, each in the README's known issues. They run on every seed,
+# because some fail on a few seeds only, and are reported, but do not decide the
+# target.
 TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless \
   cancel_after_snoop write_back_race cancel_allocating_miss flow_reads \
   copy_back_resp_i_miss ordered_stream_set_fill retry_storm bandwidth parity_rxdat \
@@ -70,7 +71,7 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
 TOP_KNOWN_FAIL ?= random_set_pressure
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
-KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(firstword $(SEEDS)))
+KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(SEEDS))
 
 # PARAMETER RANGE
 # Each configuration builds tb_jun_hn with the ranged fields at their ends, named
