@@ -825,6 +825,11 @@ Errors and recovery
        fault on its line. No PROTOCOL or RN_TIMEOUT record.
      - Recovery bound (I), Error records (I), RespErr of a completion (I)
      - P
+   * - ``recovery_sf_pressure``
+     - ``recovery`` with 2,000 requests on the lines of ``random_sf_pressure``
+     - as ``recovery``, and at least one back-invalidation
+     - Recovery bound (I)
+     - KF
 
 Random, reset and targets
 -------------------------
@@ -850,6 +855,31 @@ Random, reset and targets
    * - ``random_set_pressure``
      - As ``random``, with its 64 lines kept in four SLC sets, so that every set
        evicts and back-invalidates
+     - all flows
+     - KF
+   * - ``random_sf_pressure``
+     - As ``random``, with its 64 lines kept in two SF sets (``sf_sets`` lines
+       apart), 32 lines to a set of 16 ways, so that the SF victim buffer
+       back-invalidates all through the run. At the default build the lines also
+       fall in two SLC sets. The run fails if no snoop or back-invalidation went out.
+     - all flows
+     - KF
+   * - ``random_tracker_pressure``
+     - 3,000 requests on 128 lines from several threads per RN, enough to keep
+       ``tracker_depth`` + 32 requests open. Half the requests are in QoS class 0
+       and the rest spread over classes 1 to 3. Each ``QOS_RESERVE`` field is drawn
+       from 0 to an eighth of the tracker, and the SN answers after 40 to 160
+       cycles. Threads of one RN never share a line, and its exclusive pairs and
+       non-snoopable requests go one at a time, because the threads share the RN's
+       LPIDs. The run fails if no RetryAck, PCrdGrant or snoop is seen, if the
+       shared pool of the tracker is never used up, if a grant distance exceeds
+       64, or if any CMO opcode is missing from the mix.
+     - all flows, QoS reservations (I)
+     - P
+   * - ``random_tracker_set_pressure``
+     - As ``random_tracker_pressure`` with its lines in four SF sets, so that
+       back-invalidations and SLC evictions go on beside the retries. It also
+       fails if no back-invalidation is seen.
      - all flows
      - KF
    * - ``random_carried``
@@ -1033,12 +1063,23 @@ ends of the ranges (defines ``JUN_TB_RN_COUNT``, ``JUN_TB_TRACKER_DEPTH`` and
      - 2
      - 64
      - 4,096
+     - ``random_sf_pressure``
+   * - ``rn16_t64_sf64``
+     - 16
+     - 64
+     - 64
      - none
 
-Each configuration runs ``write_unique_full_miss``, ``flow_reads``, ``flow_writes``,
-``retry_storm``, ``random_carried`` and ``reset_first_cycle`` (``TOP_CONFIG_TESTS``)
-on seeds 1 to 3. The pairs of ``TOP_CONFIG_KNOWN_FAIL`` also run on every seed,
-because they fail on some seeds only, and do not decide the result.
+Each of the first three configurations runs ``write_unique_full_miss``,
+``flow_reads``, ``flow_writes``, ``retry_storm``, ``random_carried``,
+``reset_first_cycle``, ``random``, ``random_small``, ``random_sf_pressure`` and
+``random_tracker_pressure`` (``TOP_CONFIG_TESTS``) on seeds 1 to 3. The fourth
+runs only the pairs of ``TOP_CONFIG_PAIRS``, ``random_sf_pressure`` and
+``recovery_sf_pressure``, so that SF set pressure is also run with a full-size
+tracker. At 64 SF sets the lines of ``random_sf_pressure`` are 64 lines apart and
+spread over eight SLC sets per SF set, so they press on the SF alone. The pairs of
+``TOP_CONFIG_KNOWN_FAIL`` also run on every seed, because they fail on some seeds
+only, and do not decide the result.
 
 ``make top-verilator`` builds the top-level testbench in Verilator for line and
 branch coverage and runs ``write_unique_full_miss``, ``flow_reads``,

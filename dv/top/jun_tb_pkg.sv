@@ -14,4 +14,5 @@ package jun_tb_pkg;
   `include "jun_tb_tests_reach.svh"
   `include "jun_tb_tests_coherence.svh"
   `include "jun_tb_tests_mutants.svh"
+  `include "jun_tb_tests_pressure.svh"
 endpackage

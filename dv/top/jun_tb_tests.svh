@@ -1,6 +1,7 @@
 // ENVIRONMENT AND TESTS
 
 typedef class jun_coherence_tests;
+typedef class jun_pressure_tests;
 
 class jun_env;
   virtual jun_hn_if vif;
@@ -397,6 +398,7 @@ class jun_tests;
 
   jun_coherence_tests coherence;
   jun_register_tests registers;
+  jun_pressure_tests pressure;
 
   function new(jun_env env);
     this.env = env;
@@ -404,16 +406,30 @@ class jun_tests;
     reach = new(env, this);
     coherence = new(env, this);
     registers = new(env, this);
+    pressure = new(env, this);
   endfunction
 
   // With set_pressure set, consecutive indices go round that many SLC sets, 512 lines apart
   int unsigned set_pressure = 0;
+  // With sf_pressure set, they go round that many SF sets instead, sf_sets lines apart
+  int unsigned sf_pressure = 0;
 
   function logic [ADDR_W-1:0] line_address(int index);
+    if (sf_pressure != 0) begin
+      return base + ADDR_W'(index % sf_pressure) * 64 +
+          ADDR_W'(index / sf_pressure) * 64 * ADDR_W'(cfg.sf_sets);
+    end
     if (set_pressure != 0) begin
       return base + ADDR_W'(index % set_pressure) * 64 + ADDR_W'(index / set_pressure) * 64 * 512;
     end
     return base + ADDR_W'(index) * 64;
+  endfunction
+
+  // Soak runs lengthen the random tests with +transactions=N
+  function int transactions(int fallback);
+    int count;
+    if (!$value$plusargs("transactions=%d", count)) count = fallback;
+    return count;
   endfunction
 
   // Lines that share one SLC set, 512 lines apart
@@ -479,7 +495,7 @@ class jun_tests;
       "copy_back_resp_i_miss": copy_back_resp_i_miss();
       "parity_rxdat": parity_rxdat();
       "poison_snoop_data": poison_snoop_data();
-      "recovery": recovery(4000, 64);
+      "recovery": recovery(transactions(4000), 64);
       "slc_bit_flip": slc_bit_flip();
       "scrub_single_bit": scrub_single_bit();
       "scrub_double_bit": scrub_double_bit();
@@ -498,10 +514,10 @@ class jun_tests;
       "silent_sn_after_dbid_messages": silent_sn_after_dbid_messages();
       "ram_flip_sweep": ram_flip_sweep();
       "random": begin
-        random_traffic(2000, 64);
+        random_traffic(transactions(2000), 64);
         check_cmo_mix();
       end
-      "random_small": random_traffic(2000, 16);
+      "random_small": random_traffic(transactions(2000), 16);
       "random_set_pressure": begin
         set_pressure = 4;
         random_traffic(2000, 64);
@@ -514,6 +530,7 @@ class jun_tests;
         bit found;
         coherence.run(name, found);
         if (!found) registers.run(name, found);
+        if (!found) pressure.run(name, found);
         if (!found) env.error($sformatf("no test named %s", name));
       end
     endcase
@@ -1486,7 +1503,7 @@ class jun_tests;
   // flips in every array on 0.5% of the transactions, about 1% of transactions in all.
   // Every fault must leave its record, and every request it hits must end within
   // 4,096 cycles of the later of its issue and the fault.
-  task automatic recovery(int count, int pool);
+  task automatic recovery(int count, int pool, string label = "recovery");
     if (ram() == null) env.error("SRAM flips need the RAM backdoor");
     env.settings.fault_permille = 5;
     fork
@@ -1500,7 +1517,7 @@ class jun_tests;
     env.drain();
     env.polling = 0;
     repeat (200) @(env.vif.cb);
-    check_fault_log("recovery");
+    check_fault_log(label);
   endtask
 
   `include "jun_tb_tests_recovery.svh"

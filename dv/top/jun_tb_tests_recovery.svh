@@ -737,7 +737,7 @@
     int count[string];
     string text;
     int permille;
-    if (label != "recovery") return;
+    if (label == "ram_flip_sweep") return;
     foreach (env.mesh.fault_log.faults[index]) count[env.mesh.fault_log.faults[index].kind]++;
     text = "";
     foreach (kinds[index]) begin
