@@ -192,6 +192,24 @@ recovery:
 	done
 	@for result in $(RECOVERY_RESULTS); do grep -q '^PASS' $$result 2>/dev/null || exit 1; done
 
+# The random tests on many seeds with longer runs, outside CI. Each run prints one
+# line, and any failure fails the target.
+SOAK_TESTS ?= random random_small random_tracker_pressure
+SOAK_SEEDS ?= $(shell seq 1 20)
+SOAK_TRANSACTIONS ?= 5000
+SOAK_RESULTS = $(foreach test,$(SOAK_TESTS),$(foreach seed,$(SOAK_SEEDS),$(BUILD)/soak/$(test)/seed$(seed).result))
+soak:
+	@rm -f $(SOAK_RESULTS) && mkdir -p $(BUILD)/soak
+	@$(MAKE) -O -j$(JOBS) $(SOAK_RESULTS) > $(BUILD)/soak/make.log 2>&1 || true
+	@for result in $(SOAK_RESULTS); do \
+	  line=$$(cat $$result 2>/dev/null || echo "FAIL $$result not written"); \
+	  case $$line in PASS*) echo "$$line" ;; *) echo "$$line, log in $${result%.result}.log" ;; esac; \
+	done
+	@passed=$$(cat $(SOAK_RESULTS) /dev/null 2>/dev/null | grep -c '^PASS' || true); \
+	total=$(words $(SOAK_RESULTS)); \
+	echo "soak: $$passed of $$total runs passed, $(SOAK_TRANSACTIONS) transactions each" | tee $(BUILD)/soak/summary.txt; \
+	test $$passed -eq $$total
+
 test-verilator:
 	$(call run_all,verilator,verilator: ,$(VERILATOR_RESULTS))
 
@@ -239,7 +257,7 @@ check-tools:
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: all lint test known-issues latency bandwidth recovery test-verilator top-verilator elab formal model synth mutants check-tools clean FORCE
+.PHONY: all lint test known-issues latency bandwidth recovery soak test-verilator top-verilator elab formal model synth mutants check-tools clean FORCE
 
 # RESULT RULES
 $(BUILD)/lint/%.verilator.result: FORCE
@@ -263,6 +281,10 @@ $(BUILD)/config/%.result: FORCE
 	@dv/run_test.sh "top $(*D) seed $(seed_of)" $(basename $@) \
 	  $(call sim_cmd,dv/top/files.f,tb_jun_hn,$(seed_of)) \
 	  $(call config_defines,$(patsubst %/,%,$(dir $(*D)))) +test=$(notdir $(*D))
+
+$(BUILD)/soak/%.result: FORCE
+	@dv/run_test.sh "soak $(*D) seed $(seed_of)" $(basename $@) \
+	  $(call sim_cmd,dv/top/files.f,tb_jun_hn,$(seed_of)) +test=$(*D) +transactions=$(SOAK_TRANSACTIONS)
 
 $(BUILD)/test/%.result: FORCE
 	@dv/run_test.sh "$(*D) seed $(seed_of)" $(basename $@) \

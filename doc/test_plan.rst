@@ -1081,6 +1081,15 @@ spread over eight SLC sets per SF set, so they press on the SF alone. The pairs 
 ``TOP_CONFIG_KNOWN_FAIL`` also run on every seed, because they fail on some seeds
 only, and do not decide the result.
 
+Soak
+----
+
+``make soak`` runs ``random``, ``random_small`` and ``random_tracker_pressure``
+(``SOAK_TESTS``) at the default build on seeds 1 to 20 (``SOAK_SEEDS``), with
+``+transactions=N`` lengthening each run to ``SOAK_TRANSACTIONS`` requests. It
+prints one line per run and a closing count, and fails on any failed run. It is
+not part of CI.
+
 ``make top-verilator`` builds the top-level testbench in Verilator for line and
 branch coverage and runs ``write_unique_full_miss``, ``flow_reads``,
 ``flow_writes``, ``retry_storm`` and ``random_carried`` on seeds 1 to 3.
