@@ -11,7 +11,7 @@ simulation, chosen with ``+test=NAME`` and seeded with ``+seed=N``. A run prints
 
 The state of each top-level test below is its place in the Makefile. Tests in
 ``TOP_PASSING`` run on seeds 1 to 3 in ``make test`` and decide its result. Tests in
-``TOP_KNOWN_FAIL`` run on seed 1 and are reported without deciding it. The reference
+``TOP_KNOWN_FAIL`` run on seeds 1 to 3 and are reported without deciding it. The reference
 model passes its own self-test (``tb_ref_model``, run as the unit test
 ``ref_model``) on sequences worked out by hand from the specification.
 
