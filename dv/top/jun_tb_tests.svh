@@ -406,7 +406,6 @@ class jun_tests;
     reach = new(env, this);
     coherence = new(env, this);
     registers = new(env, this);
-    pressure = new(env, this);
   endfunction
 
   // With set_pressure set, consecutive indices go round that many SLC sets, 512 lines apart
@@ -530,7 +529,11 @@ class jun_tests;
         bit found;
         coherence.run(name, found);
         if (!found) registers.run(name, found);
-        if (!found) pressure.run(name, found);
+        // Built here, not in new, so the random streams of the other tests stay as they were
+        if (!found) begin
+          pressure = new(env, this);
+          pressure.run(name, found);
+        end
         if (!found) env.error($sformatf("no test named %s", name));
       end
     endcase
