@@ -48,8 +48,9 @@ TESTS ?= $(sort $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/))))
 per_seed = $(foreach test,$(TESTS),$(foreach seed,$(SEEDS),$(1)/$(test)/seed$(seed).result))
 
 # Top-level tests run tb_jun_hn with +test=NAME. TOP_KNOWN_FAIL lists the tests
-# that fail today, each in the README's known issues. They run on the first seed
-# and are reported, but do not decide the target.
+# that fail today, each in the README's known issues. They run on every seed,
+# because some fail on a few seeds only, and are reported, but do not decide the
+# target.
 TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless \
   cancel_after_snoop write_back_race cancel_allocating_miss flow_reads \
   copy_back_resp_i_miss ordered_stream_set_fill retry_storm bandwidth parity_rxdat \
@@ -69,9 +70,11 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
   silent_persist_owed ordered_read_receipt poison_write_data direct_data_faults
 TOP_PASSING += tag_write_slot
 TOP_KNOWN_FAIL ?= random_set_pressure
+TOP_PASSING += random_tracker_pressure
+TOP_KNOWN_FAIL += random_sf_pressure random_tracker_set_pressure recovery_sf_pressure
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
-KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(firstword $(SEEDS)))
+KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(SEEDS))
 
 # PARAMETER RANGE
 # Each configuration builds tb_jun_hn with the ranged fields at their ends, named
@@ -82,10 +85,15 @@ TOP_CONFIGS ?= rn2_t8_sf64 rn16_t8_sf64 rn2_t64_sf4096
 TOP_CONFIG_TESTS ?= write_unique_full_miss flow_reads flow_writes retry_storm random_carried \
   reset_first_cycle
 TOP_CONFIG_KNOWN_FAIL ?=
+TOP_CONFIG_TESTS += random random_small random_sf_pressure random_tracker_pressure
+# Single configuration/test pairs, run beside the full cross above
+TOP_CONFIG_PAIRS ?= rn16_t64_sf64/random_sf_pressure rn16_t64_sf64/recovery_sf_pressure
+TOP_CONFIG_KNOWN_FAIL += rn2_t64_sf4096/random_sf_pressure
 config_field = $(patsubst $(2)%,%,$(filter $(2)%,$(subst _, ,$(1))))
 config_defines = +define+JUN_TB_RN_COUNT=$(call config_field,$(1),rn) \
   +define+JUN_TB_TRACKER_DEPTH=$(call config_field,$(1),t) +define+JUN_TB_SF_SETS=$(call config_field,$(1),sf)
-CONFIG_RUNS = $(foreach config,$(TOP_CONFIGS),$(addprefix $(config)/,$(TOP_CONFIG_TESTS)))
+CONFIG_RUNS = $(foreach config,$(TOP_CONFIGS),$(addprefix $(config)/,$(TOP_CONFIG_TESTS))) \
+  $(TOP_CONFIG_PAIRS)
 config_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach run,$(1),$(foreach seed,$(2),$(BUILD)/config/$(run)/seed$(seed).result)))
 CONFIG_RESULTS = $(call config_runs,$(filter-out $(TOP_CONFIG_KNOWN_FAIL),$(CONFIG_RUNS)),$(SEEDS))
 KNOWN_RESULTS := $(strip $(KNOWN_RESULTS) $(call config_runs,$(TOP_CONFIG_KNOWN_FAIL),$(SEEDS)))
@@ -185,6 +193,24 @@ recovery:
 	done
 	@for result in $(RECOVERY_RESULTS); do grep -q '^PASS' $$result 2>/dev/null || exit 1; done
 
+# The random tests on many seeds with longer runs, outside CI. Each run prints one
+# line, and any failure fails the target.
+SOAK_TESTS ?= random random_small random_tracker_pressure
+SOAK_SEEDS ?= $(shell seq 1 20)
+SOAK_TRANSACTIONS ?= 5000
+SOAK_RESULTS = $(foreach test,$(SOAK_TESTS),$(foreach seed,$(SOAK_SEEDS),$(BUILD)/soak/$(test)/seed$(seed).result))
+soak:
+	@rm -f $(SOAK_RESULTS) && mkdir -p $(BUILD)/soak
+	@$(MAKE) -O -j$(JOBS) $(SOAK_RESULTS) > $(BUILD)/soak/make.log 2>&1 || true
+	@for result in $(SOAK_RESULTS); do \
+	  line=$$(cat $$result 2>/dev/null || echo "FAIL $$result not written"); \
+	  case $$line in PASS*) echo "$$line" ;; *) echo "$$line, log in $${result%.result}.log" ;; esac; \
+	done
+	@passed=$$(cat $(SOAK_RESULTS) /dev/null 2>/dev/null | grep -c '^PASS' || true); \
+	total=$(words $(SOAK_RESULTS)); \
+	echo "soak: $$passed of $$total runs passed, $(SOAK_TRANSACTIONS) transactions each" | tee $(BUILD)/soak/summary.txt; \
+	test $$passed -eq $$total
+
 test-verilator:
 	$(call run_all,verilator,verilator: ,$(VERILATOR_RESULTS))
 
@@ -232,7 +258,7 @@ check-tools:
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: all lint test known-issues latency bandwidth recovery test-verilator top-verilator elab formal model synth mutants check-tools clean FORCE
+.PHONY: all lint test known-issues latency bandwidth recovery soak test-verilator top-verilator elab formal model synth mutants check-tools clean FORCE
 
 # RESULT RULES
 $(BUILD)/lint/%.verilator.result: FORCE
@@ -256,6 +282,10 @@ $(BUILD)/config/%.result: FORCE
 	@dv/run_test.sh "top $(*D) seed $(seed_of)" $(basename $@) \
 	  $(call sim_cmd,dv/top/files.f,tb_jun_hn,$(seed_of)) \
 	  $(call config_defines,$(patsubst %/,%,$(dir $(*D)))) +test=$(notdir $(*D))
+
+$(BUILD)/soak/%.result: FORCE
+	@dv/run_test.sh "soak $(*D) seed $(seed_of)" $(basename $@) \
+	  $(call sim_cmd,dv/top/files.f,tb_jun_hn,$(seed_of)) +test=$(*D) +transactions=$(SOAK_TRANSACTIONS)
 
 $(BUILD)/test/%.result: FORCE
 	@dv/run_test.sh "$(*D) seed $(seed_of)" $(basename $@) \

@@ -11,7 +11,7 @@ simulation, chosen with ``+test=NAME`` and seeded with ``+seed=N``. A run prints
 
 The state of each top-level test below is its place in the Makefile. Tests in
 ``TOP_PASSING`` run on seeds 1 to 3 in ``make test`` and decide its result. Tests in
-``TOP_KNOWN_FAIL`` run on seed 1 and are reported without deciding it. The reference
+``TOP_KNOWN_FAIL`` run on seeds 1 to 3 and are reported without deciding it. The reference
 model passes its own self-test (``tb_ref_model``, run as the unit test
 ``ref_model``) on sequences worked out by hand from the specification.
 
@@ -837,13 +837,25 @@ Errors and recovery
      - Recovery bound (I)
      - P
    * - ``recovery``
-     - 2,000 random requests on 64 lines with faults on about 1% of write data,
+     - 4,000 random requests on 64 lines with faults on about 1% of write data,
        snoop data and SN requests, and SRAM flips in every array. A background
-       poller reads and frees the records.
-     - every fault recorded, every request it hits ends within 4,096 cycles of the
-       later of its issue and the fault, no PROTOCOL or RN_TIMEOUT record
-     - Recovery bound (I), Error records (I)
+       poller reads and frees the records. The SN answers with NDERR, DERR or
+       silence on every kind of request, WriteNoSnpZero and DWT writes included,
+       and a DWT write goes silent before its DBIDResp or after its data.
+     - every fault recorded. A fault hits the request it was injected on and every
+       request open on its line at that cycle, which covers snoop data and victim
+       writes. Each request hit ends within 4,096 cycles of the later of its
+       acceptance and the fault, with RespErr OK, EXOKAY, the mapped ``POISON``
+       value or the mapped value of an SN fault that hit it. A request that no
+       fault hit carries DERR or NDERR only as the mapped ``POISON`` value after a
+       fault on its line. No PROTOCOL or RN_TIMEOUT record.
+     - Recovery bound (I), Error records (I), RespErr of a completion (I)
      - P
+   * - ``recovery_sf_pressure``
+     - ``recovery`` with 2,000 requests on the lines of ``random_sf_pressure``
+     - as ``recovery``, and at least one back-invalidation
+     - Recovery bound (I)
+     - KF
 
 Random, reset and targets
 -------------------------
@@ -869,6 +881,31 @@ Random, reset and targets
    * - ``random_set_pressure``
      - As ``random``, with its 64 lines kept in four SLC sets, so that every set
        evicts and back-invalidates
+     - all flows
+     - KF
+   * - ``random_sf_pressure``
+     - As ``random``, with its 64 lines kept in two SF sets (``sf_sets`` lines
+       apart), 32 lines to a set of 16 ways, so that the SF victim buffer
+       back-invalidates all through the run. At the default build the lines also
+       fall in two SLC sets. The run fails if no snoop or back-invalidation went out.
+     - all flows
+     - KF
+   * - ``random_tracker_pressure``
+     - 3,000 requests on 128 lines from several threads per RN, enough to keep
+       ``tracker_depth`` + 32 requests open. Half the requests are in QoS class 0
+       and the rest spread over classes 1 to 3. Each ``QOS_RESERVE`` field is drawn
+       from 0 to an eighth of the tracker, and the SN answers after 40 to 160
+       cycles. Threads of one RN never share a line, and its exclusive pairs and
+       non-snoopable requests go one at a time, because the threads share the RN's
+       LPIDs. The run fails if no RetryAck, PCrdGrant or snoop is seen, if the
+       shared pool of the tracker is never used up, if a grant distance exceeds
+       64, or if any CMO opcode is missing from the mix.
+     - all flows, QoS reservations (I)
+     - P
+   * - ``random_tracker_set_pressure``
+     - As ``random_tracker_pressure`` with its lines in four SF sets, so that
+       back-invalidations and SLC evictions go on beside the retries. It also
+       fails if no back-invalidation is seen.
      - all flows
      - KF
    * - ``random_carried``
@@ -1052,12 +1089,32 @@ ends of the ranges (defines ``JUN_TB_RN_COUNT``, ``JUN_TB_TRACKER_DEPTH`` and
      - 2
      - 64
      - 4,096
+     - ``random_sf_pressure``
+   * - ``rn16_t64_sf64``
+     - 16
+     - 64
+     - 64
      - none
 
-Each configuration runs ``write_unique_full_miss``, ``flow_reads``, ``flow_writes``,
-``retry_storm``, ``random_carried`` and ``reset_first_cycle`` (``TOP_CONFIG_TESTS``)
-on seeds 1 to 3. The pairs of ``TOP_CONFIG_KNOWN_FAIL`` also run on every seed,
-because they fail on some seeds only, and do not decide the result.
+Each of the first three configurations runs ``write_unique_full_miss``,
+``flow_reads``, ``flow_writes``, ``retry_storm``, ``random_carried``,
+``reset_first_cycle``, ``random``, ``random_small``, ``random_sf_pressure`` and
+``random_tracker_pressure`` (``TOP_CONFIG_TESTS``) on seeds 1 to 3. The fourth
+runs only the pairs of ``TOP_CONFIG_PAIRS``, ``random_sf_pressure`` and
+``recovery_sf_pressure``, so that SF set pressure is also run with a full-size
+tracker. At 64 SF sets the lines of ``random_sf_pressure`` are 64 lines apart and
+spread over eight SLC sets per SF set, so they press on the SF alone. The pairs of
+``TOP_CONFIG_KNOWN_FAIL`` also run on every seed, because they fail on some seeds
+only, and do not decide the result.
+
+Soak
+----
+
+``make soak`` runs ``random``, ``random_small`` and ``random_tracker_pressure``
+(``SOAK_TESTS``) at the default build on seeds 1 to 20 (``SOAK_SEEDS``), with
+``+transactions=N`` lengthening each run to ``SOAK_TRANSACTIONS`` requests. It
+prints one line per run and a closing count, and fails on any failed run. It is
+not part of CI.
 
 ``make top-verilator`` builds the top-level testbench in Verilator for line and
 branch coverage and runs ``write_unique_full_miss``, ``flow_reads``,
@@ -1217,12 +1274,12 @@ Not yet covered
 ===============
 
 * ``IRQ_STATUS`` and ``irq_err`` are not checked against the injected faults.
-* The recovery run does not time requests hit by faulty snoop data, because the
-  snooped RN does not know the request that caused the snoop.
+* The recovery run ties a fault on snoop data or a victim write to the requests open
+  on its line. A fault that meets no open request on its line (a back-invalidation
+  or victim write with nothing waiting behind it) is checked for its record only.
 * The RN model sends no TagOp Match writes or ordered reads outside the directed
   tests. It accepts ReadReceipt and CompData in either order.
 * Clean CopyBack data allocated under ``copy_back`` and later evicted is not directed.
 * ``flow_writes`` with ``+backpressure`` is in no Makefile list.
-* The SN model answers WriteNoSnpZero with Comp only, never with CompDBIDResp.
 * Two RNs that both return dirty data for one snoop are not directed, because the
   specification does not say which data Home keeps.

@@ -16,4 +16,5 @@ package jun_tb_pkg;
   `include "jun_tb_tests_coherence.svh"
   `include "jun_tb_tests_mutants.svh"
   `include "jun_tb_tests_checks.svh"
+  `include "jun_tb_tests_pressure.svh"
 endpackage
