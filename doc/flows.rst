@@ -643,9 +643,12 @@ The hit and miss handling is:
 - Data that Home keeps but does not allocate is written downstream if it is dirty
   and dropped if it is clean, because memory already holds clean data. Partial dirty
   data on a miss goes downstream as WriteNoSnpPtl.
-- A way is chosen by pseudo-LRU among the ways that no live transaction holds and
-  that are not poisoned. The pass replays if all ways are held. It does not allocate
-  if the only free ways are poisoned.
+- A way is chosen among the ways that no live transaction holds and that are not
+  poisoned. An invalid way is taken first, and otherwise the victim is chosen by
+  pseudo-LRU. The pass replays if all ways are held. It does not allocate if the
+  only free ways are poisoned.
+- The way is taken at the pass, before the data that fills it arrives, so a set
+  can evict while one of its allocations still waits for data.
 - A clean victim is dropped silently. A dirty victim moves to the 8-entry eviction
   queue and is written downstream with WriteNoSnpFull. The pass replays if the queue
   is full.
@@ -676,7 +679,10 @@ A line leaves the SLC only as a victim of an allocation in its set or by the
 invalidations this document lists. Clean victims leave silently. A reference model
 that cannot track victim choice must therefore accept both outcomes wherever a
 response depends on whether a clean line is still held (a data source of Home or the
-SN, or the cah_policy choice below).
+SN, or the cah_policy choice below). Likewise a request that arrives after another
+line's pass chose its dirty line as the victim sees the line missing, because it
+passes only after the eviction's Comp, even when the eviction write reaches the SN
+after the request arrived.
 
 Write flows
 ===========
