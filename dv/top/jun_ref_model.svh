@@ -362,6 +362,12 @@ class jun_ref_model;
     return int'(line[SLC_SET_W-1:0]);
   endfunction
 
+  // A pass that allocates takes its way at once, ahead of the data that fills it
+  function bit way_taken(tb_line_state state);
+    return state.queue.size() > 0 && state.queue[0].passed && !state.queue[0].finished &&
+        state.queue[0].allocates;
+  endfunction
+
   function void refresh_slc_set(line_addr_t line);
     int set_index;
     int occupied;
@@ -370,7 +376,8 @@ class jun_ref_model;
     if (!slc_members.exists(set_index)) return;
     members  = slc_members[set_index];
     occupied = 0;
-    foreach (members[index]) if (lines[members[index]].slc != SLC_ST_INVALID) occupied++;
+    foreach (members[index])
+    if (slc_valid(lines[members[index]]) || way_taken(lines[members[index]])) occupied++;
     if (occupied <= cfg.slc_ways) return;
     foreach (members[index])
     if (lines[members[index]].slc == SLC_ST_CLEAN) lines[members[index]].slc_maybe = 1;
@@ -707,6 +714,7 @@ class jun_ref_model;
       default:         fail($sformatf("no flow for %s", txn.describe()));
     endcase
     if (txn.snoop_pending == '0) txn.events[EV_SNOOPS_DONE] = 1;
+    refresh_slc_set(txn.line);
     if (txn.info.flow == FLOW_COPY_BACK && txn.cmo_to_memory) copy_back_cmo_when_ready(txn, state);
     if (txn.info.flow == FLOW_IMMEDIATE) begin
       if (txn.own_cancelled) release_cancelled_responses(txn);
