@@ -183,6 +183,8 @@ class tb_line_state;
   int owner;
   slc_model_state_e slc = SLC_ST_INVALID;
   bit slc_maybe;  // clean copy that may have been dropped as a victim
+  bit evict_maybe;  // dirty copy that may have gone to the eviction queue
+  int evict_sn_txn = -1;  // eviction write whose Comp the next pass waits for
   tb_line_t slc_data = '0;
   tb_line_t memory;  // expected SN memory once writes are done
   bit memory_unknown;  // aborted DWT write
@@ -379,8 +381,13 @@ class jun_ref_model;
     foreach (members[index])
     if (slc_valid(lines[members[index]]) || way_taken(lines[members[index]])) occupied++;
     if (occupied <= cfg.slc_ways) return;
-    foreach (members[index])
-    if (lines[members[index]].slc == SLC_ST_CLEAN) lines[members[index]].slc_maybe = 1;
+    foreach (members[index]) begin
+      tb_line_state member;
+      member = lines[members[index]];
+      if (member.slc == SLC_ST_CLEAN) member.slc_maybe = 1;
+      if (member.slc == SLC_ST_DIRTY && !(member.queue.size() > 0 && member.queue[0].passed))
+        member.evict_maybe = 1;
+    end
   endfunction
 
   // Poisoned lines of the set other than this one, those that may have been dropped
@@ -636,11 +643,14 @@ class jun_ref_model;
     try_pass(txn.line);
   endfunction
 
-  function void try_pass(line_addr_t line);
+  // A dirty line that may have been chosen as a victim is passed only on evidence, because
+  // the slice holds the request until the eviction write's Comp and then finds it missing.
+  function void try_pass(line_addr_t line, bit evidence = 0);
     tb_line_state state;
     state = line_state(line);
     if (state.queue.size() == 0 || state.queue[0].passed) return;
-    if (state.in_victim) return;
+    if (state.in_victim || state.evict_sn_txn >= 0) return;
+    if (!evidence && state.slc == SLC_ST_DIRTY && state.evict_maybe) return;
     if (earlier_unresolved(state.queue[0])) return;
     do_pass(state.queue[0], state);
   endfunction
@@ -669,7 +679,7 @@ class jun_ref_model;
       foreach (unresolved[index])
       if (unresolved[index].line == txn.line && unresolved[index].serial < txn.serial)
         unresolved[index].retry_expected = 1;
-      try_pass(txn.line);
+      try_pass(txn.line, 1);
     end
     return txn;
   endfunction
@@ -681,6 +691,7 @@ class jun_ref_model;
       tb_txn txn;
       txn = unresolved[index];
       accept(txn);
+      try_pass(line, 1);
       return txn;
     end
     return null;
@@ -693,6 +704,7 @@ class jun_ref_model;
     // while no transaction is live, so the value at arrival is the one at the pass.
     txn.passed = 1;
     state.victim_hit_unsure = 0;
+    state.evict_maybe = 0;
     refresh_slc_set(txn.line);
     txn.slc_hit_at_pass = slc_valid(state);
     txn.slc_maybe_at_pass = state.slc_maybe;
@@ -1937,7 +1949,10 @@ class jun_ref_model;
     if (flit.txn_id >= 64) return observe_back_invalidation(flit);
     txn = by_dbid.exists(flit.txn_id) ? by_dbid[flit.txn_id] : null;
     if (txn != null && txn.line != flit.line_addr) txn = null;
-    if (txn == null) txn = active_on_line(flit.line_addr);
+    if (txn == null) begin
+      try_pass(flit.line_addr, 1);
+      txn = active_on_line(flit.line_addr);
+    end
     if (txn == null) txn = resolve_by_line(flit.line_addr);
     if (txn == null) begin
       fail($sformatf("snoop %s line %h matches no transaction", flit.opcode.name(), flit.line_addr
@@ -2223,8 +2238,11 @@ class jun_ref_model;
       // victim's and no sign that a waiting request was accepted
       if (lines.exists(line) && lines[line].victim_write_due && observe_victim_write(flit, down))
         return 1;
-      txn = resolve_by_line(line);
+      if (lines.exists(line) && lines[line].evict_maybe && observe_eviction(flit, down)) return 1;
+      try_pass(line, 1);
+      txn = active_on_line(line);
     end
+    if (txn == null) txn = resolve_by_line(line);
     item = null;
     if (txn != null) item = find_expect(txn, CH_SN_TXREQ, flit.opcode, why);
     if (item == null && lines.exists(line)) begin
@@ -2323,6 +2341,26 @@ class jun_ref_model;
     return 1;
   endfunction
 
+  // Eviction of a dirty line with no pass seen yet. A waiting CMO may have passed and be
+  // writing the same data down, after which the slice keeps a clean copy, so the line is
+  // left as a clean copy that may be gone. Either way the next pass comes after the Comp.
+  function bit observe_eviction(req_flit_t flit, tb_down down);
+    tb_line_state state;
+    tb_line_t data;
+    state = lines[down.line];
+    if (state.slc != SLC_ST_DIRTY || flit.opcode != WRITE_NO_SNP_FULL || flit.do_dwt ||
+        flit.return_nid != cfg.hn_node_id)
+      return 0;
+    data = state.slc_data;
+    if (!observe_victim_write(flit, down)) return 0;
+    state.evict_maybe = 0;
+    state.slc = SLC_ST_CLEAN;
+    state.slc_maybe = 1;
+    state.slc_data = data;
+    if (state.queue.size() > 0) state.evict_sn_txn = flit.txn_id;
+    return 1;
+  endfunction
+
   function bit observe_victim_write(req_flit_t flit, tb_down down);
     tb_line_state state;
     if (!lines.exists(down.line)) return 0;
@@ -2393,14 +2431,24 @@ class jun_ref_model;
       down.comp_seen = 1;
       if (flit.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) begin
         sn_failure(down, flit.resp_err == RESP_ERR_NDERR ? ERR_SN_NDERR : ERR_SN_DERR);
+        release_eviction(down);
         return;
       end
       apply_sn_comp(down);
+      release_eviction(down);
     end
     if (flit.opcode == COMP_CMO && txn != null) begin
       down.cmo_seen = 1;
       set_event(txn, EV_CMO_DOWN_DONE);
     end
+  endfunction
+
+  // The eviction-queue entry leaves once its write is done, which frees the line's pass
+  function void release_eviction(tb_down down);
+    if (!lines.exists(down.line) || lines[down.line].evict_sn_txn != down.sn_txn_id) return;
+    if (!down.failed && (!down.comp_seen || down.data_due)) return;
+    lines[down.line].evict_sn_txn = -1;
+    try_pass(down.line);
   endfunction
 
   function void apply_sn_comp(tb_down down);
@@ -2565,6 +2613,7 @@ class jun_ref_model;
            ));
     down.data_due = 0;
     if (down.comp_seen && !down.failed) apply_sn_comp(down);
+    release_eviction(down);
     pass_check();
     return 1;
   endfunction
