@@ -247,6 +247,7 @@ class jun_ref_model;
   line_addr_t exclusive_lines[$];  // line of each entry, same order
   int exclusive_entries = 32;
   int accepted_count;  // requests that owe exactly one completion
+  int next_group;  // alternative expectations
   int errors;
   int checks;
   string last_error;
@@ -1383,7 +1384,12 @@ class jun_ref_model;
       if (txn.snoop_any_pd) line = merge_line(txn.snoop_line, txn.own_line);
     end
     if (txn.cmo_to_memory) begin
+      bit clean_maybe;
+      clean_maybe = state.slc == SLC_ST_CLEAN && state.slc_maybe && !txn.snoop_any_pd;
       plan_cmo_after_write(txn, state, 1, line, 0);
+      // A clean copy that may be gone is merged on a hit, and only the written bytes go
+      // down on a miss
+      if (clean_maybe) add_miss_alternative(txn, txn.own_line);
       return;
     end
     txn.events[EV_CMO_DOWN_DONE] = 1;
@@ -1437,6 +1443,26 @@ class jun_ref_model;
       );
       item.down_line = txn.snoop_line;
     end
+  endfunction
+
+  // The write of the last plan_cmo_after_write as it goes on a miss, as an alternative
+  // to the planned one
+  function void add_miss_alternative(tb_txn txn, tb_line_t miss_line);
+    tb_expect planned;
+    tb_expect item;
+    req_opcode_e opcode;
+    planned = null;
+    foreach (txn.expected[index])
+    if (!txn.expected[index].done && txn.expected[index].channel == CH_SN_TXREQ &&
+        txn.expected[index].down_kind inside {DOWN_WRITE, DOWN_WRITE_CMO})
+      planned = txn.expected[index];
+    if (planned == null) return;
+    planned.group = 1000000 + next_group++;
+    opcode = line_full(miss_line) ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL;
+    if (planned.down_kind == DOWN_WRITE_CMO) opcode = combined_opcode(txn, line_full(miss_line));
+    item = expect_down(txn, opcode, planned.down_kind, planned.needs, planned.group);
+    item.down_line = miss_line;
+    item.miss_path = 1;
   endfunction
 
   // Write with a CMO that reaches memory: merged data and dirty copies down, then the CMO
