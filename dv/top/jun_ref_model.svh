@@ -352,6 +352,12 @@ class jun_ref_model;
     return mask;
   endfunction
 
+  // Flows that invalidate a copy leave slc_maybe alone, and a line with no copy has
+  // nothing that may be gone
+  function void drop_stale_maybe(tb_line_state state);
+    if (state.slc == SLC_ST_INVALID) state.slc_maybe = 0;
+  endfunction
+
   function bit slc_valid(tb_line_state state);
     return state.slc != SLC_ST_INVALID;
   endfunction
@@ -704,6 +710,7 @@ class jun_ref_model;
     // MODE and ALLOC were taken when the request arrived. Tests change them only
     // while no transaction is live, so the value at arrival is the one at the pass.
     txn.passed = 1;
+    drop_stale_maybe(state);
     state.victim_hit_unsure = 0;
     state.evict_maybe = 0;
     refresh_slc_set(txn.line);
@@ -980,6 +987,7 @@ class jun_ref_model;
     tb_line_t merged;
     if (!txn.snoop_any_pd) return;
     if (txn.info.flow == FLOW_READ && granted_state(txn) == RESP_UD_PD) return;
+    drop_stale_maybe(state);
     merged = merge_line(home_data(state), txn.snoop_line);
     if (slc_valid(state) && !state.slc_maybe) begin
       state.slc = SLC_ST_DIRTY;
@@ -1348,6 +1356,7 @@ class jun_ref_model;
     tb_line_t dirty_home;
     tb_line_t dirty_bytes;
     bit have_dirty_home;
+    drop_stale_maybe(state);
     have_dirty_home = state.slc == SLC_ST_DIRTY;
     dirty_home = state.slc_data;
     dirty_bytes = have_dirty_home ? state.slc_data : '0;
@@ -1605,6 +1614,7 @@ class jun_ref_model;
   function void place_copy_back(tb_txn txn, tb_line_state state, int resp);
     bit dirty;
     bit clean;
+    drop_stale_maybe(state);
     dirty = resp == RESP_UD_PD;
     clean = resp inside {RESP_UC, RESP_SC};
     if (!(resp inside {RESP_I, RESP_SC, RESP_UC, RESP_UD_PD})) dirty = 0;
@@ -2211,6 +2221,7 @@ class jun_ref_model;
     pass_check();
     if (!victim.dirty) return;
     state = line_state(victim.line);
+    drop_stale_maybe(state);
     if (slc_valid(state) && !state.slc_maybe) begin
       // A dirty copy may already sit in the eviction queue, and then this data goes
       // downstream after it
