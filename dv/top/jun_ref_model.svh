@@ -1736,6 +1736,10 @@ class jun_ref_model;
     foreach (live[index]) if (live[index].stream_pred == txn) live[index].stream_pred = null;
     if (txn.info.flow == FLOW_ILLEGAL) return;
     state = line_state(txn.line);
+    // This transaction's messages show that it passed, and an earlier entry of the line
+    // would have held it until its own write was sent, so older late writes are void
+    state.late.delete();
+    state.late_owner.delete();
     foreach (txn.expected[index])
     if (!txn.expected[index].done && txn.expected[index].miss_path) begin
       state.late.push_back(txn.expected[index]);
