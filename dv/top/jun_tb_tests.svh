@@ -356,12 +356,16 @@ class jun_env;
   // DRAIN
 
   // Every RN idle, every accepted request finished and every victim write
-  // answered by the SN, or the watchdog fires
+  // answered by the SN, or the watchdog fires. A dirty victim chosen by the last
+  // passes can reach the SN after the rest has gone quiet, so the slice must stay
+  // idle for 50 cycles.
   task automatic drain(int limit = 100000);
     int start;
+    int quiet;
     start = cycle;
-    forever begin
-      if (!busy()) break;
+    quiet = 0;
+    while (quiet < 50) begin
+      quiet = busy() ? 0 : quiet + 1;
       if (cycle - start > limit) begin
         error($sformatf(
               "drain: %0d transactions still live after %0d cycles", model.live_count(), limit));
@@ -369,7 +373,6 @@ class jun_env;
       end
       @(vif.cb);
     end
-    repeat (50) @(vif.cb);
   endtask
 
   // A request still waiting for its first response counts too, so a request the
