@@ -183,6 +183,8 @@ class tb_line_state;
   int owner;
   slc_model_state_e slc = SLC_ST_INVALID;
   bit slc_maybe;  // clean copy that may have been dropped as a victim
+  bit evict_maybe;  // dirty copy that may have gone to the eviction queue
+  int evict_sn_txn = -1;  // eviction write whose Comp the next pass waits for
   tb_line_t slc_data = '0;
   tb_line_t memory;  // expected SN memory once writes are done
   bit memory_unknown;  // aborted DWT write
@@ -245,6 +247,7 @@ class jun_ref_model;
   line_addr_t exclusive_lines[$];  // line of each entry, same order
   int exclusive_entries = 32;
   int accepted_count;  // requests that owe exactly one completion
+  int next_group;  // alternative expectations
   int errors;
   int checks;
   string last_error;
@@ -349,6 +352,12 @@ class jun_ref_model;
     return mask;
   endfunction
 
+  // Flows that invalidate a copy leave slc_maybe alone, and a line with no copy has
+  // nothing that may be gone
+  function void drop_stale_maybe(tb_line_state state);
+    if (state.slc == SLC_ST_INVALID) state.slc_maybe = 0;
+  endfunction
+
   function bit slc_valid(tb_line_state state);
     return state.slc != SLC_ST_INVALID;
   endfunction
@@ -362,6 +371,12 @@ class jun_ref_model;
     return int'(line[SLC_SET_W-1:0]);
   endfunction
 
+  // A pass that allocates takes its way at once, ahead of the data that fills it
+  function bit way_taken(tb_line_state state);
+    return state.queue.size() > 0 && state.queue[0].passed && !state.queue[0].finished &&
+        state.queue[0].allocates;
+  endfunction
+
   function void refresh_slc_set(line_addr_t line);
     int set_index;
     int occupied;
@@ -370,10 +385,16 @@ class jun_ref_model;
     if (!slc_members.exists(set_index)) return;
     members  = slc_members[set_index];
     occupied = 0;
-    foreach (members[index]) if (lines[members[index]].slc != SLC_ST_INVALID) occupied++;
-    if (occupied <= cfg.slc_ways) return;
     foreach (members[index])
-    if (lines[members[index]].slc == SLC_ST_CLEAN) lines[members[index]].slc_maybe = 1;
+    if (slc_valid(lines[members[index]]) || way_taken(lines[members[index]])) occupied++;
+    if (occupied <= cfg.slc_ways) return;
+    foreach (members[index]) begin
+      tb_line_state member;
+      member = lines[members[index]];
+      if (member.slc == SLC_ST_CLEAN) member.slc_maybe = 1;
+      if (member.slc == SLC_ST_DIRTY && !(member.queue.size() > 0 && member.queue[0].passed))
+        member.evict_maybe = 1;
+    end
   endfunction
 
   // Poisoned lines of the set other than this one, those that may have been dropped
@@ -629,11 +650,14 @@ class jun_ref_model;
     try_pass(txn.line);
   endfunction
 
-  function void try_pass(line_addr_t line);
+  // A dirty line that may have been chosen as a victim is passed only on evidence, because
+  // the slice holds the request until the eviction write's Comp and then finds it missing.
+  function void try_pass(line_addr_t line, bit evidence = 0);
     tb_line_state state;
     state = line_state(line);
     if (state.queue.size() == 0 || state.queue[0].passed) return;
-    if (state.in_victim) return;
+    if (state.in_victim || state.evict_sn_txn >= 0) return;
+    if (!evidence && state.slc == SLC_ST_DIRTY && state.evict_maybe) return;
     if (earlier_unresolved(state.queue[0])) return;
     do_pass(state.queue[0], state);
   endfunction
@@ -662,7 +686,7 @@ class jun_ref_model;
       foreach (unresolved[index])
       if (unresolved[index].line == txn.line && unresolved[index].serial < txn.serial)
         unresolved[index].retry_expected = 1;
-      try_pass(txn.line);
+      try_pass(txn.line, 1);
     end
     return txn;
   endfunction
@@ -674,6 +698,7 @@ class jun_ref_model;
       tb_txn txn;
       txn = unresolved[index];
       accept(txn);
+      try_pass(line, 1);
       return txn;
     end
     return null;
@@ -685,7 +710,9 @@ class jun_ref_model;
     // MODE and ALLOC were taken when the request arrived. Tests change them only
     // while no transaction is live, so the value at arrival is the one at the pass.
     txn.passed = 1;
+    drop_stale_maybe(state);
     state.victim_hit_unsure = 0;
+    state.evict_maybe = 0;
     refresh_slc_set(txn.line);
     txn.slc_hit_at_pass = slc_valid(state);
     txn.slc_maybe_at_pass = state.slc_maybe;
@@ -707,6 +734,7 @@ class jun_ref_model;
       default:         fail($sformatf("no flow for %s", txn.describe()));
     endcase
     if (txn.snoop_pending == '0) txn.events[EV_SNOOPS_DONE] = 1;
+    refresh_slc_set(txn.line);
     if (txn.info.flow == FLOW_COPY_BACK && txn.cmo_to_memory) copy_back_cmo_when_ready(txn, state);
     if (txn.info.flow == FLOW_IMMEDIATE) begin
       if (txn.own_cancelled) release_cancelled_responses(txn);
@@ -959,6 +987,7 @@ class jun_ref_model;
     tb_line_t merged;
     if (!txn.snoop_any_pd) return;
     if (txn.info.flow == FLOW_READ && granted_state(txn) == RESP_UD_PD) return;
+    drop_stale_maybe(state);
     merged = merge_line(home_data(state), txn.snoop_line);
     if (slc_valid(state) && !state.slc_maybe) begin
       state.slc = SLC_ST_DIRTY;
@@ -1327,6 +1356,7 @@ class jun_ref_model;
     tb_line_t dirty_home;
     tb_line_t dirty_bytes;
     bit have_dirty_home;
+    drop_stale_maybe(state);
     have_dirty_home = state.slc == SLC_ST_DIRTY;
     dirty_home = state.slc_data;
     dirty_bytes = have_dirty_home ? state.slc_data : '0;
@@ -1363,7 +1393,12 @@ class jun_ref_model;
       if (txn.snoop_any_pd) line = merge_line(txn.snoop_line, txn.own_line);
     end
     if (txn.cmo_to_memory) begin
+      bit clean_maybe;
+      clean_maybe = state.slc == SLC_ST_CLEAN && state.slc_maybe && !txn.snoop_any_pd;
       plan_cmo_after_write(txn, state, 1, line, 0);
+      // A clean copy that may be gone is merged on a hit, and only the written bytes go
+      // down on a miss
+      if (clean_maybe) add_miss_alternative(txn, txn.own_line);
       return;
     end
     txn.events[EV_CMO_DOWN_DONE] = 1;
@@ -1417,6 +1452,26 @@ class jun_ref_model;
       );
       item.down_line = txn.snoop_line;
     end
+  endfunction
+
+  // The write of the last plan_cmo_after_write as it goes on a miss, as an alternative
+  // to the planned one
+  function void add_miss_alternative(tb_txn txn, tb_line_t miss_line);
+    tb_expect planned;
+    tb_expect item;
+    req_opcode_e opcode;
+    planned = null;
+    foreach (txn.expected[index])
+    if (!txn.expected[index].done && txn.expected[index].channel == CH_SN_TXREQ &&
+        txn.expected[index].down_kind inside {DOWN_WRITE, DOWN_WRITE_CMO})
+      planned = txn.expected[index];
+    if (planned == null) return;
+    planned.group = 1000000 + next_group++;
+    opcode = line_full(miss_line) ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL;
+    if (planned.down_kind == DOWN_WRITE_CMO) opcode = combined_opcode(txn, line_full(miss_line));
+    item = expect_down(txn, opcode, planned.down_kind, planned.needs, planned.group);
+    item.down_line = miss_line;
+    item.miss_path = 1;
   endfunction
 
   // Write with a CMO that reaches memory: merged data and dirty copies down, then the CMO
@@ -1559,6 +1614,7 @@ class jun_ref_model;
   function void place_copy_back(tb_txn txn, tb_line_state state, int resp);
     bit dirty;
     bit clean;
+    drop_stale_maybe(state);
     dirty = resp == RESP_UD_PD;
     clean = resp inside {RESP_UC, RESP_SC};
     if (!(resp inside {RESP_I, RESP_SC, RESP_UC, RESP_UD_PD})) dirty = 0;
@@ -1680,6 +1736,10 @@ class jun_ref_model;
     foreach (live[index]) if (live[index].stream_pred == txn) live[index].stream_pred = null;
     if (txn.info.flow == FLOW_ILLEGAL) return;
     state = line_state(txn.line);
+    // This transaction's messages show that it passed, and an earlier entry of the line
+    // would have held it until its own write was sent, so older late writes are void
+    state.late.delete();
+    state.late_owner.delete();
     foreach (txn.expected[index])
     if (!txn.expected[index].done && txn.expected[index].miss_path) begin
       state.late.push_back(txn.expected[index]);
@@ -1929,7 +1989,10 @@ class jun_ref_model;
     if (flit.txn_id >= 64) return observe_back_invalidation(flit);
     txn = by_dbid.exists(flit.txn_id) ? by_dbid[flit.txn_id] : null;
     if (txn != null && txn.line != flit.line_addr) txn = null;
-    if (txn == null) txn = active_on_line(flit.line_addr);
+    if (txn == null) begin
+      try_pass(flit.line_addr, 1);
+      txn = active_on_line(flit.line_addr);
+    end
     if (txn == null) txn = resolve_by_line(flit.line_addr);
     if (txn == null) begin
       fail($sformatf("snoop %s line %h matches no transaction", flit.opcode.name(), flit.line_addr
@@ -2162,6 +2225,7 @@ class jun_ref_model;
     pass_check();
     if (!victim.dirty) return;
     state = line_state(victim.line);
+    drop_stale_maybe(state);
     if (slc_valid(state) && !state.slc_maybe) begin
       // A dirty copy may already sit in the eviction queue, and then this data goes
       // downstream after it
@@ -2215,8 +2279,11 @@ class jun_ref_model;
       // victim's and no sign that a waiting request was accepted
       if (lines.exists(line) && lines[line].victim_write_due && observe_victim_write(flit, down))
         return 1;
-      txn = resolve_by_line(line);
+      if (lines.exists(line) && lines[line].evict_maybe && observe_eviction(flit, down)) return 1;
+      try_pass(line, 1);
+      txn = active_on_line(line);
     end
+    if (txn == null) txn = resolve_by_line(line);
     item = null;
     if (txn != null) item = find_expect(txn, CH_SN_TXREQ, flit.opcode, why);
     if (item == null && lines.exists(line)) begin
@@ -2315,6 +2382,26 @@ class jun_ref_model;
     return 1;
   endfunction
 
+  // Eviction of a dirty line with no pass seen yet. A waiting CMO may have passed and be
+  // writing the same data down, after which the slice keeps a clean copy, so the line is
+  // left as a clean copy that may be gone. Either way the next pass comes after the Comp.
+  function bit observe_eviction(req_flit_t flit, tb_down down);
+    tb_line_state state;
+    tb_line_t data;
+    state = lines[down.line];
+    if (state.slc != SLC_ST_DIRTY || flit.opcode != WRITE_NO_SNP_FULL || flit.do_dwt ||
+        flit.return_nid != cfg.hn_node_id)
+      return 0;
+    data = state.slc_data;
+    if (!observe_victim_write(flit, down)) return 0;
+    state.evict_maybe = 0;
+    state.slc = SLC_ST_CLEAN;
+    state.slc_maybe = 1;
+    state.slc_data = data;
+    if (state.queue.size() > 0) state.evict_sn_txn = flit.txn_id;
+    return 1;
+  endfunction
+
   function bit observe_victim_write(req_flit_t flit, tb_down down);
     tb_line_state state;
     if (!lines.exists(down.line)) return 0;
@@ -2385,14 +2472,24 @@ class jun_ref_model;
       down.comp_seen = 1;
       if (flit.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) begin
         sn_failure(down, flit.resp_err == RESP_ERR_NDERR ? ERR_SN_NDERR : ERR_SN_DERR);
+        release_eviction(down);
         return;
       end
       apply_sn_comp(down);
+      release_eviction(down);
     end
     if (flit.opcode == COMP_CMO && txn != null) begin
       down.cmo_seen = 1;
       set_event(txn, EV_CMO_DOWN_DONE);
     end
+  endfunction
+
+  // The eviction-queue entry leaves once its write is done, which frees the line's pass
+  function void release_eviction(tb_down down);
+    if (!lines.exists(down.line) || lines[down.line].evict_sn_txn != down.sn_txn_id) return;
+    if (!down.failed && (!down.comp_seen || down.data_due)) return;
+    lines[down.line].evict_sn_txn = -1;
+    try_pass(down.line);
   endfunction
 
   function void apply_sn_comp(tb_down down);
@@ -2561,6 +2658,7 @@ class jun_ref_model;
            ));
     down.data_due = 0;
     if (down.comp_seen && !down.failed) apply_sn_comp(down);
+    release_eviction(down);
     pass_check();
     return 1;
   endfunction
