@@ -68,11 +68,22 @@ for, so a message that arrives early is reported as early.
 * A downstream read ends with its CompData at Home, or with the SnNotice of a DMT
   CompData. Its SN TxnID may be reused from then on.
 * Victim choice is not modelled. Once an SLC set has held more valid lines than it
-  has ways, each clean line of it is marked as possibly dropped. For such a line the
+  has ways, each clean line of it is marked as possibly dropped. A line counts from
+  the pass that allocates it, not from its fill data. For such a line the
   model accepts both outcomes: CompData from Home or a memory read, and for dirty
   data placed on it either a merge into the copy or the miss path (allocation or a
-  downstream write). A miss-path write may follow the end of its transaction.
-* Dirty SLC victims are matched to WriteNoSnpFull requests with QoS zero.
+  downstream write, which for a write with a CMO to memory carries the written
+  bytes only). A miss-path write may follow the end of its transaction, and it is
+  forgotten once a later transaction of the line finishes. A line with no SLC copy
+  has no miss path.
+* Dirty SLC victims are matched to WriteNoSnpFull requests with QoS zero. In a set
+  that has held more valid lines than it has ways, a request to a dirty line is
+  passed only on evidence (a message for it or its line). If the line's eviction
+  write comes first, the request passes after that write's Comp, and the line is
+  left as a clean copy that may be gone, because a waiting CMO that writes the same
+  data would leave one.
+* A test ends once the slice has been idle for 50 cycles, so a dirty victim written
+  after the last completion is answered before the memory compare.
 * SF victims are followed from the back-invalidation snoop. Once every target has
   answered, dirty data overwrites a held SLC copy or is expected downstream
   (WriteNoSnpFull or WriteNoSnpPtl, QoS zero). A back-invalidation still open, or
