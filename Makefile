@@ -66,7 +66,9 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
   back_invalidation_evict_queue random_small write_zero_forms requester_held_flows \
   snoop_data_extra late_dbid_newer_write sf_lost_owner_copy_back dirty_victim_parked \
   silent_sn_after_dbid_messages victim_waits_for_eviction victim_write_fail recovery \
-  silent_persist_owed ordered_read_receipt poison_write_data direct_data_faults
+  silent_persist_owed ordered_read_receipt poison_write_data direct_data_faults \
+  fill_way_at_pass dirty_victim_dwt cmo_write_dropped_copy partial_write_dropped_copy \
+  invalidated_dropped_copy victim_write_after_drain
 TOP_KNOWN_FAIL ?= random_set_pressure
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))

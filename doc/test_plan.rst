@@ -584,6 +584,63 @@ Shared lines and races
      - WriteDataCancel
      - P
 
+SLC set pressure
+----------------
+
+These tests fill one SLC set past its 16 ways. Each was seen to fail against the
+reference model before the model change it was written for, except
+``victim_write_after_drain``, which passed with the drain before and after its
+change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 36 24 12 6
+
+   * - Test
+     - Covers
+     - Checks
+     - Section
+     - State
+   * - ``fill_way_at_pass``
+     - A full set of clean lines, a fill whose memory read the SN holds, and a
+       MakeInvalid of another line of the set while it waits, then a ReadOnce of
+       each line
+     - the fill's victim may be any clean line, counted from the fill's pass
+     - SLC allocation
+     - P
+   * - ``dirty_victim_dwt``
+     - A set of dirty lines, then one fill and a DWT WriteUniqueFull to every line
+       at once
+     - the victim's write passes after the eviction's Comp and goes DWT
+     - SLC allocation
+     - P
+   * - ``cmo_write_dropped_copy``
+     - WriteUniquePtlCleanShPerSep to every line of a set one line over full of
+       clean lines
+     - the dropped line goes down with the written bytes only
+     - SLC allocation, Write flows
+     - P
+   * - ``partial_write_dropped_copy``
+     - WriteUniquePtl to every line of an over-full clean set, twice, with the
+       dirty lines evicted in between and the fill order rotated
+     - a downstream write is checked against its own data, not an unused miss
+       path of an earlier write
+     - SLC allocation
+     - P
+   * - ``invalidated_dropped_copy``
+     - CleanInvalidPoPA, then WriteUniquePtlCleanSh with a ReadNotSharedDirty close
+       behind, on every line of an over-full clean set
+     - the write goes down and the read misses
+     - SLC allocation
+     - P
+   * - ``victim_write_after_drain``
+     - A set of dirty lines, then CleanShared on a line only an RN holds dirty, as
+       the last request
+     - the eviction that the placed snoop data causes is answered before the memory
+       compare
+     - SLC allocation
+     - P
+
 Corner cases
 ------------
 

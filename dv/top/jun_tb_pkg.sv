@@ -10,8 +10,10 @@ package jun_tb_pkg;
   `include "jun_scoreboard.svh"
   typedef class jun_reach_tests;
   typedef class jun_register_tests;
+  typedef class jun_trace_tests;
   `include "jun_tb_tests.svh"
   `include "jun_tb_tests_reach.svh"
   `include "jun_tb_tests_coherence.svh"
   `include "jun_tb_tests_mutants.svh"
+  `include "jun_tb_tests_trace.svh"
 endpackage

@@ -399,6 +399,7 @@ class jun_tests;
   bit carried_only;  // random traffic without CMOs, Write Zero or mode changes
 
   jun_coherence_tests coherence;
+  jun_trace_tests trace;
   jun_register_tests registers;
 
   function new(jun_env env);
@@ -517,6 +518,12 @@ class jun_tests;
         bit found;
         coherence.run(name, found);
         if (!found) registers.run(name, found);
+        // Made only for its own tests, because a new object draws on the random
+        // stream of the other tests
+        if (!found) begin
+          trace = new(env, this);
+          trace.run(name, found);
+        end
         if (!found) env.error($sformatf("no test named %s", name));
       end
     endcase

@@ -1,0 +1,138 @@
+// SLC SET PRESSURE TESTS
+
+class jun_trace_tests;
+  jun_env env;
+  jun_tests base;
+  jun_cfg_t cfg;
+
+  function new(jun_env env, jun_tests base);
+    this.env = env;
+    this.base = base;
+    cfg = env.cfg;
+  endfunction
+
+  // Way-th line of one SLC set, clear of the lines of the other tests
+  function logic [ADDR_W-1:0] set_line(int set_index, int way);
+    return base.base + ADDR_W'(5000 * 512 + set_index) * 64 + ADDR_W'(way) * 64 * 512;
+  endfunction
+
+  // DISPATCH
+
+  task automatic run(string name, output bit found);
+    found = 1;
+    case (name)
+      "fill_way_at_pass": fill_way_at_pass();
+      "dirty_victim_dwt": dirty_victim_dwt();
+      "cmo_write_dropped_copy": cmo_write_dropped_copy();
+      "partial_write_dropped_copy": partial_write_dropped_copy();
+      "invalidated_dropped_copy": invalidated_dropped_copy();
+      "victim_write_after_drain": victim_write_after_drain();
+      default: found = 0;
+    endcase
+  endtask
+
+  // HELPERS
+
+  // One ReadOnce per way, in turn, so each line is filled clean
+  task automatic fill_set(int set_index, int first, int count);
+    for (int way = first; way < first + count; way++)
+      base.request(way, READ_ONCE, set_line(set_index, way));
+  endtask
+
+  task automatic wait_sn_request(logic [ADDR_W-1:0] addr);
+    do @(env.vif.mon); while (!(env.vif.mon.sn_txreq_flit_valid &&
+                               line_of(env.vif.mon.sn_txreq_flit.addr) == line_of(addr)));
+  endtask
+
+  // TESTS
+
+  // A full set of clean lines, then a fill whose memory read is held while another
+  // line of the set is invalidated. The fill took its way, and a clean victim, at its
+  // pass, so a ReadOnce of each line may find any one of them gone.
+  task automatic fill_way_at_pass();
+    fill_set(1, 0, cfg.slc_ways);
+    env.sn.line_fault[line_of(set_line(1, cfg.slc_ways))] = SN_FAULT_HOLD;
+    fork
+      base.request(0, READ_ONCE, set_line(1, cfg.slc_ways));
+      begin
+        wait_sn_request(set_line(1, cfg.slc_ways));
+        base.request(1, MAKE_INVALID, set_line(1, cfg.slc_ways - 1));
+      end
+    join
+    for (int way = 0; way < cfg.slc_ways - 1; way++)
+      base.request(2, READ_ONCE, set_line(1, way));
+  endtask
+
+  // Every line of a set dirty, then one fill and a DWT WriteUniqueFull to each line at
+  // once. The fill's victim has its write waiting in the tracker when the eviction
+  // reaches the SN, and it passes after the eviction's Comp, as a DWT write.
+  task automatic dirty_victim_dwt();
+    mode_t mode;
+    for (int way = 0; way < cfg.slc_ways; way++)
+      base.write_line(way, WRITE_UNIQUE_FULL, set_line(2, way));
+    mode = MODE_RESET;
+    mode.dwt = 1'b1;
+    base.set_mode(mode);
+    fork
+      base.request(0, READ_ONCE, set_line(2, cfg.slc_ways));
+      begin
+        for (int way = 0; way < cfg.slc_ways; way++)
+        fork
+          automatic int index = way;
+          base.write_line(index, WRITE_UNIQUE_FULL, set_line(2, index));
+        join_none
+        wait fork;
+      end
+    join
+  endtask
+
+  // A set one line over full of clean lines, then a partial write with a persist CMO to
+  // each line. The one the SLC dropped goes down with the written bytes only.
+  task automatic cmo_write_dropped_copy();
+    fill_set(3, 0, cfg.slc_ways + 1);
+    for (int way = 0; way <= cfg.slc_ways; way++)
+      base.write_line(way, WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP, set_line(3, way), 0);
+  endtask
+
+  // Partial writes to a set one line over full of clean lines, twice, with the dirty
+  // lines evicted by other fills in between. The line dropped in the second round is
+  // written down after its Comp, and that write must not be taken for the unused miss
+  // path of a first-round write to the same line.
+  task automatic partial_write_dropped_copy();
+    for (int round = 0; round < 2; round++) begin
+      // Fills start one way later each round, so pseudo-LRU drops another line
+      if (round > 0) fill_set(4, cfg.slc_ways + 1, cfg.slc_ways + 1);
+      for (int index = 0; index <= cfg.slc_ways; index++)
+        base.request(index, READ_ONCE, set_line(4, (index + round) % (cfg.slc_ways + 1)));
+      for (int way = 0; way <= cfg.slc_ways; way++)
+        base.write_line(way, WRITE_UNIQUE_PTL, set_line(4, way), 0);
+    end
+  endtask
+
+  // Lines of an over-full set invalidated by a CMO, then written in part with a read
+  // close behind. The write goes down, because no copy is left that could have been
+  // dropped, and the read that waits for it misses.
+  task automatic invalidated_dropped_copy();
+    fill_set(6, 0, cfg.slc_ways + 1);
+    for (int way = 0; way <= cfg.slc_ways; way++) begin
+      base.request(way, CLEAN_INVALID_POPA, set_line(6, way));
+      fork
+        base.write_line(way, WRITE_UNIQUE_PTL_CLEAN_SH, set_line(6, way), 0);
+        begin
+          repeat (2) @(env.vif.cb);
+          base.request(way + 1, READ_NOT_SHARED_DIRTY, set_line(6, way));
+        end
+      join
+    end
+  endtask
+
+  // A set of dirty lines, then CleanShared on a line that only an RN holds dirty. The
+  // snoop data is placed after the Comp and evicts a dirty line, so the test ends with
+  // that write to the SN still open unless the drain waits for it.
+  task automatic victim_write_after_drain();
+    base.make_dirty(0, set_line(5, 0));
+    for (int way = 1; way <= cfg.slc_ways; way++)
+      base.write_line(way, WRITE_UNIQUE_FULL, set_line(5, way));
+    base.request(1, CLEAN_SHARED, set_line(5, 0));
+  endtask
+endclass
