@@ -68,11 +68,22 @@ for, so a message that arrives early is reported as early.
 * A downstream read ends with its CompData at Home, or with the SnNotice of a DMT
   CompData. Its SN TxnID may be reused from then on.
 * Victim choice is not modelled. Once an SLC set has held more valid lines than it
-  has ways, each clean line of it is marked as possibly dropped. For such a line the
+  has ways, each clean line of it is marked as possibly dropped. A line counts from
+  the pass that allocates it, not from its fill data. For such a line the
   model accepts both outcomes: CompData from Home or a memory read, and for dirty
   data placed on it either a merge into the copy or the miss path (allocation or a
-  downstream write). A miss-path write may follow the end of its transaction.
-* Dirty SLC victims are matched to WriteNoSnpFull requests with QoS zero.
+  downstream write, which for a write with a CMO to memory carries the written
+  bytes only). A miss-path write may follow the end of its transaction, and it is
+  forgotten once a later transaction of the line finishes. A line with no SLC copy
+  has no miss path.
+* Dirty SLC victims are matched to WriteNoSnpFull requests with QoS zero. In a set
+  that has held more valid lines than it has ways, a request to a dirty line is
+  passed only on evidence (a message for it or its line). If the line's eviction
+  write comes first, the request passes after that write's Comp, and the line is
+  left as a clean copy that may be gone, because a waiting CMO that writes the same
+  data would leave one.
+* A test ends once the slice has been idle for 50 cycles, so a dirty victim written
+  after the last completion is answered before the memory compare.
 * SF victims are followed from the back-invalidation snoop. Once every target has
   answered, dirty data overwrites a held SLC copy or is expected downstream
   (WriteNoSnpFull or WriteNoSnpPtl, QoS zero). A back-invalidation still open, or
@@ -597,6 +608,63 @@ Shared lines and races
      - A cancelled write with a CMO under an observer
      - CMO still sent downstream, CompCMO
      - WriteDataCancel
+     - P
+
+SLC set pressure
+----------------
+
+These tests fill one SLC set past its 16 ways. Each was seen to fail against the
+reference model before the model change it was written for, except
+``victim_write_after_drain``, which passed with the drain before and after its
+change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 36 24 12 6
+
+   * - Test
+     - Covers
+     - Checks
+     - Section
+     - State
+   * - ``fill_way_at_pass``
+     - A full set of clean lines, a fill whose memory read the SN holds, and a
+       MakeInvalid of another line of the set while it waits, then a ReadOnce of
+       each line
+     - the fill's victim may be any clean line, counted from the fill's pass
+     - SLC allocation
+     - P
+   * - ``dirty_victim_dwt``
+     - A set of dirty lines, then one fill and a DWT WriteUniqueFull to every line
+       at once
+     - the victim's write passes after the eviction's Comp and goes DWT
+     - SLC allocation
+     - P
+   * - ``cmo_write_dropped_copy``
+     - WriteUniquePtlCleanShPerSep to every line of a set one line over full of
+       clean lines
+     - the dropped line goes down with the written bytes only
+     - SLC allocation, Write flows
+     - P
+   * - ``partial_write_dropped_copy``
+     - WriteUniquePtl to every line of an over-full clean set, twice, with the
+       dirty lines evicted in between and the fill order rotated
+     - a downstream write is checked against its own data, not an unused miss
+       path of an earlier write
+     - SLC allocation
+     - P
+   * - ``invalidated_dropped_copy``
+     - CleanInvalidPoPA, then WriteUniquePtlCleanSh with a ReadNotSharedDirty close
+       behind, on every line of an over-full clean set
+     - the write goes down and the read misses
+     - SLC allocation
+     - P
+   * - ``victim_write_after_drain``
+     - A set of dirty lines, then CleanShared on a line only an RN holds dirty, as
+       the last request
+     - the eviction that the placed snoop data causes is answered before the memory
+       compare
+     - SLC allocation
      - P
 
 Corner cases

@@ -11,10 +11,12 @@ package jun_tb_pkg;
   typedef class jun_reach_tests;
   typedef class jun_register_tests;
   typedef class jun_check_tests;
+  typedef class jun_trace_tests;
   `include "jun_tb_tests.svh"
   `include "jun_tb_tests_reach.svh"
   `include "jun_tb_tests_coherence.svh"
   `include "jun_tb_tests_mutants.svh"
   `include "jun_tb_tests_checks.svh"
   `include "jun_tb_tests_pressure.svh"
+  `include "jun_tb_tests_trace.svh"
 endpackage

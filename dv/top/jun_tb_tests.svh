@@ -401,6 +401,7 @@ class jun_tests;
   bit carried_only;  // random traffic without CMOs, Write Zero or mode changes
 
   jun_coherence_tests coherence;
+  jun_trace_tests trace;
   jun_register_tests registers;
   jun_check_tests checks;
   jun_pressure_tests pressure;
@@ -540,6 +541,12 @@ class jun_tests;
         if (!found) begin
           pressure = new(env, this);
           pressure.run(name, found);
+        end
+        // Made only for its own tests, because a new object draws on the random
+        // stream of the other tests
+        if (!found) begin
+          trace = new(env, this);
+          trace.run(name, found);
         end
         if (!found) env.error($sformatf("no test named %s", name));
       end
