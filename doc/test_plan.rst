@@ -431,9 +431,11 @@ Flows and Home choices
    * - ``mode_sweep``
      - Every value of ``MODE`` (cah_policy 3 once), each over WriteUniqueFull, a
        partial WriteNoSnp with CleanShared, a persist write, WriteEvictOrEvict with
-       CAH and CleanSharedPersistSep, and a rotating set of three writes with CMO,
-       two CopyBacks with CMO and two dataless CMOs
-     - the choice of each mode field
+       CAH and CleanSharedPersistSep, a ReadShared of a line another RN holds dirty,
+       WriteNoSnpZero or WriteUniqueZero, and a rotating set of three writes with CMO,
+       two CopyBacks with CMO and two dataless CMOs. ``ALLOC`` takes its 64 values in
+       turn, one per mode value, and is set back to its reset value at the end.
+     - the choice of each mode field and of each allocation group
      - Mode and allocation (I)
      - P
 

@@ -649,14 +649,25 @@ class jun_tests;
     coherence.cmo_states();
   endtask
 
-  // Every Home choice of the mode register, each over a mix of flows
+  // Every Home choice of the mode register, each over a mix of flows. The allocation
+  // register steps through its 64 values alongside, four times over.
   task automatic mode_sweep();
+    int step;
+    step = 0;
     for (int value = 0; value < 256; value += 1) begin
       mode_t mode;
       mode = mode_t'(value);
       if (mode.cah_policy == 2'd3 && value > 3) continue;
       env.drain();
       set_mode(mode);
+      env.apb_write(REG_ALLOC, 32'(step % 64));
+      step++;
+
+      // a read that keeps an owner's dirty data, and both Write Zero forms
+      make_dirty(10, line_address(3100 + value * 2));
+      request(11, READ_SHARED, line_address(3100 + value * 2));
+      request(12, value % 2 ? WRITE_NO_SNP_ZERO : WRITE_UNIQUE_ZERO,
+              line_address(3101 + value * 2));
       write_line(0, WRITE_UNIQUE_FULL, line_address(200 + value % 8));
       write_line(1, WRITE_NO_SNP_PTL_CLEAN_SH, line_address(210 + value % 8), 0);
       write_line(2, WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP, line_address(220 + value % 8));
@@ -665,6 +676,8 @@ class jun_tests;
       request(4, CLEAN_SHARED_PERSIST_SEP, line_address(200 + value % 8));
       coherence.mode_sweep_forms(value);
     end
+    env.drain();
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
   endtask
 
   // CORNER CASES
