@@ -169,7 +169,7 @@ latency:
 	@rm -f $(BUILD)/top/latency/seed1.result && $(MAKE) $(BUILD)/top/latency/seed1.result
 	@grep '^latency:' $(BUILD)/top/latency/seed1.log
 
-# OUTSTANDING sets the requests each RN keeps in flight, 4 unless given
+# OUTSTANDING sets the requests each RN keeps in flight, 8 unless given
 bandwidth:
 	@rm -f $(BUILD)/top/bandwidth/seed1.result
 	@$(MAKE) $(BUILD)/top/bandwidth/seed1.result $(if $(OUTSTANDING),TOP_PLUSARGS=+outstanding=$(OUTSTANDING)) || true

@@ -904,11 +904,19 @@ Random, reset and targets
      - Targets (I)
      - P
    * - ``bandwidth``
-     - Eight RNs alternate MakeUnique and WriteBackFull on 32 lines each held in the
-       SLC, up to four requests in flight per RN (``+outstanding=N``), SN at 40
-       cycles. Prints the RXDAT beats in the 20,000 cycles from the first RXREQ
-       flit (target 18,000), the port counts, the answer time, the event counters
-       and the resource they point to. The figure does not decide the result.
+     - Eight RNs each work over 64 lines of their own, all held in the SLC after a
+       warm-up, half of them dirty at a time. Sixteen workers per RN each write back
+       the RN's oldest dirty line with WriteBackFull, then take back the line written
+       back longest ago with MakeUnique and store the whole line. Eight requests are
+       in flight per RN (``+outstanding=N``), so the 64 together match the tracker.
+       SN at 40 cycles. Prints the RXDAT beats of WriteBackFull data in the 20,000
+       cycles from the first RXREQ flit (target 18,000), and fails if any request
+       other than WriteBackFull and MakeUnique arrives in that window. Also prints
+       the port counts and the busiest port, the answer time, the event counters
+       (idle picks, hazard stalls), the tracker's valid entries from its own valid
+       vector, the transactions live at the ports and those waiting on an older one
+       of their line, and the WriteBackFulls per SLC data bank. The figure does not
+       decide the result.
      - Targets (I)
      - P
 

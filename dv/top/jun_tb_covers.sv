@@ -34,6 +34,20 @@ module jun_tb_covers (
     hits[$sformatf("slc_victim_held %h", $sampled(p2_line))]++;
   end
 
+  // TRACKER OCCUPANCY
+  // Entries stay valid past their last message at the ports, so occupancy is summed
+  // from the tracker's own valid vector
+
+  cover property (@(posedge clk) disable iff (!rst_n) tb_jun_hn.dut.u_pocq.entry_valid != '0) begin
+    hits["tracker_busy_cycles"]++;
+    hits["tracker_entry_cycles"] += $countones($sampled(tb_jun_hn.dut.u_pocq.entry_valid));
+  end
+
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(
+      tb_jun_hn.dut.u_pocq.entry_valid
+  ) == tb_jun_hn.CFG.tracker_depth)
+    hits["tracker_full_cycles"]++;
+
   class counts_of_dut extends tb_cover_counts;
     virtual function int count(string name);
       return hits.exists(name) ? hits[name] : 0;

@@ -1260,31 +1260,49 @@ class jun_tests;
       env.error($sformatf("latency %0d cycles, target 8", answered - accepted));
   endtask
 
-  // WriteBackFull from 8 RNs hitting the SLC, 40-cycle memory. Each RN keeps up to
-  // 4 requests in flight (+outstanding=N) over 32 lines. The figure is printed
-  // whatever it is, with the counts that show what limits it, and only the checks
-  // on the traffic decide the result.
+  // WriteBackFull from 8 RNs hitting the SLC, 40-cycle memory. Each RN works like an L2
+  // over 64 lines of its own, half of them held dirty. A worker writes back the RN's
+  // oldest dirty line, then takes back with MakeUnique the line written back longest
+  // ago and stores the whole line, so every line hits in the SLC once warm. Sixteen
+  // workers per RN keep up to 16 requests in flight (+outstanding=N). The figure is
+  // printed whatever it is, with the counts that show what limits it, and only the
+  // checks on the traffic decide the result.
   task automatic bandwidth();
-    localparam int LINES = 32;
+    localparam int Lines = 64;
+    localparam int Workers = 16;
+    logic [ADDR_W-1:0] dirty[8][$];
+    logic [ADDR_W-1:0] written[8][$];  // written back, oldest first
     bit measured;
     int limit;
     env.settings.sn_fixed_latency = 1;
     env.settings.sn_latency_min = 40;
     env.settings.rn_delay_max = 0;
     env.settings.rx_latency_max = 0;
+
+    // WARM UP
+    // Every line is written back once, so the SLC holds it, and half are taken back
     fork
       begin
         for (int rn = 0; rn < 8; rn++)
         fork
           automatic int node = rn;
-          for (int index = 0; index < LINES; index++)
-            make_dirty(node, line_address(800 + node * LINES + index));
+          for (int index = 0; index < Lines; index++) begin
+            logic [ADDR_W-1:0] addr;
+            addr = line_address(800 + node * Lines + index);
+            make_dirty(node, addr);
+            request(node, WRITE_BACK_FULL, addr);
+            if (index % 2 == 0) written[node].push_back(addr);
+            else begin
+              take_line(node, addr);
+              dirty[node].push_back(addr);
+            end
+          end
         join_none
         wait fork;
       end
     join
     env.drain();
-    if (!$value$plusargs("outstanding=%d", limit)) limit = 4;
+    if (!$value$plusargs("outstanding=%d", limit)) limit = 8;
     for (int rn = 0; rn < 8; rn++) env.rns[rn].outstanding_limit = limit;
 
     fork
@@ -1296,19 +1314,35 @@ class jun_tests;
       end
       begin
         for (int rn = 0; rn < 8; rn++)
-        for (int index = 0; index < LINES; index++)
+        for (int worker = 0; worker < Workers; worker++)
         fork
           automatic int node = rn;
-          automatic logic [ADDR_W-1:0] addr = line_address(800 + rn * LINES + index);
           while (!measured) begin
-            request(node, MAKE_UNIQUE, addr);
-            request(node, WRITE_BACK_FULL, addr);
+            logic [ADDR_W-1:0] victim;
+            victim = dirty[node].pop_front();
+            request(node, WRITE_BACK_FULL, victim);
+            written[node].push_back(victim);
+            victim = written[node].pop_front();
+            take_line(node, victim);
+            dirty[node].push_back(victim);
           end
         join_none
         wait fork;
       end
     join
     for (int rn = 0; rn < 8; rn++) env.rns[rn].outstanding_limit = 0;
+  endtask
+
+  // MakeUnique, then a store of the whole line
+  task automatic take_line(int rn, logic [ADDR_W-1:0] addr);
+    line_addr_t line;
+    line = line_of(addr);
+    request(rn, MAKE_UNIQUE, addr);
+    if (env.rns[rn].line_state(line) inside {RN_UC, RN_UD}) begin
+      env.rns[rn].state[line] = RN_UD;
+      env.rns[rn].cache[line] = tb_random::line();
+    end else env.error($sformatf("RN%0d holds line %h in %s after MakeUnique", rn, line,
+                                 env.rns[rn].line_state(line).name()));
   endtask
 
   // R5: WRITEDATACANCEL ON PERSIST WRITES

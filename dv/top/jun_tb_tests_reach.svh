@@ -1,7 +1,7 @@
 // REACH TESTS
 
 class jun_reach_tests;
-  jun_env env;
+  jun_env   env;
   jun_tests tests;
   jun_cfg_t cfg;
 
@@ -69,10 +69,23 @@ class jun_reach_tests;
 
   // BANDWIDTH
 
-  // Counts RXDAT beats over a window, with what each resource did in it. A
-  // request's response time runs from its RXREQ flit to the first TXRSP or TXDAT
-  // flit for it, a RetryAck excluded.
+  localparam string PORTS[6] = '{"RXREQ", "RXRSP", "RXDAT", "TXRSP", "TXDAT", "TXSNP"};
+
+  // Counts RXDAT beats of CopyBack data over a window, with what each resource did in
+  // it. A request's response time runs from its RXREQ flit to the first TXRSP or TXDAT
+  // flit for it, a RetryAck excluded. Only WriteBackFull and MakeUnique may arrive in
+  // the window, so every CopyBack beat counted is WriteBackFull data.
   task automatic measure_bandwidth(int window);
+    int copy_back_beats;
+    int other_requests;
+    longint live_sum;
+    int live_max;
+    longint same_line_sum;
+    int port_flits[string];
+    int bank_lines[4];
+    string busiest_port;
+    int busiest_bank;
+    int tracker_start[2];
     int unsigned events[string];
     int mesh_start[string];
     int arrival[int];
@@ -98,14 +111,44 @@ class jun_reach_tests;
     mesh_start["empty"] = env.mesh.rxdat_empty;
     mesh_start["held"] = env.mesh.rxdat_credits_held;
     clear_events();
+    tracker_start[0] = tests.checks.cover_count("tracker_entry_cycles");
+    tracker_start[1] = tests.checks.cover_count("tracker_full_cycles");
     in_flight_sum = 0;
     responses = 0;
     response_sum = 0;
     response_max = 0;
+    copy_back_beats = 0;
+    other_requests = 0;
+    live_sum = 0;
+    live_max = 0;
+    same_line_sum = 0;
+    bank_lines = '{default: 0};
+    foreach (PORTS[index]) port_flits[PORTS[index]] = 0;
     for (int cycle = 0; cycle < window; cycle++) begin
       int key;
+      int per_line[line_addr_t];
       @(env.vif.mon);
       foreach (env.rns[rn]) in_flight_sum += env.rns[rn].outstanding.size();
+
+      // tracker entries and those waiting behind an older one of their line
+      live_sum += env.model.live_count();
+      if (env.model.live_count() > live_max) live_max = env.model.live_count();
+      foreach (env.model.live[index]) per_line[env.model.live[index].line]++;
+      foreach (per_line[line]) same_line_sum += per_line[line] - 1;
+
+      port_flits["RXREQ"] += env.vif.mon.rxreq_flit_valid;
+      port_flits["RXRSP"] += env.vif.mon.rxrsp_flit_valid;
+      port_flits["RXDAT"] += env.vif.mon.rxdat_flit_valid;
+      port_flits["TXRSP"] += env.vif.mon.txrsp_flit_valid;
+      port_flits["TXDAT"] += env.vif.mon.txdat_flit_valid;
+      port_flits["TXSNP"] += env.vif.mon.txsnp_flit_valid;
+      if (env.vif.mon.rxdat_flit_valid && env.vif.mon.rxdat_flit.opcode == COPY_BACK_WR_DATA)
+        copy_back_beats++;
+      if (env.vif.mon.rxreq_flit_valid) begin
+        if (env.vif.mon.rxreq_flit.opcode == WRITE_BACK_FULL)
+          bank_lines[env.vif.mon.rxreq_flit.addr[LINE_OFFSET_W+:2]]++;
+        else if (env.vif.mon.rxreq_flit.opcode != MAKE_UNIQUE) other_requests++;
+      end
       if (env.vif.mon.rxreq_flit_valid)
         arrival[{env.vif.mon.rxreq_flit.src_id, env.vif.mon.rxreq_flit.txn_id}] = cycle;
       if (env.vif.mon.txrsp_flit_valid && env.vif.mon.txrsp_flit.opcode != PCRD_GRANT) begin
@@ -121,7 +164,16 @@ class jun_reach_tests;
     end
     read_events(events);
 
-    beats = env.mesh.rxdat_beats - mesh_start["beats"];
+    beats = copy_back_beats;
+    if (other_requests != 0)
+      env.error($sformatf(
+                "bandwidth: %0d requests other than WriteBackFull and MakeUnique in the window",
+                other_requests
+                ));
+    busiest_port = "RXREQ";
+    foreach (port_flits[port]) if (port_flits[port] > port_flits[busiest_port]) busiest_port = port;
+    busiest_bank = 0;
+    foreach (bank_lines[bank]) if (bank_lines[bank] > bank_lines[busiest_bank]) busiest_bank = bank;
     requests = env.mesh.rxreq_flits - mesh_start["requests"];
     retries = env.mesh.retry_acks - mesh_start["retries"];
     rxdat_waits = env.mesh.rxdat_credit_waits - mesh_start["rxdat_waits"];
@@ -136,25 +188,46 @@ class jun_reach_tests;
     else if (env.mesh.txrsp_flits - mesh_start["txrsp"] > window * 9 / 10)
       limit = $sformatf("TXRSP, of whose flits %0d are RetryAck and PCrdGrant", 2 * retries);
     else if (retries > window / 100) limit = "tracker entries (RetryAck)";
-    else if (events["hazard_stalls"] > events["cycles"] / 10) limit = "pick stage set and bank hazards";
+    else if (events["hazard_stalls"] > events["cycles"] / 10)
+      limit = "pick stage set and bank hazards";
     else if (responses > 0 && response_sum / responses > 16 && events["pick_idle"] > events["cycles"] / 5)
       limit = "slow answers with the pick stage idle, so requests wait outside the pick";
     else if (responses > 0 && response_sum / responses > 16) limit = "pick stage throughput";
     else limit = "requests in flight at the RNs";
 
-    $display("bandwidth: %0d RXDAT beats in 20,000 cycles", beats);
+    $display(
+        "bandwidth: %0d RXDAT beats of WriteBackFull data in 20,000 cycles, %0d RXDAT beats in all",
+        beats, env.mesh.rxdat_beats - mesh_start["beats"]);
     $display("bandwidth: %0.3f beats a cycle, target 0.9, limited by %s", figure, limit);
-    $display("bandwidth: ports %0d RXREQ flits, %0d TXRSP flits, %0d retries, %0.1f requests in flight",
-             requests, env.mesh.txrsp_flits - mesh_start["txrsp"], retries,
-             real'(in_flight_sum) / window);
+    $display(
+        "bandwidth: ports %0d RXREQ flits, %0d TXRSP flits, %0d retries, %0.1f requests in flight",
+        requests, env.mesh.txrsp_flits - mesh_start["txrsp"], retries,
+        real'(in_flight_sum) / window);
     $display("bandwidth: response time %0.1f cycles on average, %0d at most, over %0d requests",
              responses ? real'(response_sum) / responses : 0.0, response_max, responses);
-    $display("bandwidth: RXDAT %0d cycles waiting on a credit, %0d with nothing queued, %0.1f credits held",
-             rxdat_waits, empty, real'(env.mesh.rxdat_credits_held - mesh_start["held"]) / window);
+    $display(
+        "bandwidth: RXDAT %0d cycles waiting on a credit, %0d with nothing queued, %0.1f credits held",
+        rxdat_waits, empty, real'(env.mesh.rxdat_credits_held - mesh_start["held"]) / window);
     $display("bandwidth: RXREQ %0d cycles waiting on a credit", rxreq_waits);
-    $display("bandwidth: events %0d cycles, %0d passes, %0d idle picks, %0d hazard stalls, %0d replays, %0d requests",
-             events["cycles"], events["passes"], events["pick_idle"], events["hazard_stalls"],
-             events["replays"], events["requests"]);
+    $display(
+        "bandwidth: events %0d cycles, %0d passes, %0d idle picks, %0d hazard stalls, %0d replays, %0d requests",
+        events["cycles"], events["passes"], events["pick_idle"], events["hazard_stalls"],
+        events["replays"], events["requests"]);
+    $display("bandwidth: tracker %0.1f entries valid on average, full in %0d cycles",
+             real'(tests.checks.cover_count("tracker_entry_cycles") - tracker_start[0]) / window,
+             tests.checks.cover_count("tracker_full_cycles") - tracker_start[1]);
+    $display(
+        "bandwidth: at the ports %0.1f transactions live on average, %0d at most, %0.2f waiting on an older one of their line",
+        real'(live_sum) / window, live_max, real'(same_line_sum) / window);
+    $display(
+        "bandwidth: busiest port %s at %0.3f flits a cycle (RXREQ %0d, RXRSP %0d, RXDAT %0d, TXRSP %0d, TXDAT %0d, TXSNP %0d)",
+        busiest_port, real'(port_flits[busiest_port]) / window, port_flits["RXREQ"],
+        port_flits["RXRSP"], port_flits["RXDAT"], port_flits["TXRSP"], port_flits["TXDAT"],
+        port_flits["TXSNP"]);
+    $display(
+        "bandwidth: busiest SLC data bank %0d with %0.3f line writes a cycle, of at most 0.5 (banks %0d %0d %0d %0d)",
+        busiest_bank, real'(bank_lines[busiest_bank]) / window, bank_lines[0], bank_lines[1],
+        bank_lines[2], bank_lines[3]);
   endtask
 
   // RESET
@@ -201,9 +274,13 @@ class jun_reach_tests;
         if (!env.vif.rst_n) continue;
         edge_count++;
         if (edge_count < 8) pready_seen[edge_count] = env.vif.cb.pready;
-        credit = {env.vif.cb.rxreq_credit_return, env.vif.cb.rxrsp_credit_return,
-                  env.vif.cb.rxdat_credit_return, env.vif.cb.sn_rxrsp_credit_return,
-                  env.vif.cb.sn_rxdat_credit_return};
+        credit = {
+          env.vif.cb.rxreq_credit_return,
+          env.vif.cb.rxrsp_credit_return,
+          env.vif.cb.rxdat_credit_return,
+          env.vif.cb.sn_rxrsp_credit_return,
+          env.vif.cb.sn_rxdat_credit_return
+        };
         foreach (first_credit[channel])
         if (credit[4-channel]) begin
           if (first_credit[channel] < 0) first_credit[channel] = edge_count;
@@ -219,7 +296,8 @@ class jun_reach_tests;
     // A write in the first cycle after the release, then reads during the sweep
     env.apb_write(REG_WDOG_TICK, 32'h21);
     env.apb_read(REG_WDOG_TICK, data, slverr);
-    check(data == 32'h21 && !slverr, $sformatf("WDOG_TICK written in the first cycle reads %h", data));
+    check(data == 32'h21 && !slverr, $sformatf("WDOG_TICK written in the first cycle reads %h", data
+          ));
     env.apb_read(REG_ID, data, slverr);
     check(data == ID_VALUE && !slverr, $sformatf("ID reads %h during the sweep", data));
 
@@ -244,8 +322,8 @@ class jun_reach_tests;
     // The first access after the sweep
     env.apb_write(REG_WDOG_TICK, WDOG_TICK_RESET);
     env.apb_read(REG_WDOG_TICK, data, slverr);
-    check(data == WDOG_TICK_RESET && !slverr,
-          $sformatf("WDOG_TICK written after the sweep reads %h", data));
+    check(data == WDOG_TICK_RESET && !slverr, $sformatf(
+          "WDOG_TICK written after the sweep reads %h", data));
     repeat (4 * cfg.link_depth + 32) @(env.vif.cb);
     watching = 0;
 
@@ -253,17 +331,25 @@ class jun_reach_tests;
     check(!pready_seen[1] && !pready_seen[2] && !pready_seen[3],
           "pready high before edge 3 after the release");
     check(pready_seen[4] && pready_seen[5], "pready low after edge 3");
-    check(last_not_done <= sweep_bound() + 2,
-          $sformatf("init_done still clear %0d cycles after the release, bound %0d",
-                    last_not_done, sweep_bound()));
+    check(last_not_done <= sweep_bound() + 2, $sformatf(
+          "init_done still clear %0d cycles after the release, bound %0d",
+          last_not_done,
+          sweep_bound()
+          ));
     check(!tx_early, "the slice sent a flit before the init sweep ended");
     foreach (first_credit[channel]) begin
-      check(first_credit[channel] > last_not_done,
-            $sformatf("receive channel %0d: credit at edge %0d, init_done still clear at edge %0d",
-                      channel, first_credit[channel], last_not_done));
-      check(credit_count[channel] >= cfg.link_depth,
-            $sformatf("receive channel %0d: %0d credits after the sweep, link_depth %0d",
-                      channel, credit_count[channel], cfg.link_depth));
+      check(first_credit[channel] > last_not_done, $sformatf(
+            "receive channel %0d: credit at edge %0d, init_done still clear at edge %0d",
+            channel,
+            first_credit[channel],
+            last_not_done
+            ));
+      check(credit_count[channel] >= cfg.link_depth, $sformatf(
+            "receive channel %0d: %0d credits after the sweep, link_depth %0d",
+            channel,
+            credit_count[channel],
+            cfg.link_depth
+            ));
     end
     $display("reset: init_done read at edge %0d (clear at %0d, bound %0d), first credits at %p",
              first_done, last_not_done, sweep_bound(), first_credit);
