@@ -12,10 +12,10 @@ module jun_tb_covers (
 
   // a tag write waits in the held slot while a P0 read has its bank
   cover property (@(posedge clk) disable iff (!rst_n)
-      tb_jun_hn.dut.u_slc_tag.held_write_q && !tb_jun_hn.dut.u_slc_tag.held_stored)
+      tb_jun_hn.dut.u_slc_tag.u_store.held_write_q && !tb_jun_hn.dut.u_slc_tag.u_store.held_stored)
     hits["tag_write_waits"]++;
 
-  cover property (@(posedge clk) disable iff (!rst_n) tb_jun_hn.dut.u_slc_tag.p2_bypass_q)
+  cover property (@(posedge clk) disable iff (!rst_n) tb_jun_hn.dut.u_slc_tag.u_store.p2_bypass_q)
     hits["tag_read_bypass"]++;
 
   // line of the passes in P1 and P2, from the pass in P0
