@@ -321,9 +321,10 @@ class jun_scoreboard;
     checks++;
   endfunction
 
-  // Run while nothing is in flight, so the SF rows and the RN states have settled
+  // Run while nothing is in flight, so the SF rows and the RN states have settled. A
+  // back-invalidation keeps an RN's copy past its SF entry, so none may be open.
   function void idle_check();
-    check_ownership();
+    if (model.victim_snoops.size() == 0) check_ownership();
   endfunction
 
   // QUIET LINES
