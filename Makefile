@@ -69,6 +69,7 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
   silent_persist_owed ordered_read_receipt poison_write_data direct_data_faults
 TOP_PASSING += tag_write_slot
 TOP_KNOWN_FAIL ?= random_set_pressure
+TOP_KNOWN_FAIL += back_invalidation_rn_timeout
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(firstword $(SEEDS)))

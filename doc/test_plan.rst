@@ -576,6 +576,18 @@ Shared lines and races
        while the model saw no data lost, so the tag check is the one that catches it.
      - Snoop filter, System level cache
      - P
+   * - ``back_invalidation_rn_timeout``
+     - WDOG_TICK 16 and WDOG_LIMIT 4. Sixteen RNs fill one SF set with ReadShared, and
+       a ReadShared of a new line takes a victim whose RN answers the
+       back-invalidation after 1,500 cycles. A second set is then evicted with prompt
+       answers.
+     - exactly one RN_TIMEOUT record (line of the victim, syndrome[7:0] the snoop ID
+       64 to 71, syndrome[9:8] 2, severity info, source ``hn_node_id``), IRQ_STATUS
+       bit 15 and ``irq_err`` set, no other RN_TIMEOUT or SN_TIMEOUT record, and a
+       ReadOnce of the line afterwards
+     - Watchdog, Error records
+     - F. The RN wait of a back-invalidation is not built in this branch. The test
+       passed once on seed 1 in a scratch copy of a branch that builds it.
    * - ``tag_write_slot``
      - Sixteen RNs send ReadOnce and WriteUniqueFull to three lines in each of four
        SLC sets of one tag bank

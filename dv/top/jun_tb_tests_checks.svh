@@ -24,6 +24,7 @@ class jun_check_tests;
     found = 1;
     case (name)
       "tag_write_slot": tag_write_slot();
+      "back_invalidation_rn_timeout": back_invalidation_rn_timeout();
       default: found = 0;
     endcase
   endtask
@@ -287,5 +288,105 @@ class jun_check_tests;
           "no tag write waited in the held slot while a read had its bank");
     check(cover_count("tag_read_bypass") > bypass_before,
           "no read of a set took its row from the held slot");
+  endtask
+
+  // BACK-INVALIDATION WAITS
+
+  // Sixteen RNs fill one SF set, and a ReadShared of a new line takes a victim. The
+  // owner of every filled line is set to answer its next snoop only after 1,500
+  // cycles, far past a 64-cycle watchdog limit, and the others are released once the
+  // victim is known. The wait must be logged once as an RN wait, raise the interrupt,
+  // and never be aborted. A second set evicted with prompt answers adds no record.
+  task automatic back_invalidation_rn_timeout();
+    localparam logic [11:0] RegIrqEnable = 12'h050;
+    localparam int IrqRnTimeout = 15;
+    logic [ADDR_W-1:0] lines[$];
+    line_addr_t victim;
+    int start;
+    bit found;
+    int matching;
+    int other;
+    logic [31:0] status;
+    bit slverr;
+    for (int way = 0; way <= cfg.sf_ways; way++)
+      lines.push_back(line_address(2000) + ADDR_W'(way) * 64 * ADDR_W'(cfg.sf_sets));
+    env.apb_write(REG_WDOG_TICK, 32'd16);
+    env.apb_write(REG_WDOG_LIMIT, 32'd4);
+    env.apb_write(REG_IRQ_STATUS, '1);
+    env.apb_write(RegIrqEnable, 32'd1 << IrqRnTimeout);
+    env.settings.sn_fixed_latency = 1;
+    env.settings.sn_latency_min   = 4;
+    fork
+      env.poll_records();
+    join_none
+
+    for (int way = 0; way < cfg.sf_ways; way++) tests.request(way, READ_SHARED, lines[way]);
+    env.drain();
+    for (int way = 0; way < cfg.sf_ways; way++) begin
+      tb_bad_snoop slow;
+      slow = new();
+      slow.delay = 1500;
+      env.rns[way%cfg.rn_count].bad_snoop[line_of(lines[way])] = slow;
+    end
+
+    fork
+      begin
+        tests.request(1, READ_SHARED, lines[cfg.sf_ways]);
+      end
+      begin
+        start = env.cycle;
+        found = 0;
+        while (!found && env.cycle - start < 2000) begin
+          @(env.vif.cb);
+          foreach (env.model.victim_snoops[id])
+          foreach (lines[way])
+          if (env.model.victim_snoops[id].line == line_of(lines[way])) begin
+            victim = line_of(lines[way]);
+            found  = 1;
+          end
+        end
+        for (int way = 0; way < cfg.sf_ways; way++)
+        if (line_of(lines[way]) != victim)
+          env.rns[way%cfg.rn_count].bad_snoop.delete(line_of(lines[way]));
+      end
+    join
+    env.drain();
+    if (!found) begin
+      env.error("no back-invalidation within 2,000 cycles");
+      return;
+    end
+
+    // a second set whose back-invalidation is answered in time adds no record
+    for (int way = 0; way <= cfg.sf_ways; way++)
+      tests.request(way, READ_SHARED, line_address(2001
+                    ) + ADDR_W'(way) * 64 * ADDR_W'(cfg.sf_sets));
+    env.drain();
+
+    // logged once as an RN wait on the back-invalidation, never as an abort
+    env.polling = 0;
+    env.sweep_records();
+    env.apb_read(REG_IRQ_STATUS, status, slverr);
+    check(status[IrqRnTimeout], $sformatf("IRQ_STATUS %h: RN_TIMEOUT bit clear", status));
+    check(env.vif.irq_err, "irq_err low with the RN_TIMEOUT interrupt enabled and pending");
+    matching = 0;
+    other = 0;
+    foreach (env.records[index])
+      if (env.records[index].err_type == ERR_RN_TIMEOUT) begin
+        if (env.records[index].addr == {victim, 6'b0} && env.records[index].syndrome[7:0] >= 64 &&
+          env.records[index].syndrome[9:8] == 2 && env.records[index].severity == SEV_INFO &&
+          env.records[index].source == 7'(cfg.hn_node_id))
+          matching++;
+        else other++;
+      end else if (env.records[index].err_type == ERR_SN_TIMEOUT) other++;
+    check(matching == 1, $sformatf(
+          "%0d RN_TIMEOUT records for the back-invalidation of %h, expected 1", matching, victim));
+    check(other == 0, $sformatf("%0d other RN_TIMEOUT or SN_TIMEOUT records", other));
+
+    // the line goes on after the late answer
+    tests.request(3, READ_ONCE, ADDR_W'(victim) << LINE_OFFSET_W);
+    env.apb_write(REG_IRQ_STATUS, '1);
+    env.apb_write(RegIrqEnable, 32'd0);
+    env.apb_write(REG_WDOG_LIMIT, 32'd128);
+    env.settings.sn_fixed_latency = 0;
   endtask
 endclass
