@@ -74,6 +74,7 @@ TOP_PASSING += tag_write_slot
 TOP_KNOWN_FAIL ?= random_set_pressure
 TOP_PASSING += random_tracker_pressure
 TOP_KNOWN_FAIL += random_sf_pressure random_tracker_set_pressure recovery_sf_pressure
+TOP_KNOWN_FAIL += back_invalidation_rn_timeout
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(SEEDS))
@@ -182,7 +183,7 @@ latency:
 	@rm -f $(BUILD)/top/latency/seed1.result && $(MAKE) $(BUILD)/top/latency/seed1.result
 	@grep '^latency:' $(BUILD)/top/latency/seed1.log
 
-# OUTSTANDING sets the requests each RN keeps in flight, 4 unless given
+# OUTSTANDING sets the requests each RN keeps in flight, 8 unless given
 bandwidth:
 	@rm -f $(BUILD)/top/bandwidth/seed1.result
 	@$(MAKE) $(BUILD)/top/bandwidth/seed1.result $(if $(OUTSTANDING),TOP_PLUSARGS=+outstanding=$(OUTSTANDING)) || true

@@ -442,9 +442,11 @@ Flows and Home choices
    * - ``mode_sweep``
      - Every value of ``MODE`` (cah_policy 3 once), each over WriteUniqueFull, a
        partial WriteNoSnp with CleanShared, a persist write, WriteEvictOrEvict with
-       CAH and CleanSharedPersistSep, and a rotating set of three writes with CMO,
-       two CopyBacks with CMO and two dataless CMOs
-     - the choice of each mode field
+       CAH and CleanSharedPersistSep, a ReadShared of a line another RN holds dirty,
+       WriteNoSnpZero or WriteUniqueZero, and a rotating set of three writes with CMO,
+       two CopyBacks with CMO and two dataless CMOs. ``ALLOC`` takes its 64 values in
+       turn, one per mode value, and is set back to its reset value at the end.
+     - the choice of each mode field and of each allocation group
      - Mode and allocation (I)
      - P
 
@@ -585,6 +587,18 @@ Shared lines and races
        while the model saw no data lost, so the tag check is the one that catches it.
      - Snoop filter, System level cache
      - P
+   * - ``back_invalidation_rn_timeout``
+     - WDOG_TICK 16 and WDOG_LIMIT 4. Sixteen RNs fill one SF set with ReadShared, and
+       a ReadShared of a new line takes a victim whose RN answers the
+       back-invalidation after 1,500 cycles. A second set is then evicted with prompt
+       answers.
+     - exactly one RN_TIMEOUT record (line of the victim, syndrome[7:0] the snoop ID
+       64 to 71, syndrome[9:8] 2, severity info, source ``hn_node_id``), IRQ_STATUS
+       bit 15 and ``irq_err`` set, no other RN_TIMEOUT or SN_TIMEOUT record, and a
+       ReadOnce of the line afterwards
+     - Watchdog, Error records
+     - F. The RN wait of a back-invalidation is not built in this branch. The test
+       passed once on seed 1 in a scratch copy of a branch that builds it.
    * - ``tag_write_slot``
      - Sixteen RNs send ReadOnce and WriteUniqueFull to three lines in each of four
        SLC sets of one tag bank
@@ -1007,11 +1021,19 @@ Random, reset and targets
      - Targets (I)
      - P
    * - ``bandwidth``
-     - Eight RNs alternate MakeUnique and WriteBackFull on 32 lines each held in the
-       SLC, up to four requests in flight per RN (``+outstanding=N``), SN at 40
-       cycles. Prints the RXDAT beats in the 20,000 cycles from the first RXREQ
-       flit (target 18,000), the port counts, the answer time, the event counters
-       and the resource they point to. The figure does not decide the result.
+     - Eight RNs each work over 64 lines of their own, all held in the SLC after a
+       warm-up, half of them dirty at a time. Sixteen workers per RN each write back
+       the RN's oldest dirty line with WriteBackFull, then take back the line written
+       back longest ago with MakeUnique and store the whole line. Eight requests are
+       in flight per RN (``+outstanding=N``), so the 64 together match the tracker.
+       SN at 40 cycles. Prints the RXDAT beats of WriteBackFull data in the 20,000
+       cycles from the first RXREQ flit (target 18,000), and fails if any request
+       other than WriteBackFull and MakeUnique arrives in that window. Also prints
+       the port counts and the busiest port, the answer time, the event counters
+       (idle picks, hazard stalls), the tracker's valid entries from its own valid
+       vector, the transactions live at the ports and those waiting on an older one
+       of their line, and the WriteBackFulls per SLC data bank. The figure does not
+       decide the result.
      - Targets (I)
      - P
 
