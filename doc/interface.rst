@@ -106,6 +106,12 @@ three ranged fields across their ranges. The other fields keep their defaults.
      - 48
      - 16 to 127
      - NodeID of the SN, different from ``hn_node_id``
+   * - ``init_sets``
+     - 0
+     - 0 in a shipped build
+     - Sets walked by the init sweep, zero for all of them. A smaller value
+       leaves sets unwritten after reset and is used only by the formal
+       harness of the tracker
 
 Node IDs and addresses
 ----------------------

@@ -56,6 +56,7 @@ package jun_pkg;
     int unsigned error_records;
     int unsigned hn_node_id;
     int unsigned sn_node_id;
+    int unsigned init_sets;        // sets walked by the init sweep, zero for all
   } jun_cfg_t;
 
   localparam jun_cfg_t JUN_CFG_DEFAULT = '{
@@ -75,7 +76,8 @@ package jun_pkg;
       excl_entries: 32,
       error_records: 8,
       hn_node_id: 32,
-      sn_node_id: 48
+      sn_node_id: 48,
+      init_sets: 0
   };
 
   // Largest tracker and buffer indices, used for fixed-width fields

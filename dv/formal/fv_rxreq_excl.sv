@@ -32,7 +32,8 @@ module fv_rxreq_excl (
       excl_entries: AGENTS,
       error_records: 2,
       hn_node_id: 32,
-      sn_node_id: 48
+      sn_node_id: 48,
+      init_sets: 0
   };
 
   // RESET

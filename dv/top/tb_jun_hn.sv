@@ -30,7 +30,8 @@ module tb_jun_hn;
       excl_entries: JUN_CFG_DEFAULT.excl_entries,
       error_records: JUN_CFG_DEFAULT.error_records,
       hn_node_id: JUN_CFG_DEFAULT.hn_node_id,
-      sn_node_id: JUN_CFG_DEFAULT.sn_node_id
+      sn_node_id: JUN_CFG_DEFAULT.sn_node_id,
+      init_sets: JUN_CFG_DEFAULT.init_sets
   };
 
   localparam int unsigned CYCLE_LIMIT = 2_000_000;

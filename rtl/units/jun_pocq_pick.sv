@@ -67,8 +67,9 @@ module jun_pocq_pick #(
   localparam int unsigned MEMBER_W = $clog2(GROUP_SIZE);
   localparam int unsigned GROUPS = (ARB_N + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
-  localparam int unsigned INIT_PASSES = (CFG.sf_sets > CFG.slc_sets) ? CFG.sf_sets : CFG.slc_sets;
-  localparam int unsigned INIT_W = $clog2(INIT_PASSES);
+  localparam int unsigned ALL_SETS = (CFG.sf_sets > CFG.slc_sets) ? CFG.sf_sets : CFG.slc_sets;
+  localparam int unsigned INIT_PASSES = (CFG.init_sets != 0) ? CFG.init_sets : ALL_SETS;
+  localparam int unsigned INIT_W = (INIT_PASSES > 1) ? $clog2(INIT_PASSES) : 1;
   localparam logic [SF_SET_W-1:0] SF_SET_MASK = SF_SET_W'(CFG.sf_sets - 1);
   localparam logic [SLC_SET_W-1:0] SLC_SET_MASK = SLC_SET_W'(CFG.slc_sets - 1);
   localparam logic [SF_SET_W-1:0] SF_BANK_MASK = SF_SET_W'(CFG.sf_banks - 1);
@@ -451,6 +452,11 @@ module jun_pocq_pick #(
       stage_sf_set[s]  = stage_req_q[s].sf_set;
       stage_slc_set[s] = stage_req_q[s].slc_set;
     end
+  end
+
+  if (CFG.init_sets > ALL_SETS) begin : gen_init_sets_check
+    $error("jun_pocq_pick: init sweep of %0d sets, past the %0d sets of the arrays", CFG.init_sets,
+           ALL_SETS);
   end
 
   a_one_pick_source :

@@ -22,7 +22,8 @@ module tb_pocq;
       excl_entries: 32,
       error_records: 8,
       hn_node_id: 32,
-      sn_node_id: 48
+      sn_node_id: 48,
+      init_sets: 0
   };
 
   // One tag bank, so every pass in P2 holds the pick back
@@ -43,7 +44,8 @@ module tb_pocq;
       excl_entries: 32,
       error_records: 8,
       hn_node_id: 32,
-      sn_node_id: 48
+      sn_node_id: 48,
+      init_sets: 0
   };
 
   localparam int unsigned ENVS = 3;
