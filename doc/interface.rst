@@ -1207,6 +1207,24 @@ The SN ignores such a WriteDataCancel when the request carried no data
 (WriteNoSnpZero). Other late messages are dropped. Both are logged as protocol
 errors.
 
+Pick wait
+---------
+
+A tracker entry is ready for its first pass once no older live entry holds its
+line and, in an ordered write stream, every older write of the stream has
+passed. Entries, SF victim buffer entries and eviction queue entries that want
+a pass are numbered 0 to 79 in that order and grouped by eight. The turn goes
+round the groups that hold a requester, and within a group round its members.
+The requester that holds the turn is picked in the first cycle in which no
+pass in P1 to P3 conflicts with it. Other requesters may take the cycles in
+which it waits.
+
+A ready entry is picked for P0 within 48 x *G* cycles of becoming ready, where
+*G* is the number of groups that hold a requester. This is at most 480 cycles
+in the default build. The bound allows six cycles per turn: a conflicting pass
+holds the turn for at most three cycles, and a pass taken in its first two
+cycles can hold it three more.
+
 Errors, containment and recovery
 ================================
 
