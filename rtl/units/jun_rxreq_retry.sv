@@ -1,6 +1,7 @@
 // Retry bookkeeping of request ingress: the grant queue, its overflow and the credits per pair.
 module jun_rxreq_retry #(
     parameter jun_pkg::jun_cfg_t CFG = jun_pkg::JUN_CFG_DEFAULT,
+    parameter int unsigned QUEUE_DEPTH = 64,  // smaller only in the formal harness
     localparam int unsigned PAIRS = jun_pkg::RN_MAX * jun_pkg::QOS_CLASSES,
     localparam int unsigned PAIR_W = jun_pkg::RN_ID_W + jun_pkg::CLASS_W
 ) (
@@ -27,7 +28,7 @@ module jun_rxreq_retry #(
   import jun_pkg::*;
 
   // SIZES
-  localparam int unsigned RETRY_QUEUE_DEPTH = 64;
+  localparam int unsigned RETRY_QUEUE_DEPTH = QUEUE_DEPTH;
   localparam int unsigned COUNT_W = ENTRY_W + 1;
   localparam int unsigned OVERFLOW_W = TXN_ID_W + 1;
   localparam int unsigned PENDING_W = RN_ID_W + TXN_ID_W + 1;
@@ -167,6 +168,24 @@ module jun_rxreq_retry #(
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // Grants owed per pair, counted for the checks below only
+  logic [PENDING_W-1:0] owed_check[PAIRS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < PAIRS; p++) owed_check[p] <= '0;
+    end else begin
+      for (int p = 0; p < PAIRS; p++) begin
+        owed_check[p] <= owed_check[p] + PENDING_W'(retry_valid && request_pair == pair_t'(PAIR_W'(p)))
+            - PENDING_W'(grant && head == pair_t'(PAIR_W'(p)));
+      end
+    end
+  end
+
+  grant_owed :
+  assert property (grant |-> owed_check[head] != '0)
+  else $error("jun_rxreq: grant to pair %0d, which no retry is owed", head);
 
   for (genvar c = 0; c < QOS_CLASSES; c++) begin : gen_class_checks
     pending_no_wrap :
