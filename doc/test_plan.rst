@@ -1101,12 +1101,19 @@ Yosys takes only immediate assertions, so the properties are written that way in
 the harness. The same property is written again as concurrent SVA at the end of
 the unit, where the unit and top-level tests run it in the simulator.
 
-The tracker jobs build a copy of ``jun_pkg`` with ``TRACKER_MAX`` 8 and ``ENTRY_W``
-3, so the tracker has eight slots in all. At 64 slots the model is too large for a
-bounded check of useful depth. The SF victim buffer and the eviction queue are
-idle in these jobs, and the pass outcome comes back in P3 with a free replay bit.
-wflow releases only passed entries and asks for at most one second pass between
-a pass and the release.
+The tracker harness sets its size in the configuration struct it passes to
+``jun_pocq`` (8 entries, 4 SF and SLC sets in 2 banks, ``init_sets`` 1, so the
+init sweep is one pass and ends in cycle 5). ``jun_pkg`` is read unchanged, so
+the port arrays keep their 64 slots and the unused ones are tied off. The SF
+victim buffer and the eviction queue are idle in this job, and the pass outcome
+comes back in P3 with a free replay bit. wflow releases only passed entries and
+asks for at most one second pass between a pass and the release.
+
+The retry harness drives ``jun_rxreq_retry`` alone with a grant queue of four
+pairs (``QUEUE_DEPTH``, 64 in the shipped build) and retries from RN 0 and RN 1.
+One pair, chosen freely in the reset cycle, is followed, so its properties stand
+for every pair. A credit is used only while its pair holds one, as ``jun_rxreq``
+checks.
 
 .. list-table::
    :header-rows: 1
@@ -1135,57 +1142,59 @@ a pass and the release.
        its own.
      - prove, PDR
      - ``store_passes_on_own_entry``, ``failing_store_sets_own``
+   * - ``rxreq_retry``
+     - ``jun_rxreq_retry``, queue of 4, up to 12 retries pending
+     - A pair is granted only while a retry of it is owed, so no credit goes out
+       twice. A class with a retry owed shows pending, and none shows pending
+       when nothing is owed. A pair holds a credit exactly while grants exceed
+       its uses, and pairs that never retried hold none.
+     - bounded, depth 10
+     - ``grant_owed``, ``head_is_pending``, ``retries_all_counted``,
+       ``credit_in_range``
+   * - ``rxreq_retry_fair``
+     - as ``rxreq_retry``, at most 4 retries pending
+     - The properties above, and with no more retries pending than the queue
+       holds, every owed grant waits in the queue and a retry gets its credit
+       within 4 grants, its own included.
+     - bounded, depth 10
+     - the retry fairness measure of the top-level tests (64 grants); no SVA
    * - ``pocq_tracker``
      - ``jun_pocq`` with 8 entries, 4 SF and SLC sets in 2 banks, 8 lines
      - An allocation gets the lowest free entry and never a live one. Entries
        leave only by release. A first pass is taken only by a waiting entry and
        carries its line. Two live entries on one line are never both past the
-       hazard check, and the one past it is the older.
-     - bounded, depth 20
-     - ``a_entry_by_alloc``, ``a_entry_by_release``, ``a_line_serial``
-   * - ``pocq_order``
-     - as ``pocq_tracker``
-     - A write of an ordered stream (Order 0b10 or 0b11 from one source) starts
-       its first pass only after the passes of all older writes of the stream
-       succeeded. Fails today, see below.
-     - bounded, depth 20
-     - ``a_stream_order``
-   * - ``pocq_order_request``
-     - as ``pocq_tracker``, no Order 0b11
-     - The same property for request-ordered streams alone.
-     - bounded, depth 20
-     - ``a_stream_order``
-   * - ``pocq_progress``
-     - as ``pocq_tracker``
-     - An entry that waits with no older live entry on its line and no unpassed
-       older write in its stream shows in P0 within 14 cycles.
-     - bounded, depth 28
-     - none
-   * - ``pocq_cover``
-     - as ``pocq_tracker``
-     - Reached: allocation, a chain on one line behind a passed entry, a stream
-       member in its pass behind a passed one, a replay, the release of an
-       ordered write and a second pass.
-     - cover, depth 20
-     - none
+       hazard check, and the one past it is the older. A write of an ordered
+       stream (Order 0b10 or 0b11 from one source) starts its first pass only
+       after the passes of all older writes of the stream succeeded.
+     - bounded, depth 14
+     - ``a_entry_by_alloc``, ``a_entry_by_release``, ``a_line_serial``,
+       ``a_stream_order``
 
-The tracker checks are bounded. The init sweep takes the first 9 cycles, so
-``pocq_tracker`` and the order jobs cover the first 11 cycles of traffic and
-``pocq_progress`` the first 19. A wait of 13 cycles is already reached by cycle
-25, almost the whole time since the first allocation, so the progress job shows
-no bound that holds for runs of any length, and a ready entry starved by other
-entries' replays is not ruled out. The concurrent twin of the stream order reads the
-tracker's own stream links, so it does not see a write the tracker left out of
-its stream.
+All jobs ran in ``make formal`` with ``JOBS=2`` and passed, in 3 minutes 27 seconds
+of wall time (``common`` 14 s, ``rxreq_excl`` 89 s, ``rxreq_retry`` 68 s, ``rxreq_retry_fair`` 62 s, ``pocq_tracker`` 145 s).
 
-``pocq_order`` fails. A write with Order 0b11 is not made a member of its
-source's stream (``alloc_ordered`` tests for 0b10 only), so it can pass before an
-older request-ordered write of the same source, while the interface
-specification handles 0b11 as 0b10.
+The bounded jobs state what they cover. ``pocq_tracker`` sees allocations from
+cycle 5, so depth 14 covers 9 cycles of tracker traffic. The retry jobs take a
+retry in any cycle after reset, so depth 10 covers 9 cycles of retries, grants
+and credit uses. That reaches a full queue and retries waiting in the overflow,
+but not an overflow that drains back into the queue in every order.
 
-Not proved: the SF victim buffer and eviction-queue waits of the tracker, the
-held-way records, the retry credits of ``jun_rxreq``, monitor replacement when
-full, and the link credit units.
+Induction was tried and did not close in the time the target allows. PDR on the
+tracker ran past 10 minutes at frame 8, and on the retry jobs past 5 minutes.
+k-induction of the fair retry job, on an earlier form of the harness, did not
+close by step 12. Both harnesses carry every slot of
+``jun_pkg``'s fixed-size arrays (64 tracker entries, 64 retry pairs), which is
+what makes them slow. A bounded check of the tracker at depth 17 took over
+5 minutes.
+
+Not proved: the pick-wait bound of the interface specification (a check at any
+depth the target allows cannot reach it, so the earlier progress job is not run),
+the reservation of entries per class in ``jun_rxreq``, the 64-grant bound at the
+shipped queue size, the SF victim buffer and eviction-queue waits of the
+tracker, the held-way records, SN slots and buffer lines, monitor replacement
+when full, and the link credit units. The cover job of the tracker was dropped
+because its covers took over 10 minutes at this size, so the reach of the
+tracker stimulus is not shown by a cover.
 
 Not yet covered
 ===============

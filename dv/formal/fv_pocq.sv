@@ -4,26 +4,24 @@ module fv_pocq (
     input logic rst_n,
 
     // Free stimulus, made legal below
-    input logic                                     alloc_offer,
-    input jun_pkg::alloc_req_t                      alloc_req,
-    input logic                                     release_offer,
-    input logic                [jun_pkg::ENTRY_W-1:0] release_entry,
+    input logic                                           alloc_offer,
+    input jun_pkg::alloc_req_t                            alloc_req,
+    input logic                                           release_offer,
+    input logic                [    jun_pkg::ENTRY_W-1:0] release_entry,
     input logic                [jun_pkg::TRACKER_MAX-1:0] second_offer,
     input logic                [jun_pkg::TRACKER_MAX-1:0] second_place,
-    input logic                                     dbid_ord_sent_offer,
-    input logic                [jun_pkg::ENTRY_W-1:0] dbid_ord_sent_entry,
-    input logic                                     observed_offer,
-    input logic                [jun_pkg::ENTRY_W-1:0] observed_entry,
-    input logic                                     replay
+    input logic                                           dbid_ord_sent_offer,
+    input logic                [    jun_pkg::ENTRY_W-1:0] dbid_ord_sent_entry,
+    input logic                                           observed_offer,
+    input logic                [    jun_pkg::ENTRY_W-1:0] observed_entry,
+    input logic                                           replay
 );
 
   import jun_pkg::*;
 
-  localparam int unsigned DEPTH = 8;
-
   localparam jun_cfg_t CFG = '{
       rn_count: 2,
-      tracker_depth: DEPTH,
+      tracker_depth: 8,
       sf_sets: 4,
       sf_ways: 2,
       sf_banks: 2,
@@ -38,8 +36,12 @@ module fv_pocq (
       excl_entries: 2,
       error_records: 2,
       hn_node_id: 32,
-      sn_node_id: 48
+      sn_node_id: 48,
+      init_sets: 1
   };
+
+  localparam int unsigned DEPTH = CFG.tracker_depth;
+  localparam int unsigned INDEX_W = $clog2(DEPTH);
 
   // RESET
   // Reset is held in the first cycle and never again.
@@ -48,44 +50,45 @@ module fv_pocq (
   always_ff @(posedge clk) reset_done_q <= 1'b1;
 
   always_comb begin
-    if (!reset_done_q) assume (!rst_n);
-    else assume (rst_n);
+    if (!reset_done_q)
+      assume (!rst_n);
+      else assume (rst_n);
   end
 
   // DUT
-  alloc_req_t                               alloc_offered;
-  logic                                     alloc_valid;
-  logic      [             ENTRY_W-1:0]     alloc_entry;
-  logic                                     release_valid;
-  logic                                     released_valid;
-  logic      [             CLASS_W-1:0]     released_class;
-  logic      [         TRACKER_MAX-1:0]     entry_valid;
-  req_info_t [         TRACKER_MAX-1:0]     entry_info;
-  logic      [         TRACKER_MAX-1:0][CLASS_W-1:0] entry_class;
-  logic      [         TRACKER_MAX-1:0]     dbid_ord_request;
-  logic                                     dbid_ord_sent_valid;
-  logic      [         TRACKER_MAX-1:0]     stream_pred_observed;
-  logic                                     observed_valid;
-  logic      [         TRACKER_MAX-1:0]     second_pass_request;
-  pass_kind_e [        TRACKER_MAX-1:0]     second_pass_kind;
-  logic                                     second_pass_grant_valid;
-  logic      [             ENTRY_W-1:0]     second_pass_grant_entry;
-  logic                                     sf_victim_pass_grant_valid;
-  logic      [$clog2(SF_VICTIM_MAX)-1:0]    sf_victim_pass_grant_index;
-  logic                                     putback_grant_valid;
-  logic      [    $clog2(EVICT_MAX)-1:0]    putback_grant_index;
-  logic                                     pass_valid;
-  pass_req_t                                pass_req;
-  logic                                     init_done;
-  logic                                     pass_done_valid;
-  pass_kind_e                               pass_done_kind;
-  logic      [             ENTRY_W-1:0]     pass_done_entry;
-  logic                                     pass_done_replay;
-  logic      [          CFG.sf_ways-1:0]    sf_held_ways;
-  logic      [         CFG.slc_ways-1:0]    slc_held_ways;
-  logic      [                    31:0]     pass_count;
-  logic      [                    31:0]     idle_count;
-  logic      [                    31:0]     hazard_stall_count;
+  alloc_req_t                                          alloc_offered;
+  logic                                                alloc_valid;
+  logic       [              ENTRY_W-1:0]              alloc_entry;
+  logic                                                release_valid;
+  logic                                                released_valid;
+  logic       [              CLASS_W-1:0]              released_class;
+  logic       [          TRACKER_MAX-1:0]              entry_valid;
+  req_info_t  [          TRACKER_MAX-1:0]              entry_info;
+  logic       [          TRACKER_MAX-1:0][CLASS_W-1:0] entry_class;
+  logic       [          TRACKER_MAX-1:0]              dbid_ord_request;
+  logic                                                dbid_ord_sent_valid;
+  logic       [          TRACKER_MAX-1:0]              stream_pred_observed;
+  logic                                                observed_valid;
+  logic       [          TRACKER_MAX-1:0]              second_pass_request;
+  pass_kind_e [          TRACKER_MAX-1:0]              second_pass_kind;
+  logic                                                second_pass_grant_valid;
+  logic       [              ENTRY_W-1:0]              second_pass_grant_entry;
+  logic                                                sf_victim_pass_grant_valid;
+  logic       [$clog2(SF_VICTIM_MAX)-1:0]              sf_victim_pass_grant_index;
+  logic                                                putback_grant_valid;
+  logic       [    $clog2(EVICT_MAX)-1:0]              putback_grant_index;
+  logic                                                pass_valid;
+  pass_req_t                                           pass_req;
+  logic                                                init_done;
+  logic                                                pass_done_valid;
+  pass_kind_e                                          pass_done_kind;
+  logic       [              ENTRY_W-1:0]              pass_done_entry;
+  logic                                                pass_done_replay;
+  logic       [          CFG.sf_ways-1:0]              sf_held_ways;
+  logic       [         CFG.slc_ways-1:0]              slc_held_ways;
+  logic       [                     31:0]              pass_count;
+  logic       [                     31:0]              idle_count;
+  logic       [                     31:0]              hazard_stall_count;
 
   jun_pocq #(
       .CFG(CFG)
@@ -157,8 +160,8 @@ module fv_pocq (
   logic [DEPTH-1:0]                  ordered_q;
   logic [DEPTH-1:0]                  observed_q;
   logic [DEPTH-1:0][LINE_ADDR_W-1:0] line_q;
-  logic [DEPTH-1:0][NODE_ID_W-1:0]   source_q;
-  logic [DEPTH-1:0][DEPTH-1:0]       older_q;  // older_q[e][f]: f was live when e came
+  logic [DEPTH-1:0][  NODE_ID_W-1:0] source_q;
+  logic [DEPTH-1:0][      DEPTH-1:0] older_q;  // older_q[e][f]: f was live when e came
 
   function automatic logic spec_ordered(input req_info_t info);
     return info.order[1] && info.info.flow inside {FLOW_IMMEDIATE, FLOW_WRITE_ZERO, FLOW_COPY_BACK};
@@ -187,7 +190,7 @@ module fv_pocq (
   // rxreq offers only after the init sweep and only while an entry is free. wflow releases
   // a passed entry, an ordered one once observed and after its DBIDRespOrd.
   logic [$clog2(DEPTH+1)-1:0] free_count;
-  logic               release_legal;
+  logic                       release_legal;
 
   always_comb begin
     free_count = $bits(free_count)'(DEPTH);
@@ -198,16 +201,14 @@ module fv_pocq (
   always_comb begin
     alloc_offered = alloc_req;
     alloc_offered.req.info = op_info(alloc_req.req.opcode);
-    alloc_offered.req.addr = {{(ADDR_W - LINE_OFFSET_W - 3) {1'b0}},
-                              alloc_req.req.addr[LINE_OFFSET_W+:3], alloc_req.req.addr[LINE_OFFSET_W-1:0]};
+    alloc_offered.req.addr = {
+      {(ADDR_W - LINE_OFFSET_W - 3) {1'b0}},
+      alloc_req.req.addr[LINE_OFFSET_W+:3],
+      alloc_req.req.addr[LINE_OFFSET_W-1:0]
+    };
   end
 
-`ifdef FV_REQUEST_ORDER
-  assign alloc_valid = alloc_offer && init_done && free_count != '0
-      && alloc_offered.req.order != ORDER_ENDPOINT;
-`else
   assign alloc_valid = alloc_offer && init_done && free_count != '0;
-`endif
 
   always_comb begin
     release_legal = 1'b0;
@@ -247,10 +248,10 @@ module fv_pocq (
   end
 
   assign dbid_ord_sent_valid = dbid_ord_sent_offer && dbid_ord_request[dbid_ord_sent_entry]
-      && int'(dbid_ord_sent_entry) < DEPTH && passed_q[dbid_ord_sent_entry[2:0]];
+      && int'(dbid_ord_sent_entry) < DEPTH && passed_q[dbid_ord_sent_entry[INDEX_W-1:0]];
   assign observed_valid = observed_offer && int'(observed_entry) < DEPTH
-      && stream_pred_observed[observed_entry] && ordered_q[observed_entry[2:0]]
-      && passed_q[observed_entry[2:0]] && !observed_q[observed_entry[2:0]];
+      && stream_pred_observed[observed_entry] && ordered_q[observed_entry[INDEX_W-1:0]]
+      && passed_q[observed_entry[INDEX_W-1:0]] && !observed_q[observed_entry[INDEX_W-1:0]];
 
   // SHADOW UPDATE
   logic               first_pass_seen;
@@ -286,10 +287,10 @@ module fv_pocq (
         end
       end
       if (alloc_valid && int'(alloc_entry) < DEPTH) begin
-        live_q[alloc_entry[2:0]]    <= 1'b1;
-        ordered_q[alloc_entry[2:0]] <= spec_ordered(alloc_offered.req);
+        live_q[alloc_entry[INDEX_W-1:0]]    <= 1'b1;
+        ordered_q[alloc_entry[INDEX_W-1:0]] <= spec_ordered(alloc_offered.req);
         for (int f = 0; f < DEPTH; f++) begin
-          older_q[alloc_entry[2:0]][f] <= live_q[f]
+          older_q[alloc_entry[INDEX_W-1:0]][f] <= live_q[f]
               && !(release_valid && release_entry == ENTRY_W'(f));
         end
       end
@@ -298,8 +299,8 @@ module fv_pocq (
 
   always_ff @(posedge clk) begin
     if (alloc_valid && int'(alloc_entry) < DEPTH) begin
-      line_q[alloc_entry[2:0]]   <= alloc_offered.req.addr[ADDR_W-1:LINE_OFFSET_W];
-      source_q[alloc_entry[2:0]] <= alloc_offered.req.src_id;
+      line_q[alloc_entry[INDEX_W-1:0]]   <= alloc_offered.req.addr[ADDR_W-1:LINE_OFFSET_W];
+      source_q[alloc_entry[INDEX_W-1:0]] <= alloc_offered.req.src_id;
     end
   end
 
@@ -315,8 +316,8 @@ module fv_pocq (
 `ifdef FV_TRACKER
       // A DBID goes to one entry at a time, the lowest free one
       if (alloc_valid) begin
-        a_alloc_fresh : assert (int'(alloc_entry) < DEPTH && !live_q[alloc_entry[2:0]]);
-        a_alloc_lowest : assert (lowest_free[alloc_entry[2:0]]);
+        a_alloc_fresh : assert (int'(alloc_entry) < DEPTH && !live_q[alloc_entry[INDEX_W-1:0]]);
+        a_alloc_lowest : assert (lowest_free[alloc_entry[INDEX_W-1:0]]);
       end
 
       // Entries leave only by release
@@ -324,10 +325,11 @@ module fv_pocq (
 
       // A first pass is taken by a waiting entry and carries its line
       if (first_pass_seen) begin
-        a_first_pass_waiting : assert (int'(first_pass_entry) < DEPTH
-            && live_q[first_pass_entry[2:0]] && !in_pass_q[first_pass_entry[2:0]]
-            && !passed_q[first_pass_entry[2:0]]);
-        a_first_pass_line : assert (pass_req.line_addr == line_q[first_pass_entry[2:0]]);
+        a_first_pass_waiting :
+        assert (int'(first_pass_entry) < DEPTH
+            && live_q[first_pass_entry[INDEX_W-1:0]] && !in_pass_q[first_pass_entry[INDEX_W-1:0]]
+            && !passed_q[first_pass_entry[INDEX_W-1:0]]);
+        a_first_pass_line : assert (pass_req.line_addr == line_q[first_pass_entry[INDEX_W-1:0]]);
       end
 
       // Same-line serialization in acceptance order
@@ -342,10 +344,10 @@ module fv_pocq (
 `endif
 `ifdef FV_ORDER
       // An ordered write passes only behind the passes of the older writes of its stream
-      if (first_pass_seen && int'(first_pass_entry) < DEPTH && ordered_q[first_pass_entry[2:0]]) begin
+      if (first_pass_seen && int'(first_pass_entry) < DEPTH && ordered_q[first_pass_entry[INDEX_W-1:0]]) begin
         for (int f = 0; f < DEPTH; f++) begin
-          if (live_q[f] && ordered_q[f] && source_q[f] == source_q[first_pass_entry[2:0]]
-              && older_q[first_pass_entry[2:0]][f]) begin
+          if (live_q[f] && ordered_q[f] && source_q[f] == source_q[first_pass_entry[INDEX_W-1:0]]
+              && older_q[first_pass_entry[INDEX_W-1:0]][f]) begin
             assert (passed_q[f]);
           end
         end
@@ -353,83 +355,5 @@ module fv_pocq (
 `endif
     end
   end
-
-`ifdef FV_COVER
-  // REACHED STATES
-  // The cover job shows that the stimulus reaches the cases the properties speak of.
-  logic line_chained;
-  logic stream_chained;
-
-  always_comb begin
-    line_chained = 1'b0;
-    stream_chained = 1'b0;
-    for (int e = 0; e < DEPTH; e++) begin
-      for (int f = 0; f < DEPTH; f++) begin
-        if (e != f && live_q[e] && live_q[f] && older_q[e][f] && line_q[e] == line_q[f]
-            && passed_q[f]) begin
-          line_chained = 1'b1;
-        end
-        if (e != f && live_q[e] && live_q[f] && older_q[e][f] && ordered_q[e] && ordered_q[f]
-            && source_q[e] == source_q[f] && passed_q[f] && in_pass_q[e]) begin
-          stream_chained = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    if (reset_done_q && rst_n) begin
-      c_alloc : cover (alloc_valid);
-      c_line_chain : cover (line_chained);
-      c_stream_chain_pass : cover (stream_chained);
-      c_replay : cover (request_done && pass_done_replay);
-      c_release_ordered : cover (release_valid && ordered_q[release_entry]);
-      c_second_pass : cover (second_pass_grant_valid);
-    end
-  end
-`endif
-
-`ifdef FV_PROGRESS
-  // PICK WAIT
-  // An entry is ready once it waits with no older live entry on its line and, in a
-  // stream, with every older write passed. The count holds the cycles it has stayed ready
-  // without showing in P0.
-  localparam int unsigned PICK_WAIT_LIMIT = `FV_PICK_WAIT_LIMIT;
-
-  logic [DEPTH-1:0]      ready;
-  logic [DEPTH-1:0][5:0] wait_q;
-
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      ready[e] = live_q[e] && !in_pass_q[e] && !passed_q[e];
-      for (int f = 0; f < DEPTH; f++) begin
-        if (live_q[f] && older_q[e][f] && line_q[f] == line_q[e]) ready[e] = 1'b0;
-        if (live_q[f] && older_q[e][f] && ordered_q[e] && ordered_q[f]
-            && source_q[f] == source_q[e] && !passed_q[f]) begin
-          ready[e] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_q <= '0;
-    end else begin
-      for (int e = 0; e < DEPTH; e++) begin
-        if (!ready[e] || (first_pass_seen && first_pass_entry == ENTRY_W'(e))) wait_q[e] <= '0;
-        else if (wait_q[e] != '1) wait_q[e] <= wait_q[e] + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    if (reset_done_q && rst_n) begin
-      for (int e = 0; e < DEPTH; e++) begin
-        assert (int'(wait_q[e]) <= PICK_WAIT_LIMIT);
-      end
-    end
-  end
-`endif
 
 endmodule

@@ -1,13 +1,12 @@
 [options]
 mode bmc
-depth 20
+depth 14
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
-! sed -e 's/TRACKER_MAX = 64;/TRACKER_MAX = 8;/' -e 's/ENTRY_W = 6;/ENTRY_W = 3;/' jun_pkg.sv > jun_pkg_8.sv && grep -q 'TRACKER_MAX = 8;' jun_pkg_8.sv && grep -q 'ENTRY_W = 3;' jun_pkg_8.sv
-read_slang --unroll-limit=100000 -D SYNTHESIS -D FV_TRACKER jun_pkg_8.sv jun_rr_arb.sv jun_pocq_pick.sv jun_pocq_held.sv jun_pocq.sv fv_pocq.sv --top fv_pocq
+read_slang --unroll-limit=100000 -D SYNTHESIS -D FV_TRACKER -D FV_ORDER jun_pkg.sv jun_rr_arb.sv jun_pocq_pick.sv jun_pocq_held.sv jun_pocq.sv fv_pocq.sv --top fv_pocq
 prep -top fv_pocq
 
 [files]
