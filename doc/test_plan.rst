@@ -1179,6 +1179,12 @@ retry in any cycle after reset, so depth 10 covers 9 cycles of retries, grants
 and credit uses. That reaches a full queue and retries waiting in the overflow,
 but not an overflow that drains back into the queue in every order.
 
+Each of these two harnesses was run once against a copy of its unit with one
+fault put in by hand, and found it: ``pocq_tracker`` failed ``a_alloc_fresh``
+when the lowest free entry was computed with a wrong carry, and
+``rxreq_retry_fair`` failed ``a_followed_owed`` when the queue took the overflow
+pair in place of a new retry. The faults are not kept.
+
 Induction was tried and did not close in the time the target allows. PDR on the
 tracker ran past 10 minutes at frame 8, and on the retry jobs past 5 minutes.
 k-induction of the fair retry job, on an earlier form of the harness, did not
