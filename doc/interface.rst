@@ -106,6 +106,12 @@ three ranged fields across their ranges. The other fields keep their defaults.
      - 48
      - 16 to 127
      - NodeID of the SN, different from ``hn_node_id``
+   * - ``init_sets``
+     - 0
+     - 0 in a shipped build
+     - Sets walked by the init sweep, zero for all of them. A smaller value
+       leaves sets unwritten after reset and is used only by the formal
+       harness of the tracker
 
 Node IDs and addresses
 ----------------------
@@ -1200,6 +1206,24 @@ answered with a WriteDataCancel, so the SN is never left waiting for data.
 The SN ignores such a WriteDataCancel when the request carried no data
 (WriteNoSnpZero). Other late messages are dropped. Both are logged as protocol
 errors.
+
+Pick wait
+---------
+
+A tracker entry is ready for its first pass once no older live entry holds its
+line and, in an ordered write stream, every older write of the stream has
+passed. Entries, SF victim buffer entries and eviction queue entries that want
+a pass are numbered 0 to 79 in that order and grouped by eight. The turn goes
+round the groups that hold a requester, and within a group round its members.
+The requester that holds the turn is picked in the first cycle in which no
+pass in P1 to P3 conflicts with it. Other requesters may take the cycles in
+which it waits.
+
+A ready entry is picked for P0 within 48 x *G* cycles of becoming ready, where
+*G* is the number of groups that hold a requester. This is at most 480 cycles
+in the default build. The bound allows six cycles per turn: a conflicting pass
+holds the turn for at most three cycles, and a pass taken in its first two
+cycles can hold it three more.
 
 Errors, containment and recovery
 ================================
