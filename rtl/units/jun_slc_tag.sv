@@ -577,6 +577,22 @@ module jun_slc_tag
                    && lookup_q.victim_state == SLC_DIRTY && write_command
                    && cmd_way == lookup_q.victim_way)
   else $error("jun_slc_tag: eviction push without a write over dirty way %0d", lookup_q.victim_way);
+
+  // A request waits while its line sits in the eviction queue, so no pass other than the
+  // put-back of that entry may store the line again before the SN's Comp frees it.
+  logic [EvictDepth-1:0] p3_line_evicting;
+
+  for (genvar entry = 0; entry < EvictDepth; entry++) begin : gen_evicting
+    assign p3_line_evicting[entry] = evict_valid[entry]
+        && evict_line[entry] == {p3_tag_q, p3_set_q};
+  end
+
+  a_evicting_line_not_stored :
+  assert property (write_command && cmd_state != SLC_INVALID && p3_kind_q != PASS_PUTBACK
+                   |-> p3_line_evicting == '0)
+  else
+    $error("jun_slc_tag: line %h stored while the eviction queue holds it", {p3_tag_q, p3_set_q});
+
   // The eviction queue entry blocks its line, so the line cannot be back in the cache. An
   // owner's line can be, and is then poisoned in its way.
   a_putback_misses :
