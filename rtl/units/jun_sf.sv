@@ -582,6 +582,19 @@ module jun_sf
                    cmd_entry.presence == RN_MAX'(1) << cmd_entry.owner)
   else $error("jun_sf: owner %0d named with presence %b", cmd_entry.owner, cmd_entry.presence);
 
+  // A request waits while its line sits in the victim buffer, so the arrays never track the
+  // line again before its back-invalidation ends.
+  logic [VictimDepth-1:0] p3_line_in_victim;
+
+  for (genvar entry = 0; entry < VictimDepth; entry++) begin : gen_in_victim
+    assign p3_line_in_victim[entry] = victim_valid[entry]
+        && victim_line[entry] == {p3_tag_q, p3_set_q};
+  end
+
+  a_victim_line_not_tracked :
+  assert property (write_command && cmd_entry.valid |-> p3_line_in_victim == '0)
+  else $error("jun_sf: line %h written while the victim buffer holds it", {p3_tag_q, p3_set_q});
+
   a_push_replaces_victim :
   assert property (p3_live && cmd_victim_push |-> lookup_q.victim_valid && lookup_q.victim.valid
                    && write_command && cmd_way == lookup_q.victim_way)
