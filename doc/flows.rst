@@ -655,8 +655,9 @@ The hit and miss handling is:
 
 Dirty data that the first pass could not plan for is put by a place pass. This covers
 dirty snoop data of a read or dataless request, dirty snoop data kept after a
-WriteDataCancel, dirty CopyBack data from an RN that the SF did not name as owner, and
-write or dirty CopyBack data that hits a clean SLC copy. The last keeps a cancelled
+WriteDataCancel, dirty snoop data of a CopyBack whose CMO reaches Home, dirty CopyBack
+data from an RN that the SF did not name as owner, and write or dirty CopyBack data
+that hits a clean SLC copy. The last keeps a cancelled
 write or clean CopyBack data from leaving a clean copy marked dirty.
 On an SLC hit it overwrites the copy, which becomes dirty. On a miss, dirty snoop data
 of a read or dataless request allocates under snoop_dirty, and all other data is
@@ -1140,7 +1141,10 @@ table says. The requester then gets CompCMO, and the persist forms also get Pers
 from Home or the SN (or CompPersist), as the CMO tables above give.
 
 When the CMO reaches Home, the CopyBack data is placed as for a plain CopyBack, and
-CompCMO needs nothing downstream. When it reaches memory, dirty CopyBack data and
+CompCMO needs nothing downstream. Dirty snoop data that the CMO's snoops bring in is
+kept at Home and put by a place pass, whatever the Resp of the CopyBack data. This
+matters when the CopyBack data comes with Resp I because another RN took the line
+first. When it reaches memory, dirty CopyBack data and
 any dirty copy at Home go downstream without DWT, with the same downstream choices
 as Immediate Write with CMO (non-persist) or Immediate Write with Persist CMO
 (persist). If nothing dirty is to be written, the CMO goes downstream alone. It is
