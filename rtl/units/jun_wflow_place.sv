@@ -82,17 +82,23 @@ module jun_wflow_place
       end else if (!state.copy_back) begin
         place_go = state.place;
       end else begin
+        // Dirty snoop data of the CMO's snoops can come with clean or no CopyBack data when
+        // another RN took the line first, and still needs its place pass.
         unique case (state.copy_back_resp)
           RESP_UD_PD: place_go = state.place;
           // The way was allocated dirty, so a place pass marks it clean
           RESP_UC, RESP_SC: begin
-            place_go = state.allocated ? PLACE_SECOND : PLACE_DROP;
+            place_go = (state.allocated || state.snoop_kept) ? PLACE_SECOND : PLACE_DROP;
           end
-          RESP_I: undo_go = state.allocated;
+          RESP_I: begin
+            undo_go = state.allocated;
+            if (state.snoop_kept && !state.allocated) place_go = PLACE_SECOND;
+          end
           default: begin
             undo_go      = state.allocated;
             fault_valid  = 1'b1;
             fault_reason = PROTO_BAD_FIELD;
+            if (state.snoop_kept && !state.allocated) place_go = PLACE_SECOND;
           end
         endcase
       end
@@ -125,6 +131,12 @@ module jun_wflow_place
   default disable iff (!rst_n); a_undo_places_nothing :
   assert property (undo_go |-> place_go == PLACE_DROP)
   else $error("jun_wflow_place: undo pass together with a placement");
+
+  // Dirty snoop data kept at Home is never dropped when the write data settles
+  a_kept_snoop_data_placed :
+  assert property (place_now && !state.second_placing && state.snoop_kept |->
+                   place_go != PLACE_DROP || (undo_go && cancelled))
+  else $error("jun_wflow_place: dirty snoop data dropped with the write data");
   // verilator lint_on SYNCASYNCNET
 `endif
 
