@@ -18,6 +18,8 @@ class jun_env;
   jun_coverage coverage;
   tb_ram_backdoor ram_backdoor;  // null until jun_hn exposes its RAMs
   bit apb_busy;  // one APB access at a time between threads
+  realtime apb_idle_time = -1;  // when the last access set the bus idle
+  std::process apb_idle_owner;  // and the thread that did
   bit traffic_hold;  // random threads wait while a register changes
   int traffic_active;
   tb_err_record_t records[$];  // records read and freed by the poller
@@ -230,9 +232,22 @@ class jun_env;
     vif.cb.rst_n <= 1'b1;
   endtask
 
-  task automatic apb_write(logic [11:0] addr, logic [31:0] data);
-    while (apb_busy) @(vif.cb);
+  // A thread takes the bus a clock after another thread set it idle. Verilator can apply the
+  // clocking drives of two threads in one time step out of order, which left penable without psel.
+  task automatic apb_acquire();
+    while (apb_busy || (apb_idle_time == $realtime && apb_idle_owner != std::process::self()))
+      @(vif.cb);
     apb_busy = 1;
+  endtask
+
+  function automatic void apb_release();
+    apb_busy       = 0;
+    apb_idle_time  = $realtime;
+    apb_idle_owner = std::process::self();
+  endfunction
+
+  task automatic apb_write(logic [11:0] addr, logic [31:0] data);
+    apb_acquire();
     vif.cb.psel <= 1'b1;
     vif.cb.penable <= 1'b0;
     vif.cb.pwrite <= 1'b1;
@@ -250,12 +265,11 @@ class jun_env;
       REG_POISON_POLICY: model.write_poison_policy(data[1:0]);
       default: ;
     endcase
-    apb_busy = 0;
+    apb_release();
   endtask
 
   task automatic apb_read(logic [11:0] addr, output logic [31:0] data, output bit slverr);
-    while (apb_busy) @(vif.cb);
-    apb_busy = 1;
+    apb_acquire();
     vif.cb.psel <= 1'b1;
     vif.cb.penable <= 1'b0;
     vif.cb.pwrite <= 1'b0;
@@ -267,7 +281,7 @@ class jun_env;
     slverr = vif.cb.pslverr;
     vif.cb.psel <= 1'b0;
     vif.cb.penable <= 1'b0;
-    apb_busy = 0;
+    apb_release();
   endtask
 
   task automatic wait_init_done(int limit = 20000);
