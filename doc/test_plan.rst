@@ -1053,22 +1053,23 @@ ends of the ranges (defines ``JUN_TB_RN_COUNT``, ``JUN_TB_TRACKER_DEPTH`` and
      - 2
      - 8
      - 64
-     - none
+     - ``random_small``, ``random_sf_pressure``
    * - ``rn16_t8_sf64``
      - 16
      - 8
      - 64
-     - ``reset_first_cycle``, ``random_carried``
+     - ``reset_first_cycle``, ``random_carried``, ``random_small``,
+       ``random_sf_pressure``
    * - ``rn2_t64_sf4096``
      - 2
      - 64
      - 4,096
-     - ``random_sf_pressure``
+     - ``random_small``, ``random_sf_pressure``
    * - ``rn16_t64_sf64``
      - 16
      - 64
      - 64
-     - none
+     - ``recovery_sf_pressure``
 
 Each of the first three configurations runs ``write_unique_full_miss``,
 ``flow_reads``, ``flow_writes``, ``retry_storm``, ``random_carried``,
