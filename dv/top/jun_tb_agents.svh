@@ -15,6 +15,7 @@ class tb_settings;
   int sn_silent_percent;
   int sn_poison_percent;
   int fault_permille;  // recovery run: faults on this share of data messages and SN requests
+  bit sn_all_choices;  // SN also varies its WriteNoSnpZero answers and silences DWT writes after data
   int cancel_percent = 10;
   int cah_percent = 30;
   int comp_ack_combined_percent = 50;
@@ -1248,7 +1249,7 @@ class jun_sn_model;
     hold = 0;
     silent_after_dbid = 0;
     // A direct write goes silent before its DBIDResp or after its data, at random
-    if (silent && request.do_dwt && tb_random::chance(50)) begin
+    if (silent && request.do_dwt && settings.sn_all_choices && tb_random::chance(50)) begin
       silent = 0;
       silent_after_dbid = 1;
     end
@@ -1305,8 +1306,9 @@ class jun_sn_model;
       end
       WRITE_NO_SNP_ZERO: begin
         // Memory after a failed Write Zero is not known, so either image is legal
-        if (resp_err == RESP_ERR_OK || tb_random::chance(50)) write_memory(line, zero_line());
-        if (tb_random::chance(50)) begin
+        if (resp_err == RESP_ERR_OK || !settings.sn_all_choices || tb_random::chance(50))
+          write_memory(line, zero_line());
+        if (settings.sn_all_choices && tb_random::chance(50)) begin
           rsp_flit_t comp;
           comp = with_error(request, COMP_DBID_RESP, resp_err);
           comp.dbid = DBID_W'(next_dbid);
