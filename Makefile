@@ -71,6 +71,7 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
 TOP_KNOWN_FAIL ?= random_set_pressure
 TOP_PASSING += random_tracker_pressure
 TOP_KNOWN_FAIL += random_sf_pressure random_tracker_set_pressure recovery_sf_pressure
+TOP_KNOWN_FAIL += recovery_sn_choices
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(SEEDS))

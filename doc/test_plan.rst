@@ -814,8 +814,7 @@ Errors and recovery
      - 4,000 random requests on 64 lines with faults on about 1% of write data,
        snoop data and SN requests, and SRAM flips in every array. A background
        poller reads and frees the records. The SN answers with NDERR, DERR or
-       silence on every kind of request, WriteNoSnpZero and DWT writes included,
-       and a DWT write goes silent before its DBIDResp or after its data.
+       silence on every kind of request, WriteNoSnpZero and DWT writes included.
      - every fault recorded. A fault hits the request it was injected on and every
        request open on its line at that cycle, which covers snoop data and victim
        writes. Each request hit ends within 4,096 cycles of the later of its
@@ -825,8 +824,17 @@ Errors and recovery
        fault on its line. No PROTOCOL or RN_TIMEOUT record.
      - Recovery bound (I), Error records (I), RespErr of a completion (I)
      - P
+   * - ``recovery_sn_choices``
+     - ``recovery`` with every SN choice the subordinate contract leaves open.
+       WriteNoSnpZero is answered with Comp or CompDBIDResp, after an error the
+       SN may or may not have written the zeros, and a silent DWT write goes quiet
+       before its DBIDResp or after its data.
+     - as ``recovery``
+     - Recovery bound (I), Subordinate contract (I)
+     - KF
    * - ``recovery_sf_pressure``
-     - ``recovery`` with 2,000 requests on the lines of ``random_sf_pressure``
+     - ``recovery_sn_choices`` with 2,000 requests on the lines of
+       ``random_sf_pressure``
      - as ``recovery``, and at least one back-invalidation
      - Recovery bound (I)
      - KF

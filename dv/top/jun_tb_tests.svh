@@ -495,6 +495,10 @@ class jun_tests;
       "parity_rxdat": parity_rxdat();
       "poison_snoop_data": poison_snoop_data();
       "recovery": recovery(transactions(4000), 64);
+      "recovery_sn_choices": begin
+        env.settings.sn_all_choices = 1;
+        recovery(transactions(4000), 64, "recovery_sn_choices");
+      end
       "slc_bit_flip": slc_bit_flip();
       "scrub_single_bit": scrub_single_bit();
       "scrub_double_bit": scrub_double_bit();

@@ -103,6 +103,7 @@ class jun_pressure_tests;
   // The recovery mix on the same lines
   task automatic recovery_sf_pressure(int count);
     base.sf_pressure = 2;
+    env.settings.sn_all_choices = 1;
     fork
       count_ports();
     join_none
