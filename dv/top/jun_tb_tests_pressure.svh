@@ -100,7 +100,7 @@ class jun_pressure_tests;
     report("sf pressure");
   endtask
 
-  // The recovery mix on the same lines
+  // The recovery mix with every SN answer choice, on the same lines
   task automatic recovery_sf_pressure(int count);
     base.sf_pressure = 2;
     env.settings.sn_all_choices = 1;
