@@ -922,8 +922,7 @@ Errors and recovery
      - 4,000 random requests on 64 lines with faults on about 1% of write data,
        snoop data and SN requests, and SRAM flips in every array. A background
        poller reads and frees the records. The SN answers with NDERR, DERR or
-       silence on every kind of request, WriteNoSnpZero and DWT writes included,
-       and a DWT write goes silent before its DBIDResp or after its data.
+       silence on every kind of request, WriteNoSnpZero and DWT writes included.
      - every fault recorded. A fault hits the request it was injected on and every
        request open on its line at that cycle, which covers snoop data and victim
        writes. Each request hit ends within 4,096 cycles of the later of its
@@ -933,8 +932,17 @@ Errors and recovery
        fault on its line. No PROTOCOL or RN_TIMEOUT record.
      - Recovery bound (I), Error records (I), RespErr of a completion (I)
      - P
+   * - ``recovery_sn_choices``
+     - ``recovery`` with every SN choice the subordinate contract leaves open.
+       WriteNoSnpZero is answered with Comp or CompDBIDResp, after an error the
+       SN may or may not have written the zeros, and a silent DWT write goes quiet
+       before its DBIDResp or after its data.
+     - as ``recovery``
+     - Recovery bound (I), Subordinate contract (I)
+     - KF
    * - ``recovery_sf_pressure``
-     - ``recovery`` with 2,000 requests on the lines of ``random_sf_pressure``
+     - ``recovery_sn_choices`` with 2,000 requests on the lines of
+       ``random_sf_pressure``
      - as ``recovery``, and at least one back-invalidation
      - Recovery bound (I)
      - KF
@@ -1169,22 +1177,23 @@ ends of the ranges (defines ``JUN_TB_RN_COUNT``, ``JUN_TB_TRACKER_DEPTH`` and
      - 2
      - 8
      - 64
-     - none
+     - ``random_small``, ``random_sf_pressure``
    * - ``rn16_t8_sf64``
      - 16
      - 8
      - 64
-     - ``reset_first_cycle``, ``random_carried``
+     - ``reset_first_cycle``, ``random_carried``, ``random_small``,
+       ``random_sf_pressure``
    * - ``rn2_t64_sf4096``
      - 2
      - 64
      - 4,096
-     - ``random_sf_pressure``
+     - ``random_small``, ``random_sf_pressure``
    * - ``rn16_t64_sf64``
      - 16
      - 64
      - 64
-     - none
+     - ``recovery_sf_pressure``
 
 Each of the first three configurations runs ``write_unique_full_miss``,
 ``flow_reads``, ``flow_writes``, ``retry_storm``, ``random_carried``,
