@@ -90,7 +90,7 @@ module jun_rxreq_retry #(
   logic refill_valid;
   logic refill;
 
-  jun_rr_arb #(
+  jun_rxreq_refill_arb #(
       .N(PAIRS)
   ) u_refill_arb (
       .clk        (clk),
