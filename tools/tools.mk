@@ -21,8 +21,37 @@ elab_cmd = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches $(addprefix -
 # $(call synth_cmd,TOP,FILE_LIST,OUT_DIR)
 synth_cmd = SYNTH_TOP=$(1) SYNTH_LIST=$(2) SYNTH_OUT=$(3) SYNTH_SDC=$(SDC) SYNTH_DEFINES="$(RTL_DEFINES)" \
   SYNTH_LIBS="$(SLOW_LIB_FILES)" SYNTH_MACRO_LIBS="$(MACRO_LIB_FILES)" \
-  SYNTH_DONT_USE="$(DONT_USE_CELLS)" SYNTH_THREADS=$(JOBS) \
+  SYNTH_DONT_USE="$(DONT_USE_CELLS)" SYNTH_THREADS=$(JOBS) SYNTH_KEEP="$(SYNTH_KEEP)" \
   $(SYNTH_TOOL) tools/synth.tcl
+
+# LAYOUT
+# $(call pnr_cmd,WORK_DIR,RESULTS_DIR) runs OpenROAD-flow-scripts under laypnr. The netlist and
+# SDC are copied into RESULTS_DIR beforehand, and -o keeps the flow from running its own
+# synthesis over them.
+pnr_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(1) \
+  OPENROAD_EXE=$(shell command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) \
+  PNR_TOP=$(TOP) PNR_NETLIST=$(2)/1_2_yosys.v PNR_SDC=$(abspath $(SDC)) \
+  -o $(2)/1_2_yosys.v -o $(2)/1_2_yosys.sdc
+
+# EQUIVALENCE
+# $(call equiv_cmd,TOP,FILE_LIST,NETLIST,WORK_DIR,STAGES_DIR) writes the RTL of TOP as the
+# reference and proves NETLIST equal to it. The checker wants its inputs one folder below the
+# folder it runs in. Registers without a reset (data behind a valid bit) are compared under
+# mode replace, where each power-up of the netlist must act as one of the RTL.
+EQUIV_BUDGET ?= 1800
+equiv_job = input_paths:| - ['in/ref.v', 'in/ref.v.boxes']| - ['in/net.v', 'in/ref.v.boxes']|\
+  verilog_design1_top: '$(1)'|verilog_design2_top: '$(1)'|\
+  liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(SLOW_LIB_FILES) $(MACRO_LIB_FILES),'$(lib)'))]|\
+  mode: replace|reset: {rst_n: 0}|reset_cycles: 2|golden_x: free|coarse_cells: true|\
+  clock: ['clk']|hints: ['in/stages']|\
+  budget_wall_s: $(EQUIV_BUDGET)|report_json: 'report.json'
+comma = ,
+equiv_cmd = rm -rf $(4) && mkdir -p $(4)/in && cp $(3) $(4)/in/net.v && cp -r $(5) $(4)/in/stages && \
+  $(SYNTH_TOOL) ref --top $(1) $(addprefix --lib ,$(SLOW_LIB_FILES) $(MACRO_LIB_FILES)) \
+    $(addprefix -D ,$(RTL_DEFINES)) -f $(2) -o $(4)/in/ref.v --findings $(4)/findings.txt \
+    > $(4)/ref.log 2>&1 && \
+  echo "$(equiv_job)" | tr '|' '\n' | sed -e 's/^ *- /  - /' -e 's/^ *\([a-z_]\)/\1/' > $(4)/job.yaml && \
+  cd $(4) && $(EQUIV_TOOL) --config job.yaml > equiv.log 2>&1
 
 # VERSIONS
 tool-versions:
