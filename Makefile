@@ -135,6 +135,11 @@ TOP ?= $(if $(wildcard rtl/jun_hn.f),jun_hn)
 SYNTH_LIST ?= $(firstword $(wildcard rtl/$(patsubst jun_%,%,$(TOP)).f rtl/jun_hn.f) rtl/common.f)
 SDC ?= syn/constraints.sdc
 
+# The top keeps its module hierarchy, optimised across it, so that cells and area are
+# reported per unit
+SYNTH_KEEP = $(if $(filter jun_hn,$(TOP)),1)
+SYNTH_DIR = $(BUILD)/synth/$(TOP)
+
 # $(call run_all,NAME,PREFIX,RESULTS) builds the result files in parallel and
 # prints the closing count. A result that is missing or not PASS counts as failed.
 define run_all
@@ -212,11 +217,40 @@ model:
 
 synth:
 	@test -n "$(TOP)" || { echo "synth: no jun_hn yet, give TOP=<module>"; exit 1; }
-	@mkdir -p $(BUILD)/synth/$(TOP)
-	@echo "synth $(TOP) from $(SYNTH_LIST), results in $(BUILD)/synth/$(TOP)"
-	@$(call synth_cmd,$(TOP),$(SYNTH_LIST),$(BUILD)/synth/$(TOP)) > $(BUILD)/synth/$(TOP)/synth.log 2>&1 \
-	  || { tail -n 30 $(BUILD)/synth/$(TOP)/synth.log; exit 1; }
-	@grep -v '^#' $(BUILD)/synth/$(TOP)/results.rpt
+	@mkdir -p $(SYNTH_DIR)
+	@echo "synth $(TOP) from $(SYNTH_LIST), results in $(SYNTH_DIR)"
+	@$(call synth_cmd,$(TOP),$(SYNTH_LIST),$(SYNTH_DIR)) > $(SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
+	@grep -v '^#' $(SYNTH_DIR)/results.rpt
+	@$(if $(SYNTH_KEEP),python3 tools/synth_table.py $(SYNTH_DIR)/cells.rpt $(TOP) > $(SYNTH_DIR)/units.rst)
+
+# Layout of TOP from its synthesis netlist, outside CI. One layout at a time, on PNR_CORES cores.
+PNR_CORES ?= 2
+PNR_DIR = $(abspath $(BUILD))/pnr/$(TOP)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(TOP)/base
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(TOP)/base
+
+pnr: synth
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_RESULTS)
+	@cp $(BUILD)/synth/$(TOP)/$(TOP).v $(PNR_RESULTS)/1_2_yosys.v
+	@cp $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "pnr $(TOP), logs in $(PNR_DIR)"
+	@$(call pnr_cmd,$(PNR_DIR),$(PNR_RESULTS)) > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
+	@python3 syn/pnr_report.py $(PNR_REPORTS)
+
+pnr-report:
+	@python3 syn/pnr_report.py $(PNR_REPORTS)
+
+# Equivalence of the routed netlist of TOP with its RTL, after make pnr
+EQUIV_DIR = $(abspath $(BUILD))/equiv/$(TOP)
+
+equiv:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "equiv: no routed netlist, run make pnr TOP=$(TOP)"; exit 1; }
+	@echo "equiv $(TOP), logs in $(EQUIV_DIR)"
+	@$(call equiv_cmd,$(TOP),$(SYNTH_LIST),$(PNR_RESULTS)/6_final.v,$(EQUIV_DIR),$(abspath $(SYNTH_DIR))/stages) \
+	  || { tail -n 5 $(EQUIV_DIR)/equiv.log $(EQUIV_DIR)/ref.log 2>/dev/null; echo "equiv $(TOP): not proved"; exit 1; }
+	@echo "equiv $(TOP): routed netlist proved equal to the RTL"
 
 mutants:
 	@python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --seeds "$(SEEDS)" --jobs $(JOBS)
@@ -231,7 +265,7 @@ check-tools:
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: all lint test known-issues latency bandwidth recovery test-verilator top-verilator elab formal model synth mutants check-tools clean FORCE
+.PHONY: all lint test known-issues latency bandwidth recovery test-verilator top-verilator elab formal model synth pnr pnr-report equiv mutants check-tools clean FORCE
 
 # RESULT RULES
 $(BUILD)/lint/%.verilator.result: FORCE
