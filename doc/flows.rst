@@ -1010,7 +1010,8 @@ where WriteEvictOrEvict or CAH allows it.
 
 After CompDBIDResp the requester sends CopyBackWrData with the Resp of the state it
 holds when it sends the data (UD_PD, UC, SC or I). After Comp alone it sends CompAck,
-whatever ExpCompAck says, and drops the line (WriteCleanFull keeps it in UC). Home
+whatever ExpCompAck says, and drops the line (WriteCleanFull keeps it in UC). A copy
+that a snoop invalidated while the WriteCleanFull was on its way stays invalid. Home
 releases the line after the data or the CompAck.
 
 After WriteCleanFull the requester stays the owner in UC and may store to the line
