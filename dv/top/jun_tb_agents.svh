@@ -541,10 +541,11 @@ class jun_rn_model;
       end
       FLOW_COPY_BACK: begin
         if (!request.dbid_seen) begin
-          // Comp alone: CompAck whatever ExpCompAck says, and the copy goes
+          // Comp alone: CompAck whatever ExpCompAck says, and the copy goes. WriteClean
+          // keeps a copy in UC only if a snoop has not taken it since the request left.
           state[line] = request.flit.opcode inside {WRITE_CLEAN_FULL, WRITE_CLEAN_FULL_CLEAN_SH,
-                                                    WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP} ?
-              RN_UC : RN_I;
+                                                    WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP} &&
+              line_state(line) != RN_I ? RN_UC : RN_I;
           send_comp_ack(request, flit.dbid, cfg.hn_node_id);
         end
       end
