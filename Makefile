@@ -116,9 +116,14 @@ COVERAGE_RESULTS = $(patsubst %,$(BUILD)/coverage/verilator-top/%/seed1.result,$
 
 # Testbench code is not held to the RTL lint rules, so Verilator warnings stay
 # in the build log instead of stopping the build.
+# The C++ is split into small files and functions so the compile spreads over
+# JOBS cores. -O1 keeps the compile of the large testbench functions short.
+VERILATOR_OPT ?= -O1
 VERILATOR_TEST_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
-  --x-assign unique --x-initial unique --build-jobs 2 \
-  $(if $(COVERAGE),--coverage-line --coverage-user --build-jobs $(JOBS))
+  --x-assign unique --x-initial unique --build-jobs $(JOBS) \
+  --output-split 5000 --output-split-cfuncs 500 --output-groups 64 \
+  -MAKEFLAGS "OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_OPT) OPT_GLOBAL=$(VERILATOR_OPT)" \
+  $(if $(COVERAGE),--coverage-line --coverage-user)
 
 # Units whose own tests pass; their rows of the mutant table run
 MUTANT_UNITS ?= rxreq pocq dbuf pass wflow snp sn sf slc_data slc_tag tx ras regs
