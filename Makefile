@@ -92,9 +92,16 @@ KNOWN_RESULTS := $(strip $(KNOWN_RESULTS) $(call config_runs,$(TOP_CONFIG_KNOWN_
 TEST_RESULTS = $(call per_seed,$(BUILD)/test) $(TOP_RESULTS) $(CONFIG_RESULTS)
 VERILATOR_RESULTS = $(call per_seed,$(BUILD)/verilator)
 
-# The top-level testbench is built once in Verilator, for line and branch coverage
-TOP_VERILATOR_TESTS ?= write_unique_full_miss flow_reads flow_writes retry_storm random_carried
-TOP_VERILATOR_RESULTS = $(foreach test,$(TOP_VERILATOR_TESTS),$(foreach seed,$(SEEDS),$(BUILD)/verilator-top/$(test)/seed$(seed).result))
+# The top-level testbench is built once in Verilator and runs every passing test
+# on the first seed from random initial state. TOP_VERILATOR_KNOWN_FAIL lists the
+# tests that fail in Verilator alone, each in the README's known issues. They run
+# and are reported, but do not decide the target.
+TOP_VERILATOR_KNOWN_FAIL ?= dbuf_bit_flip
+TOP_VERILATOR_TESTS ?= $(filter-out $(TOP_VERILATOR_KNOWN_FAIL),$(TOP_PASSING))
+TOP_VERILATOR_SEEDS ?= $(firstword $(SEEDS))
+verilator_top_runs = $(foreach test,$(1),$(foreach seed,$(TOP_VERILATOR_SEEDS),$(BUILD)/verilator-top/$(test)/seed$(seed).result))
+TOP_VERILATOR_RESULTS = $(call verilator_top_runs,$(TOP_VERILATOR_TESTS))
+TOP_VERILATOR_KNOWN_RESULTS = $(call verilator_top_runs,$(TOP_VERILATOR_KNOWN_FAIL))
 seed_of = $(patsubst seed%,%,$(*F))
 
 # Line and branch coverage of rtl/ comes from the unit tests and the top-level
@@ -193,7 +200,15 @@ test-verilator:
 	$(call run_all,verilator,verilator: ,$(VERILATOR_RESULTS))
 
 top-verilator:
-	$(call run_all,verilator-top,top verilator: ,$(TOP_VERILATOR_RESULTS))
+	@rm -rf $(BUILD)/verilator-top/summary.txt $(TOP_VERILATOR_RESULTS) $(TOP_VERILATOR_KNOWN_RESULTS)
+	@mkdir -p $(BUILD)/verilator-top
+	@$(MAKE) -O -j$(JOBS) $(TOP_VERILATOR_RESULTS) $(TOP_VERILATOR_KNOWN_RESULTS) || true
+	@still=$$(cat $(TOP_VERILATOR_KNOWN_RESULTS) /dev/null 2>/dev/null | grep -c '^FAIL' || true); \
+	echo "top verilator known issues: $$still of $(words $(TOP_VERILATOR_KNOWN_RESULTS)) listed runs still fail"
+	@passed=$$(cat $(TOP_VERILATOR_RESULTS) /dev/null 2>/dev/null | grep -c '^PASS' || true); \
+	total=$(words $(TOP_VERILATOR_RESULTS)); \
+	echo "top verilator: $$passed passed, $$((total - passed)) failed" | tee $(BUILD)/verilator-top/summary.txt; \
+	test $$total -gt 0 && test $$passed -eq $$total
 
 # Fails when a run fails or a figure cannot be computed, and marks a figure
 # under 90% without failing

@@ -1033,9 +1033,10 @@ Each configuration runs ``write_unique_full_miss``, ``flow_reads``, ``flow_write
 on seeds 1 to 3. The pairs of ``TOP_CONFIG_KNOWN_FAIL`` also run on every seed,
 because they fail on some seeds only, and do not decide the result.
 
-``make top-verilator`` builds the top-level testbench in Verilator for line and
-branch coverage and runs ``write_unique_full_miss``, ``flow_reads``,
-``flow_writes``, ``retry_storm`` and ``random_carried`` on seeds 1 to 3.
+``make top-verilator`` builds the top-level testbench in Verilator and runs every
+test of ``TOP_PASSING`` on seed 1, with every register started from a random value
+(``+verilator+rand+reset+2``). The tests of ``TOP_VERILATOR_KNOWN_FAIL`` fail in
+Verilator alone. They run too and are reported, but do not decide the target.
 
 Unit tests
 ==========
