@@ -106,18 +106,11 @@ seed_of = $(patsubst seed%,%,$(*F))
 
 # Line and branch coverage of rtl/ comes from the unit tests and the top-level
 # tests below, each on seed 1, built with COVERAGE=1 under $(BUILD)/coverage.
-# The lists hold the runs that add lines, branches or cover bins to the others.
-# The test plan names the tests left out, which either add nothing or fail in
-# Verilator only. The top-level build is the longest step, so its runs come first.
-COVERAGE_TOP_TESTS ?= flow_cmo back_invalidation_evict_queue lost_write_after_comp \
-  flow_copy_back scrub_single_bit shared_line_flows silent_sn_dwt flow_write_zero \
-  excl_write_no_snp resperr_map retry_storm dwt_persist_poison copy_back_snoop_race \
-  flow_writes excl_clean_unique slc_bit_flip copy_back_resp_i_miss sf_double_bit \
-  silent_sn_dmt sf_victim_slc_meet shared_line_cmo flow_reads excl_race \
-  observed_cmo_cancel error_record_fill parity_rxdat flow_dataless cancel_after_snoop \
-  ordered_stream_set_fill poison_snoop_data persist_copy_back_lost_line \
-  silent_sn_after_dbid excl_make_read_unique late_dbid_dead_slot
-COVERAGE_UNITS ?= rxreq pocq ram sn
+# The top-level list is every test that passes in Verilator but bandwidth and
+# mode_sweep, which run for minutes in the coverage build. The unit list holds the
+# unit tests that add lines or branches to the top-level runs.
+COVERAGE_TOP_TESTS ?= $(filter-out bandwidth mode_sweep,$(TOP_VERILATOR_TESTS))
+COVERAGE_UNITS ?= rxreq pocq ram sn dbuf slc_scrub
 COVERAGE_RESULTS = $(patsubst %,$(BUILD)/coverage/verilator-top/%/seed1.result,$(COVERAGE_TOP_TESTS)) \
   $(patsubst %,$(BUILD)/coverage/verilator/%/seed1.result,$(COVERAGE_UNITS))
 
@@ -210,8 +203,8 @@ top-verilator:
 	echo "top verilator: $$passed passed, $$((total - passed)) failed" | tee $(BUILD)/verilator-top/summary.txt; \
 	test $$total -gt 0 && test $$passed -eq $$total
 
-# Fails when a run fails or a figure cannot be computed, and marks a figure
-# under 90% without failing
+# Fails when a run fails, a figure cannot be computed, a unit is under 90% of its
+# lines or branches, or a cover bin that no exclusion names was never hit
 coverage:
 	@rm -f $(COVERAGE_RESULTS)
 	@$(MAKE) -O -j$(JOBS) BUILD=$(BUILD)/coverage COVERAGE=1 $(COVERAGE_RESULTS) || true

@@ -160,8 +160,8 @@ alone). It crosses flow with each of the others, and flow and choice with the SF
 class and with the SLC state. Two smaller covergroups go with it. ``cg_exclusive``
 crosses the opcode of an exclusive access with its outcome (load, passing store,
 failing store), and ``cg_snoop`` crosses each snoop type with the data its answer
-carried and with its Resp. The crosses are plain, so bins that no flow can reach
-(a read with DWT, for example) stay in the totals.
+carried and with its Resp. The crosses are plain, and the bins that no flow can
+reach (a read with DWT, for example) are taken out by the exclusions below.
 
 Verilator counts all of these in the coverage run below, the cover properties as
 user points and the covergroups bin by bin, in the same data files as the line
@@ -175,11 +175,16 @@ Code coverage
 with ``COVERAGE=1`` under ``build/coverage``, runs each test once on seed 1, merges
 their data files with ``verilator_coverage`` and prints lines, branches and cover
 points, for the whole of ``rtl/`` and per unit. ``dv/coverage/summary.py`` does the
-merge and the count. It fails when a run of the list fails or a figure cannot be
-computed, and marks a figure under the 90% target without failing. It also writes
-``uncovered.txt`` (uncovered line runs, largest first, and every branch never
-taken), ``excluded.txt`` and one file of bin counts per covergroup into
-``build/coverage``.
+merge and the count. It fails when any of these holds:
+
+* a run of the list fails, or a figure cannot be computed,
+* a unit is under 90% of its lines or under 90% of its branches,
+* a cover property was never hit,
+* a covergroup bin was never hit and no exclusion names it.
+
+It also writes ``uncovered.txt`` (uncovered line runs, largest first, and every
+branch never taken), ``excluded.txt``, ``bins_missed.txt`` and one file of bin counts
+per covergroup, with the excluded bins marked, into ``build/coverage``.
 
 We count what ``--coverage-line`` instruments:
 
@@ -202,7 +207,16 @@ Each exclusion is a line of ``dv/coverage/exclusions`` with its reason. The
 regions that synthesis never reads (``ifndef SYNTHESIS``, which hold the assertions
 and the RAM backdoor), the RAM backdoor include, the simulation models of the ASAP7
 macros in ``rtl/common/sim``, and the constant functions that size the RAM tiling
-and the SECDED tables at elaboration are left out. Nothing else is.
+and the SECDED tables at elaboration are left out. Nothing else of the RTL is.
+
+A covergroup exclusion names the bins by a pattern over their Verilator names (for
+example ``x_flow_choice_sf.read_x_dwt_x_empty``). The script fails when a pattern
+names no bin or names a bin that was hit, so an exclusion cannot hide a reachable
+bin once a test reaches it. The bins excluded today are the flow and Home choice
+pairs that no legal flow reaches: combined responses outside the Immediate and
+Write Zero flows, DWT outside the Immediate flow, write-through outside the Immediate
+and Write Zero flows, a CMO choice on a read or a Write Zero, and Comp alone outside
+CopyBack. They take 216 of the 559 bins of ``cg_pass``.
 
 Some logic is in no figure, because Verilator gives it no point:
 

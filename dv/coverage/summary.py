@@ -87,8 +87,9 @@ def function_lines(path, names):
     return lines
 
 
-def read_exclusions(path, root):
+def read_exclusions(path, root, covergroups):
     rules = []
+    bin_rules = []
     for number, text in enumerate(path.read_text().splitlines(), 1):
         text = text.strip()
         if not text or text.startswith("#"):
@@ -97,11 +98,16 @@ def read_exclusions(path, root):
         if len(parts) < 3:
             fail(f"{path}:{number}: an exclusion needs a file pattern, a scope and a reason")
         pattern, scope, reason = parts
+        if pattern in covergroups:
+            if not scope.startswith("bins:"):
+                fail(f"{path}:{number}: a covergroup exclusion takes bins:PATTERN")
+            bin_rules.append((pattern, re.compile(scope[5:]), reason, number))
+            continue
         files = sorted(p.relative_to(root).as_posix() for p in root.glob(pattern) if p.is_file())
         if not files:
             fail(f"{path}:{number}: {pattern} matches no file")
         rules.append((pattern, scope, reason, files, number))
-    return rules
+    return rules, bin_rules
 
 
 def excluded_lines(rules, root, path):
@@ -197,7 +203,8 @@ def main():
         fail(f"verilator_coverage failed: {run.stderr.strip() or run.stdout.strip()}")
     points = read_points(merged)
 
-    rules = read_exclusions(args.exclusions, root)
+    wanted = args.covergroups.split()
+    rules, bin_rules = read_exclusions(args.exclusions, root, wanted)
     whole, excluded = excluded_lines(rules, root, args.exclusions)
     units = unit_map(root, args.sets.split())
 
@@ -240,9 +247,21 @@ def main():
     for point in points:
         if point["t"] == "covergroup":
             group = re.sub(r"^v_covergroup/(__vlAnonCG_)?", "", point.get("page", ""))
-            groups[group][point["h"]] = point["count"]
-    wanted = args.covergroups.split()
+            name = re.sub(rf"^(__vlAnonCG_)?{re.escape(group)}\.", "", point["h"])
+            groups[group][name] = groups[group].get(name, 0) + point["count"]
     missing = [group for group in wanted if group not in groups] + ([] if covers else [args.covers])
+
+    # A bin that an exclusion names is out of the totals. An exclusion that names
+    # no bin, or names a bin that was hit, is an error in the list.
+    excluded_bins = defaultdict(set)
+    for group, pattern, _, number in bin_rules:
+        names = {name for name in groups.get(group, {}) if pattern.fullmatch(name)}
+        if group in groups and not names:
+            fail(f"{args.exclusions}:{number}: {pattern.pattern} names no bin of {group}")
+        hit = sorted(name for name in names if groups[group][name] > 0)
+        if hit:
+            fail(f"{args.exclusions}:{number}: excluded bin {hit[0]} of {group} was hit")
+        excluded_bins[group] |= names
 
     # REPORT
     report = [f"coverage of rtl/ from {len(data)} runs, merged in {merged}",
@@ -255,11 +274,14 @@ def main():
     cover_hit = sum(count > 0 for count in covers.values())
     parts = [f"cover properties {cover_hit}/{len(covers)}"]
     total_hit, total = cover_hit, len(covers)
+    bins_missed = []
     for group in (group for group in wanted if group in groups):
-        hit = sum(count > 0 for count in groups[group].values())
-        parts.append(f"{group} {hit}/{len(groups[group])}")
+        kept = {name: count for name, count in groups[group].items() if name not in excluded_bins[group]}
+        hit = sum(count > 0 for count in kept.values())
+        parts.append(f"{group} {hit}/{len(kept)}")
         total_hit += hit
-        total += len(groups[group])
+        total += len(kept)
+        bins_missed += [f"{group} {name}" for name, count in sorted(kept.items()) if count == 0]
     report.append(f"cover points {total_hit}/{total} {percent(total_hit, total):.1f}% "
                   f"({', '.join(parts)})")
     missed = sorted(name for name, count in covers.items() if count == 0)
@@ -267,6 +289,12 @@ def main():
         report.append(f"cover properties never hit: {' '.join(missed)}")
     if missing:
         report.append(f"cover points missing from the data: {' '.join(missing)}")
+    if bins_missed:
+        report.append(f"{len(bins_missed)} bins neither hit nor excluded, listed in bins_missed.txt")
+    below = [unit for unit, totals in sorted(unit_totals.items())
+             if percent(totals[0], totals[1]) < TARGET or percent(totals[2], totals[3]) < TARGET]
+    if below:
+        report.append(f"units below 90% of lines or branches: {' '.join(below)}")
     print("\n".join(report))
     (args.out / "summary.txt").write_text("\n".join(report) + "\n")
 
@@ -292,8 +320,10 @@ def main():
     for group in wanted:
         with open(args.out / f"{group}.txt", "w") as out:
             for bin_name, count in sorted(groups[group].items()):
-                out.write(f"{bin_name} {count}\n")
-    if missing:
+                mark = " excluded" if bin_name in excluded_bins[group] else ""
+                out.write(f"{bin_name} {count}{mark}\n")
+    (args.out / "bins_missed.txt").write_text("".join(f"{line}\n" for line in bins_missed))
+    if missing or missed or bins_missed or below:
         sys.exit(1)
 
 
