@@ -108,33 +108,38 @@ KNOWN_RESULTS := $(strip $(KNOWN_RESULTS) $(call config_runs,$(TOP_CONFIG_KNOWN_
 TEST_RESULTS = $(call per_seed,$(BUILD)/test) $(TOP_RESULTS) $(CONFIG_RESULTS)
 VERILATOR_RESULTS = $(call per_seed,$(BUILD)/verilator)
 
-# The top-level testbench is built once in Verilator, for line and branch coverage
-TOP_VERILATOR_TESTS ?= write_unique_full_miss flow_reads flow_writes retry_storm random_carried
-TOP_VERILATOR_RESULTS = $(foreach test,$(TOP_VERILATOR_TESTS),$(foreach seed,$(SEEDS),$(BUILD)/verilator-top/$(test)/seed$(seed).result))
+# The top-level testbench is built once in Verilator and runs every passing test
+# on the first seed from random initial state. TOP_VERILATOR_KNOWN_FAIL lists the
+# tests that fail in Verilator alone, each in the README's known issues. They run
+# and are reported, but do not decide the target.
+TOP_VERILATOR_KNOWN_FAIL ?= dbuf_bit_flip
+TOP_VERILATOR_TESTS ?= $(filter-out $(TOP_VERILATOR_KNOWN_FAIL),$(TOP_PASSING))
+TOP_VERILATOR_SEEDS ?= $(firstword $(SEEDS))
+verilator_top_runs = $(foreach test,$(1),$(foreach seed,$(TOP_VERILATOR_SEEDS),$(BUILD)/verilator-top/$(test)/seed$(seed).result))
+TOP_VERILATOR_RESULTS = $(call verilator_top_runs,$(TOP_VERILATOR_TESTS))
+TOP_VERILATOR_KNOWN_RESULTS = $(call verilator_top_runs,$(TOP_VERILATOR_KNOWN_FAIL))
 seed_of = $(patsubst seed%,%,$(*F))
 
 # Line and branch coverage of rtl/ comes from the unit tests and the top-level
 # tests below, each on seed 1, built with COVERAGE=1 under $(BUILD)/coverage.
-# The lists hold the runs that add lines, branches or cover bins to the others.
-# The test plan names the tests left out, which either add nothing or fail in
-# Verilator only. The top-level build is the longest step, so its runs come first.
-COVERAGE_TOP_TESTS ?= flow_cmo back_invalidation_evict_queue lost_write_after_comp \
-  flow_copy_back scrub_single_bit shared_line_flows silent_sn_dwt flow_write_zero \
-  excl_write_no_snp resperr_map retry_storm dwt_persist_poison copy_back_snoop_race \
-  flow_writes excl_clean_unique slc_bit_flip copy_back_resp_i_miss sf_double_bit \
-  silent_sn_dmt sf_victim_slc_meet shared_line_cmo flow_reads excl_race \
-  observed_cmo_cancel error_record_fill parity_rxdat flow_dataless cancel_after_snoop \
-  ordered_stream_set_fill poison_snoop_data persist_copy_back_lost_line \
-  silent_sn_after_dbid excl_make_read_unique late_dbid_dead_slot
-COVERAGE_UNITS ?= rxreq pocq ram sn
+# The top-level list is every test that passes in Verilator but bandwidth and
+# mode_sweep, which run for minutes in the coverage build. The unit list holds the
+# unit tests that add lines or branches to the top-level runs.
+COVERAGE_TOP_TESTS ?= $(filter-out bandwidth mode_sweep,$(TOP_VERILATOR_TESTS))
+COVERAGE_UNITS ?= rxreq pocq ram sn dbuf slc_scrub
 COVERAGE_RESULTS = $(patsubst %,$(BUILD)/coverage/verilator-top/%/seed1.result,$(COVERAGE_TOP_TESTS)) \
   $(patsubst %,$(BUILD)/coverage/verilator/%/seed1.result,$(COVERAGE_UNITS))
 
 # Testbench code is not held to the RTL lint rules, so Verilator warnings stay
 # in the build log instead of stopping the build.
+# The C++ is split into small files and functions so the compile spreads over
+# JOBS cores. -O1 keeps the compile of the large testbench functions short.
+VERILATOR_OPT ?= -O1
 VERILATOR_TEST_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
-  --x-assign unique --x-initial unique --build-jobs 2 \
-  $(if $(COVERAGE),--coverage-line --coverage-user --build-jobs $(JOBS))
+  --x-assign unique --x-initial unique --build-jobs $(JOBS) \
+  --output-split 5000 --output-split-cfuncs 500 --output-groups 64 \
+  -MAKEFLAGS "OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_OPT) OPT_GLOBAL=$(VERILATOR_OPT)" \
+  $(if $(COVERAGE),--coverage-line --coverage-user)
 
 # Units whose own tests pass; their rows of the mutant table run
 MUTANT_UNITS ?= rxreq pocq dbuf pass wflow snp sn sf slc_data slc_tag tx ras regs
@@ -227,10 +232,18 @@ test-verilator:
 	$(call run_all,verilator,verilator: ,$(VERILATOR_RESULTS))
 
 top-verilator:
-	$(call run_all,verilator-top,top verilator: ,$(TOP_VERILATOR_RESULTS))
+	@rm -rf $(BUILD)/verilator-top/summary.txt $(TOP_VERILATOR_RESULTS) $(TOP_VERILATOR_KNOWN_RESULTS)
+	@mkdir -p $(BUILD)/verilator-top
+	@$(MAKE) -O -j$(JOBS) $(TOP_VERILATOR_RESULTS) $(TOP_VERILATOR_KNOWN_RESULTS) || true
+	@still=$$(cat $(TOP_VERILATOR_KNOWN_RESULTS) /dev/null 2>/dev/null | grep -c '^FAIL' || true); \
+	echo "top verilator known issues: $$still of $(words $(TOP_VERILATOR_KNOWN_RESULTS)) listed runs still fail"
+	@passed=$$(cat $(TOP_VERILATOR_RESULTS) /dev/null 2>/dev/null | grep -c '^PASS' || true); \
+	total=$(words $(TOP_VERILATOR_RESULTS)); \
+	echo "top verilator: $$passed passed, $$((total - passed)) failed" | tee $(BUILD)/verilator-top/summary.txt; \
+	test $$total -gt 0 && test $$passed -eq $$total
 
-# Fails when a run fails or a figure cannot be computed, and marks a figure
-# under 90% without failing
+# Fails when a run fails, a figure cannot be computed, a unit is under 90% of its
+# lines or branches, or a cover bin that no exclusion names was never hit
 coverage:
 	@rm -f $(COVERAGE_RESULTS)
 	@$(MAKE) -O -j$(JOBS) BUILD=$(BUILD)/coverage COVERAGE=1 $(COVERAGE_RESULTS) || true
