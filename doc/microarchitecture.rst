@@ -64,7 +64,9 @@ a whole unit.
    * - Unit
      - Parts
    * - ``jun_rxreq``
-     - ``jun_rxreq_excl`` (exclusive monitor)
+     - ``jun_rxreq_excl`` (exclusive monitor), ``jun_rxreq_retry`` (retry queue,
+       overflow and credits per pair), ``jun_rxreq_buffer`` (RXREQ receive buffer)
+       with ``jun_rxreq_queue`` (FIFO with a registered head)
    * - ``jun_pocq``
      - ``jun_pocq_pick`` (PK arbiter, hazard filter, init sweep), ``jun_pocq_held``
        (held SF and SLC ways of tracker entries, SF victim lines and put-back lines)
@@ -1009,6 +1011,71 @@ is the RXREQ flit, and d0 is beat 0 on RXDAT with beat 1 in d1.
    * - d15
      - rxreq
      - ``released_valid``, class counters updated.
+
+Register storage
+================
+
+The default build holds about 110,000 registers after synthesis (the README gives
+them per unit). The RAM wrappers place every array over 4,096 bits in SRAM macros,
+so what remains in registers is state that many readers see at once, state that
+every entry updates in the same cycle, pipeline stages, and buffers under the
+macro threshold. The largest holders are listed below with the reason each is a
+register. Counts are register bits from the flat synthesis netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 10 46
+
+   * - Unit
+     - Holder
+     - Bits
+     - Why registers
+   * - ``jun_dbuf``
+     - bank write queues (``queue_q``), 4 banks of 8 entries
+     - 10,464
+     - Each bank's queue is 2,616 bits, under the macro threshold, and is read one
+       entry at a time.
+   * - ``jun_dbuf``
+     - beat ranks (``rank_q``) and byte poison (``byte_poison_q``) of 80 lines
+     - 15,360
+     - The full and poisoned flags of every line are formed in parallel, and two
+       write ports and the readers index them in the same cycle.
+   * - ``jun_wflow``
+     - flow state of the 64 entries (``state_q``)
+     - 9,023
+     - Every entry's sequencer advances in the same cycle.
+   * - ``jun_pocq``
+     - request info (``info_q``) and entry state (``entry_q``) of the 64 tracker
+       entries
+     - 9,472
+     - The address hazard CAM compares every entry, and six units read the request
+       info by entry in the same cycle.
+   * - ``jun_slc_data``
+     - read, store and return codewords of the four banks
+     - 7,008
+     - Pipeline stages of 584-bit SECDED codewords.
+   * - ``jun_ras``
+     - RN and SN wait timers, error report queues
+     - 6,432
+     - Every timer counts in every cycle. The queues are read one entry at a time.
+   * - ``jun_snp``
+     - RXDAT receive buffer, snoop response rows
+     - 6,960
+     - The rows of all snoop ids are updated in parallel. The buffer is read one
+       flit at a time.
+   * - ``jun_sn``
+     - slot info of 32 slots, RXDAT receive buffer, TXDAT output queue
+     - 7,304
+     - The slots run in parallel. The two buffers are read one flit at a time.
+
+Storage read one entry at a time stays in registers in these places: the link
+receive buffers (``jun_link_rx`` in ``jun_snp`` and ``jun_sn``, 8 flits of 346 to
+348 bits, and ``jun_rxreq_buffer``), the dbuf bank write queues, the RAS report
+queues, the SN TXDAT output queue and the TXDAT FIFO of ``jun_tx`` (1,292 bits).
+Each holds under 4,096 bits, so the wrapper keeps it in flops by its rule. A
+1R1W register-file macro would have to be tiled several times over the flit width
+and would give read data one cycle after the address, which adds a cycle to every
+link buffer that reads in the cycle after a push. We have not moved any of them.
 
 Differences from the specification
 ==================================
