@@ -25,6 +25,11 @@ export GDS_ALLOW_EMPTY = fake.*
 # and M5, and a unit with many pins gets a lower utilization to leave room for them.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 PNR_UTILIZATION_jun_rxreq = 20
+PNR_UTILIZATION_jun_tx = 5
+PNR_UTILIZATION_jun_pass = 1.5
+PNR_UTILIZATION_jun_ras = 20
+PNR_UTILIZATION_jun_hn_errors = 8
+PNR_UTILIZATION_jun_snp = 30
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
