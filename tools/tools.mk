@@ -37,12 +37,14 @@ pnr_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 # $(call equiv_cmd,TOP,FILE_LIST,NETLIST,WORK_DIR,STAGES_DIR) writes the RTL of TOP as the
 # reference and proves NETLIST equal to it. The checker wants its inputs one folder below the
 # folder it runs in. Registers without a reset (data behind a valid bit) are compared under
-# mode replace, where each power-up of the netlist must act as one of the RTL.
+# mode replace, where each power-up of the netlist must act as one of the RTL. Where the
+# reference holds an x (a read past the end of an array of 2^n-1 entries), the netlist may
+# give any value there (golden_x: dont_care); else it must agree with every value (free).
 EQUIV_BUDGET ?= 1800
 equiv_job = input_paths:| - ['in/ref.v', 'in/ref.v.boxes']| - ['in/net.v', 'in/ref.v.boxes']|\
   verilog_design1_top: '$(1)'|verilog_design2_top: '$(1)'|\
   liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(SLOW_LIB_FILES) $(MACRO_LIB_FILES),'$(lib)'))]|\
-  mode: replace|reset: {rst_n: 0}|reset_cycles: 2|golden_x: free|coarse_cells: true|\
+  mode: replace|reset: {rst_n: 0}|reset_cycles: 2|golden_x: GOLDEN_X|coarse_cells: true|\
   clock: ['clk']|hints: ['in/stages']|\
   budget_wall_s: $(EQUIV_BUDGET)|report_json: 'report.json'
 comma = ,
@@ -50,7 +52,9 @@ equiv_cmd = rm -rf $(4) && mkdir -p $(4)/in && cp $(3) $(4)/in/net.v && cp -r $(
   $(SYNTH_TOOL) ref --top $(1) $(addprefix --lib ,$(SLOW_LIB_FILES) $(MACRO_LIB_FILES)) \
     $(addprefix -D ,$(RTL_DEFINES)) -f $(2) -o $(4)/in/ref.v --findings $(4)/findings.txt \
     > $(4)/ref.log 2>&1 && \
-  echo "$(equiv_job)" | tr '|' '\n' | sed -e 's/^ *- /  - /' -e 's/^ *\([a-z_]\)/\1/' > $(4)/job.yaml && \
+  golden_x=$$(grep -q '^x ' $(4)/findings.txt && echo dont_care || echo free) && \
+  echo "$(equiv_job)" | tr '|' '\n' | sed -e 's/^ *- /  - /' -e 's/^ *\([a-z_]\)/\1/' \
+    -e "s/GOLDEN_X/$$golden_x/" > $(4)/job.yaml && \
   cd $(4) && $(EQUIV_TOOL) --config job.yaml > equiv.log 2>&1
 
 # VERSIONS
