@@ -572,8 +572,9 @@ Shared lines and races
        whose write met the held way (cover ``slc_victim_held`` on that line), the
        write must not have taken that way (tag row through the backdoor), and at
        least one round must meet it. With the hold removed from the victim choice of
-       ``jun_slc_tag`` in a copy of the RTL, 9 of the 16 rounds failed on seed 1
-       while the model saw no data lost, so the tag check is the one that catches it.
+       ``jun_slc_tag`` in a copy of the RTL, each of the 6 rounds that met the held
+       way failed on seed 1 while the model saw no data lost, so the tag check is the
+       one that catches it.
      - Snoop filter, System level cache
      - P
    * - ``back_invalidation_rn_timeout``
@@ -879,7 +880,7 @@ Random, reset and targets
    * - ``random_small``
      - The same on 16 lines.
      - all flows
-     - P
+     - P on seeds 1 and 3, F on seed 2 (see the README's known issues)
    * - ``random_set_pressure``
      - As ``random``, with its 64 lines kept in four SLC sets, so that every set
        evicts and back-invalidates
