@@ -73,9 +73,11 @@ for, so a message that arrives early is reported as early.
   model accepts both outcomes: CompData from Home or a memory read, and for dirty
   data placed on it either a merge into the copy or the miss path (allocation or a
   downstream write, which for a write with a CMO to memory carries the written
-  bytes only). A miss-path write may follow the end of its transaction, and it is
-  forgotten once a later transaction of the line finishes. A line with no SLC copy
-  has no miss path.
+  bytes only). A miss-path write may follow the end of its transaction. The line's
+  next request then passes after that write's Comp, or once a message shows its
+  pass, which rules the write out. A full line written by Home at that point may
+  also be a waiting CMO writing the placed copy down, so the line is left as a clean
+  copy that may be gone. A line with no SLC copy has no miss path.
 * Dirty SLC victims are matched to WriteNoSnpFull requests with QoS zero. In a set
   that has held more valid lines than it has ways, a request to a dirty line is
   passed only on evidence (a message for it or its line). If the line's eviction

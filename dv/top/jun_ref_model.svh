@@ -184,7 +184,7 @@ class tb_line_state;
   slc_model_state_e slc = SLC_ST_INVALID;
   bit slc_maybe;  // clean copy that may have been dropped as a victim
   bit evict_maybe;  // dirty copy that may have gone to the eviction queue
-  int evict_sn_txn = -1;  // eviction write whose Comp the next pass waits for
+  int wait_sn_txn = -1;  // SN write whose Comp the next pass waits for
   tb_line_t slc_data = '0;
   tb_line_t memory;  // expected SN memory once writes are done
   bit memory_unknown;  // aborted DWT write
@@ -656,7 +656,14 @@ class jun_ref_model;
     tb_line_state state;
     state = line_state(line);
     if (state.queue.size() == 0 || state.queue[0].passed) return;
-    if (state.in_victim || state.evict_sn_txn >= 0) return;
+    if (state.in_victim || state.wait_sn_txn >= 0) return;
+    // A miss-path write of the last transaction would come before the next pass, so
+    // once the next request shows its pass that write will not come
+    if (state.late.size() > 0) begin
+      if (!evidence) return;
+      state.late.delete();
+      state.late_owner.delete();
+    end
     if (!evidence && state.slc == SLC_ST_DIRTY && state.evict_maybe) return;
     if (earlier_unresolved(state.queue[0])) return;
     do_pass(state.queue[0], state);
@@ -2254,6 +2261,7 @@ class jun_ref_model;
   function bit observe_sn_txreq(req_flit_t flit);
     tb_txn txn;
     tb_expect item;
+    bit shared_write;
     tb_down down;
     string why;
     line_addr_t line;
@@ -2280,24 +2288,25 @@ class jun_ref_model;
       if (lines.exists(line) && lines[line].victim_write_due && observe_victim_write(flit, down))
         return 1;
       if (lines.exists(line) && lines[line].evict_maybe && observe_eviction(flit, down)) return 1;
-      try_pass(line, 1);
-      txn = active_on_line(line);
     end
-    if (txn == null) txn = resolve_by_line(line);
     item = null;
-    if (txn != null) item = find_expect(txn, CH_SN_TXREQ, flit.opcode, why);
-    if (item == null && lines.exists(line)) begin
-      tb_line_state state;
-      state = lines[line];
-      foreach (state.late[index])
-      if (state.late[index].opcode == flit.opcode) begin
-        item = state.late[index];
-        txn  = state.late_owner[index];
-        state.late.delete(index);
-        state.late_owner.delete(index);
-        break;
+    shared_write = 0;
+    if (txn == null && lines.exists(line)) begin
+      // The miss path of the last transaction, and the next pass waits for its Comp. A
+      // full line from Home may instead be a waiting CMO writing the placed copy down.
+      item = take_late(lines[line], flit, txn);
+      if (item != null) begin
+        lines[line].wait_sn_txn = flit.txn_id;
+        shared_write = request_waiting(line) && line_full(item.down_line) && !flit.do_dwt;
       end
     end
+    if (item == null && txn == null) begin
+      try_pass(line, 1);
+      txn = active_on_line(line);
+      if (txn == null) txn = resolve_by_line(line);
+    end
+    if (item == null && txn != null) item = find_expect(txn, CH_SN_TXREQ, flit.opcode, why);
+    if (item == null && lines.exists(line)) item = take_late(lines[line], flit, txn);
     if (item == null) begin
       // Eviction of a dirty SLC line, or a reissue
       if (observe_victim_write(flit, down)) return 1;
@@ -2342,9 +2351,41 @@ class jun_ref_model;
       fail($sformatf("%s: SN %s TagOp %0d", txn.describe(), flit.opcode.name(), flit.tag_op));
     retire(txn, item);
     if (item.miss_path) miss_path_taken(txn, item, line_state(line));
+    if (shared_write) begin
+      tb_line_state state;
+      state = line_state(line);
+      state.slc = SLC_ST_CLEAN;
+      state.slc_maybe = 1;
+      state.slc_data = item.down_line;
+    end
     touched.push_back(line);
     progress(txn);
     return 1;
+  endfunction
+
+  // A request of the line has arrived and not yet passed
+  function bit request_waiting(line_addr_t line);
+    if (lines[line].queue.size() > 0) return 1;
+    foreach (unresolved[index])
+    if (unresolved[index].line == line && !unresolved[index].retry_expected) return 1;
+    return 0;
+  endfunction
+
+  // A late miss-path write that the request can be, which voids the rest
+  function tb_expect take_late(tb_line_state state, req_flit_t flit, inout tb_txn owner);
+    tb_expect item;
+    item = null;
+    foreach (state.late[index])
+    if (state.late[index].opcode == flit.opcode && state.late[index].do_dwt == flit.do_dwt &&
+        state.late[index].direct_return == (flit.return_nid != cfg.hn_node_id)) begin
+      item  = state.late[index];
+      owner = state.late_owner[index];
+      break;
+    end
+    if (item == null) return null;
+    state.late.delete();
+    state.late_owner.delete();
+    return item;
   endfunction
 
   // The write alone, with Home's return IDs and TagOp Invalid, so the requester gets no
@@ -2398,7 +2439,7 @@ class jun_ref_model;
     state.slc = SLC_ST_CLEAN;
     state.slc_maybe = 1;
     state.slc_data = data;
-    if (state.queue.size() > 0) state.evict_sn_txn = flit.txn_id;
+    if (state.queue.size() > 0) state.wait_sn_txn = flit.txn_id;
     return 1;
   endfunction
 
@@ -2472,11 +2513,11 @@ class jun_ref_model;
       down.comp_seen = 1;
       if (flit.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) begin
         sn_failure(down, flit.resp_err == RESP_ERR_NDERR ? ERR_SN_NDERR : ERR_SN_DERR);
-        release_eviction(down);
+        release_waiting_pass(down);
         return;
       end
       apply_sn_comp(down);
-      release_eviction(down);
+      release_waiting_pass(down);
     end
     if (flit.opcode == COMP_CMO && txn != null) begin
       down.cmo_seen = 1;
@@ -2484,11 +2525,11 @@ class jun_ref_model;
     end
   endfunction
 
-  // The eviction-queue entry leaves once its write is done, which frees the line's pass
-  function void release_eviction(tb_down down);
-    if (!lines.exists(down.line) || lines[down.line].evict_sn_txn != down.sn_txn_id) return;
+  // The line's next pass follows the Comp of an eviction or of a late miss-path write
+  function void release_waiting_pass(tb_down down);
+    if (!lines.exists(down.line) || lines[down.line].wait_sn_txn != down.sn_txn_id) return;
     if (!down.failed && (!down.comp_seen || down.data_due)) return;
-    lines[down.line].evict_sn_txn = -1;
+    lines[down.line].wait_sn_txn = -1;
     try_pass(down.line);
   endfunction
 
@@ -2654,7 +2695,7 @@ class jun_ref_model;
            ));
     down.data_due = 0;
     if (down.comp_seen && !down.failed) apply_sn_comp(down);
-    release_eviction(down);
+    release_waiting_pass(down);
     pass_check();
     return 1;
   endfunction
