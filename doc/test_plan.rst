@@ -635,6 +635,12 @@ change.
      - the write goes down and the read misses
      - SLC allocation
      - P
+   * - ``read_behind_dropped_copy``
+     - WriteUniquePtl to every line of an over-full clean set, each with a
+       ReadNotSharedDirty close behind
+     - the read behind the dropped line waits for its write to go down and misses
+     - SLC allocation, Ordering
+     - P
    * - ``victim_write_after_drain``
      - A set of dirty lines, then CleanShared on a line only an RN holds dirty, as
        the last request

@@ -1,7 +1,7 @@
 // SLC SET PRESSURE TESTS
 
 class jun_trace_tests;
-  jun_env env;
+  jun_env   env;
   jun_tests base;
   jun_cfg_t cfg;
 
@@ -26,6 +26,7 @@ class jun_trace_tests;
       "cmo_write_dropped_copy": cmo_write_dropped_copy();
       "partial_write_dropped_copy": partial_write_dropped_copy();
       "invalidated_dropped_copy": invalidated_dropped_copy();
+      "read_behind_dropped_copy": read_behind_dropped_copy();
       "victim_write_after_drain": victim_write_after_drain();
       default: found = 0;
     endcase
@@ -40,8 +41,13 @@ class jun_trace_tests;
   endtask
 
   task automatic wait_sn_request(logic [ADDR_W-1:0] addr);
-    do @(env.vif.mon); while (!(env.vif.mon.sn_txreq_flit_valid &&
-                               line_of(env.vif.mon.sn_txreq_flit.addr) == line_of(addr)));
+    bit seen;
+    seen = 0;
+    while (!seen) begin
+      @(env.vif.mon);
+      seen = env.vif.mon.sn_txreq_flit_valid &&
+          line_of(env.vif.mon.sn_txreq_flit.addr) == line_of(addr);
+    end
   endtask
 
   // TESTS
@@ -59,8 +65,7 @@ class jun_trace_tests;
         base.request(1, MAKE_INVALID, set_line(1, cfg.slc_ways - 1));
       end
     join
-    for (int way = 0; way < cfg.slc_ways - 1; way++)
-      base.request(2, READ_ONCE, set_line(1, way));
+    for (int way = 0; way < cfg.slc_ways - 1; way++) base.request(2, READ_ONCE, set_line(1, way));
   endtask
 
   // Every line of a set dirty, then one fill and a DWT WriteUniqueFull to each line at
@@ -102,10 +107,12 @@ class jun_trace_tests;
     for (int round = 0; round < 2; round++) begin
       // Fills start one way later each round, so pseudo-LRU drops another line
       if (round > 0) fill_set(4, cfg.slc_ways + 1, cfg.slc_ways + 1);
-      for (int index = 0; index <= cfg.slc_ways; index++)
+      for (int index = 0; index <= cfg.slc_ways; index++) begin
         base.request(index, READ_ONCE, set_line(4, (index + round) % (cfg.slc_ways + 1)));
-      for (int way = 0; way <= cfg.slc_ways; way++)
+      end
+      for (int way = 0; way <= cfg.slc_ways; way++) begin
         base.write_line(way, WRITE_UNIQUE_PTL, set_line(4, way), 0);
+      end
     end
   endtask
 
@@ -121,6 +128,22 @@ class jun_trace_tests;
         begin
           repeat (2) @(env.vif.cb);
           base.request(way + 1, READ_NOT_SHARED_DIRTY, set_line(6, way));
+        end
+      join
+    end
+  endtask
+
+  // Partial writes to every line of a set one line over full of clean lines, each with
+  // a read close behind. The read behind the dropped line waits for that line's write
+  // to go down and misses.
+  task automatic read_behind_dropped_copy();
+    fill_set(7, 0, cfg.slc_ways + 1);
+    for (int way = 0; way <= cfg.slc_ways; way++) begin
+      fork
+        base.write_line(way, WRITE_UNIQUE_PTL, set_line(7, way), 0);
+        begin
+          repeat (2) @(env.vif.cb);
+          base.request(way + 1, READ_NOT_SHARED_DIRTY, set_line(7, way));
         end
       join
     end
