@@ -918,7 +918,13 @@ Random, reset and targets
      - P
    * - ``random_set_pressure``
      - As ``random``, with its 64 lines kept in four SLC sets, so that every set
-       evicts and back-invalidates
+       evicts. Its lines share SF sets only two by two, so it sends no
+       back-invalidation.
+     - all flows
+     - KF
+   * - ``random_sf_pressure``
+     - As ``random``, with its 64 lines kept in two SLC sets that are also two SF
+       sets, so that the SLC evicts and the SF back-invalidates
      - all flows
      - KF
    * - ``random_carried``

@@ -410,12 +410,17 @@ class jun_tests;
     registers = new(env, this);
   endfunction
 
-  // With set_pressure set, consecutive indices go round that many SLC sets, 512 lines apart
+  // With set_pressure set, consecutive indices go round that many SLC sets, 512 lines
+  // apart, or a whole SF stride apart with sf_pressure set, so they share SF sets too
   int unsigned set_pressure = 0;
+  bit sf_pressure;
 
   function logic [ADDR_W-1:0] line_address(int index);
+    int unsigned stride;
+    stride = sf_pressure ? cfg.sf_sets : 512;
     if (set_pressure != 0) begin
-      return base + ADDR_W'(index % set_pressure) * 64 + ADDR_W'(index / set_pressure) * 64 * 512;
+      return base + ADDR_W'(index % set_pressure) * 64 + ADDR_W'(index / set_pressure) * 64 *
+          ADDR_W'(stride);
     end
     return base + ADDR_W'(index) * 64;
   endfunction
@@ -508,6 +513,11 @@ class jun_tests;
       "random_small": random_traffic(2000, 16);
       "random_set_pressure": begin
         set_pressure = 4;
+        random_traffic(2000, 64);
+      end
+      "random_sf_pressure": begin
+        set_pressure = 2;
+        sf_pressure  = 1;
         random_traffic(2000, 64);
       end
       "reset_mid_traffic": reset_mid_traffic();
