@@ -993,7 +993,8 @@ Random, reset and targets
      - P on seeds 1 and 3, F on seed 2 (see the README's known issues)
    * - ``random_set_pressure``
      - As ``random``, with its 64 lines kept in four SLC sets, so that every set
-       evicts and back-invalidates
+       evicts. Its lines share SF sets only two by two, so it sends no
+       back-invalidation.
      - all flows
      - KF
    * - ``random_sf_pressure``
