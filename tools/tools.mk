@@ -6,8 +6,10 @@ REQUIRED_TOOLS += $(SIM_TOOL) $(SYNTH_TOOL)
 
 # SIMULATION
 # $(call sim_cmd,FILE_LIST,TOP,SEED)
-# One thread a run, because make already runs one simulation per core.
-sim_cmd = $(SIM_TOOL) sim --threads 1 --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) +seed=$(3)
+# One thread a run, because make already runs one simulation per core. Runs of one
+# build share its elaborated image through the cache, which checks every source.
+sim_cmd = $(SIM_TOOL) sim --threads 1 --timescale 1ns/1ps --cache $(BUILD)/sim-cache \
+  -f $(1) --top $(2) --seed $(3) +seed=$(3)
 
 # $(call sim_build_cmd,FILE_LIST,TOP) compiles and elaborates without running
 sim_build_cmd = $(SIM_TOOL) sim --lint-only --timescale 1ns/1ps -f $(1) --top $(2)
