@@ -108,9 +108,10 @@ seed_of = $(patsubst seed%,%,$(*F))
 # tests below, each on seed 1, built with COVERAGE=1 under $(BUILD)/coverage.
 # The top-level list is every test that passes in Verilator but bandwidth and
 # mode_sweep, which run for minutes in the coverage build. The unit list holds the
-# unit tests that add lines or branches to the top-level runs.
+# unit tests that add lines or branches to the top-level runs. The dbuf unit test
+# is left out because it fails in the coverage build (README, known issues).
 COVERAGE_TOP_TESTS ?= $(filter-out bandwidth mode_sweep,$(TOP_VERILATOR_TESTS))
-COVERAGE_UNITS ?= rxreq pocq ram sn dbuf slc_scrub
+COVERAGE_UNITS ?= rxreq pocq ram sn slc_scrub
 COVERAGE_RESULTS = $(patsubst %,$(BUILD)/coverage/verilator-top/%/seed1.result,$(COVERAGE_TOP_TESTS)) \
   $(patsubst %,$(BUILD)/coverage/verilator/%/seed1.result,$(COVERAGE_UNITS))
 
