@@ -216,7 +216,10 @@ bin once a test reaches it. The bins excluded today are the flow and Home choice
 pairs that no legal flow reaches: combined responses outside the Immediate and
 Write Zero flows, DWT outside the Immediate flow, write-through outside the Immediate
 and Write Zero flows, a CMO choice on a read or a Write Zero, and Comp alone outside
-CopyBack. They take 216 of the 559 bins of ``cg_pass``.
+CopyBack. They take 216 of the 559 bins of ``cg_pass``. In ``cg_exclusive`` a load
+never passes or fails and a store is never a load (13 of 35 bins excluded), and in
+``cg_snoop`` the responses that the snoop response table of the flows specification
+does not accept are excluded (17 of 89).
 
 Some logic is in no figure, because Verilator gives it no point:
 
@@ -227,46 +230,16 @@ Some logic is in no figure, because Verilator gives it no point:
 Coverage run
 ------------
 
-We ran every unit test and every test of ``TOP_PASSING`` once in the coverage build
-on seed 1. The runs that pass were then taken one at a time, each time the one that
-adds the most covered lines, branches and cover bins to those already taken. The
-34 top-level tests and the unit tests ``rxreq``, ``pocq``, ``ram`` and ``sn``
-reached everything that all passing runs together reached, so these are the lists
-of ``make coverage`` (``COVERAGE_TOP_TESTS``, ``COVERAGE_UNITS``). A longer list
-can be given on the command line.
-
-The passing runs left out added nothing: ``write_unique_full_miss``, ``latency``,
-``evict_or_evict_comp``, ``cancel_allocating_miss``, ``write_back_race``,
-``evict_snoop_race``, ``read_unique_copy_back``, ``dmt_late_comp_ack``,
-``persist_cancel_dirty_owner``, ``persist_cancel_dirty_slc``, ``scrub_double_bit``,
-``poison_policy``, ``excl_monitor_full``, ``excl_local_load_store``,
-``copy_back_cmo_race``, ``event_counter_hold`` and the unit tests ``fifo``,
-``link``, ``ram_flops``, ``reset_sync``, ``rr_arb`` and ``secded``. ``ref_model``
-holds no RTL. ``bandwidth`` and ``mode_sweep`` had not finished after two CPU
-minutes each and were stopped, so they are in neither group.
-
-The tests below pass in the simulator but fail in Verilator, so they are out of the
-figures:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Tests, seed 1
-     - Failure in Verilator
-   * - ``random``, ``random_carried``, ``reset_carried_traffic``,
-       ``reset_mid_traffic``, ``reset_first_cycle``, unit test ``slc_scrub``
-     - jun_slc_data's ``bank_one_access_per_two_cycles`` assertion
-   * - ``rn_timeout``, ``ram_flip_sweep``
-     - jun_regs's ``apb_enable_within_select`` assertion (penable without psel)
-   * - ``dbuf_bit_flip``
-     - no ERR_DBUF_CE record after the dbuf bit flip
-   * - ``own_write_fail``, unit test ``dbuf``
-     - one word of a poisoned line read back without poison
-
-Because every random test fails in Verilator, the figures rest on directed tests
-alone. The figures of the 38 runs are these, and the full list of passing runs
-gave the same:
+We built ``tb_jun_hn`` and the unit tests ``rxreq``, ``pocq``, ``ram``, ``sn`` and
+``slc_scrub`` with ``COVERAGE=1`` through the Makefile's rules, ran every test of
+``TOP_PASSING`` once on seed 1, and counted the passing runs with
+``dv/coverage/summary.py``. These are the lists of ``make coverage``, but the
+target itself was not run in one piece. The ``dbuf`` unit test failed in the
+coverage build (a poisoned word read back without poison, README, known issues), so
+it is out of the list and the figures. ``bandwidth`` and ``mode_sweep`` were stopped after more than two
+minutes each, so ``COVERAGE_TOP_TESTS`` leaves them out. ``dbuf_bit_flip`` and
+``direct_data_faults`` fail in Verilator only (README, known issues) and are out of
+the figures. The other 72 top-level runs and the five unit runs passed:
 
 .. list-table::
    :header-rows: 1
@@ -279,25 +252,25 @@ gave the same:
      - 121 of 123 (98.4%)
      - 64 of 65 (98.5%)
    * - dbuf
-     - 307 of 310 (99.0%)
-     - 90 of 94 (95.7%)
+     - 334 of 337 (99.1%)
+     - 95 of 100 (95%)
    * - jun_hn
-     - 161 of 164 (98.2%)
-     - 62 of 66 (93.9%)
+     - 178 of 181 (98.3%)
+     - 71 of 76 (93.4%)
    * - pass
-     - 358 of 370 (96.8%)
-     - 175 of 204 (85.8%)
+     - 362 of 371 (97.6%)
+     - 192 of 208 (92.3%)
    * - pocq
      - 318 of 318 (100%)
      - 123 of 123 (100%)
    * - ras
-     - 168 of 172 (97.7%)
-     - 49 of 58 (84.5%)
+     - 169 of 172 (98.3%)
+     - 50 of 58 (86.2%)
    * - regs
-     - 98 of 108 (90.7%)
-     - 45 of 57 (78.9%)
+     - 100 of 108 (92.6%)
+     - 48 of 57 (84.2%)
    * - rxreq
-     - 305 of 305 (100%)
+     - 307 of 307 (100%)
      - 124 of 124 (100%)
    * - sf
      - 140 of 141 (99.3%)
@@ -306,35 +279,56 @@ gave the same:
      - 34 of 34 (100%)
      - 14 of 14 (100%)
    * - slc_data
-     - 230 of 232 (99.1%)
-     - 121 of 127 (95.3%)
+     - 236 of 236 (100%)
+     - 124 of 127 (97.6%)
    * - slc_tag
-     - 166 of 177 (93.8%)
-     - 75 of 81 (92.6%)
+     - 208 of 211 (98.6%)
+     - 97 of 99 (98%)
    * - sn
-     - 441 of 449 (98.2%)
-     - 117 of 121 (96.7%)
+     - 439 of 445 (98.7%)
+     - 122 of 125 (97.6%)
    * - snp
-     - 215 of 228 (94.3%)
-     - 75 of 84 (89.3%)
+     - 248 of 257 (96.5%)
+     - 93 of 99 (93.9%)
    * - tx
      - 96 of 96 (100%)
      - 24 of 24 (100%)
    * - wflow
-     - 630 of 673 (93.6%)
-     - 249 of 269 (92.6%)
+     - 667 of 693 (96.2%)
+     - 263 of 280 (93.9%)
    * - All RTL
-     - 3,788 of 3,900 (97.1%)
-     - 1,456 of 1,562 (93.2%)
+     - 3,957 of 4,030 (98.2%)
+     - 1,553 of 1,630 (95.3%)
 
-Branches of pass, ras, regs and snp are under the 90% target. The cover points
-reached 257 of 690 (37.2%): all 7 cover properties, 161 of 559 bins of ``cg_pass``,
-18 of 35 of ``cg_exclusive`` and 71 of 89 of ``cg_snoop``. Most ``cg_pass`` cross
-bins cannot be reached by any flow.
+Branches of jun_ras and jun_regs are under the 90% target, so ``make coverage``
+fails today. Their holes are register accesses no test makes (IRQ_ENABLE, VERSION,
+CONFIG0, CONFIG1, the CE counters and a record beyond the last), a RESPERR_MAP field
+set to the EXOKAY encoding, a watchdog tick or limit of zero, CE counter saturation,
+and watchdog reports that must wait for the record path. The cover properties were
+all hit. Of the bins that no exclusion names, ``cg_exclusive`` hit 22 of 22,
+``cg_snoop`` 71 of 72 (SnpCleanInvalid answered with clean data is missing) and
+``cg_pass`` 212 of 343. The ``cg_pass`` bins missed are three-way crosses that
+still need a test or a reason to exclude them.
 
-The run is meant to take under 10 minutes on 8 idle cores, which has not been
-shown. We measured its parts on a shared machine with ``JOBS=2`` while the load
-average stood between 30 and 120 on 8 cores:
+The random and reset tests, ``own_write_fail``, ``rn_timeout``, ``ram_flip_sweep``
+and the ``slc_scrub`` unit test failed in Verilator in an earlier run and pass now. ``rn_timeout`` and ``ram_flip_sweep`` met a testbench race. A thread
+of the test that started an APB access in the time step in which another thread had
+set the bus idle drove ``psel`` and ``penable`` through the clocking block in the
+same step, and Verilator applied the two threads' drives out of order, which left
+``penable`` without ``psel``. A thread now takes the bus a clock after another
+thread set it idle. The others pass without a change of ours. The ``dbuf`` unit
+test passes in the build without coverage on seeds 1 to 5 but not in the coverage
+build.
+
+Run time
+--------
+
+The C++ of a Verilator build is split into many files and small functions
+(``--output-split``, ``--output-split-cfuncs``), grouped into at most 64 compile
+jobs and compiled at ``-O1`` on ``JOBS`` cores. Before, Verilator grouped it into one
+file per build job, and one of them compiled alone for more than ten minutes. We
+measured with ``JOBS=2`` on a shared machine whose load average stood between 45
+and 60 on 8 cores:
 
 .. list-table::
    :header-rows: 1
@@ -343,30 +337,24 @@ average stood between 30 and 120 on 8 cores:
    * - Step
      - Wall time
      - CPU time
-   * - Build of ``tb_jun_hn`` with ``COVERAGE=1`` (Verilator converts in about
-       40 s, and the C++ is about 100 MB)
-     - 27.5 min
-     - 20.5 min
-   * - Builds and runs of all 12 unit tests
-     - 41.6 min
-     - 26.1 min
-   * - The 34 top-level runs
-     - 19 to 155 s each
-     - 535 s in all, 40 s at most
+   * - Build of ``tb_jun_hn`` with ``COVERAGE=1`` (Verilator 99 s, C++ 790 s)
+     - 15.1 min
+     - 9.6 min
+   * - Build of ``tb_jun_hn`` without coverage, twice
+     - 11.8 and 13.1 min
+     - 11.3 and 11.7 min
+   * - The 72 top-level runs, two at a time
+     - 13 min, 2.6 of them on ``bandwidth`` and ``mode_sweep``
+     - 20.4 min of run time in all, 132 s at most (``recovery``)
    * - Merge and count
-     - 32 s
-     - 6 s
+     - 9 s
+     - 7 s
 
-The build of ``tb_jun_hn`` decides the time. ``COVERAGE=1`` passes
-``--build-jobs $(JOBS)``, but on an otherwise idle machine one of its C++ files
-compiled alone for more than ten minutes while the others waited, so the run does
-not fit in CI's budget and ``make coverage`` is run outside CI.
-
-A complete ``make coverage`` did not finish under that load and was stopped during
-the build of ``tb_jun_hn``. The figures above were therefore counted by
-``dv/coverage/summary.py`` from the data files of the runs in the table, which used
-the build and the commands of the Makefile's coverage rules.
-
+The coverage build overlapped another build of ours for about ten of its minutes.
+From these CPU times we estimate ``make coverage`` at about 10 minutes on 8 idle
+cores: about 4 minutes for the top-level build, whose Verilator step runs on one
+core, and about 3 minutes for the runs, while the unit builds run beside them. This
+was not measured on idle cores.
 
 Tests
 =====
