@@ -233,8 +233,8 @@ Coverage run
 We built ``tb_jun_hn`` and the unit tests ``rxreq``, ``pocq``, ``ram``, ``sn`` and
 ``slc_scrub`` with ``COVERAGE=1`` through the Makefile's rules, ran every test of
 ``TOP_PASSING`` once on seed 1, and counted the passing runs with
-``dv/coverage/summary.py``. These are the lists of ``make coverage``, but the
-target itself was not run in one piece. The ``dbuf`` unit test failed in the
+``dv/coverage/summary.py``. A ``make coverage`` run on the same builds then gave
+the same figures. The ``dbuf`` unit test failed in the
 coverage build (a poisoned word read back without poison, README, known issues), so
 it is out of the list and the figures. ``bandwidth`` and ``mode_sweep`` were stopped after more than two
 minutes each, so ``COVERAGE_TOP_TESTS`` leaves them out. ``dbuf_bit_flip`` and
@@ -349,6 +349,10 @@ and 60 on 8 cores:
    * - Merge and count
      - 9 s
      - 7 s
+   * - ``make coverage`` with every build up to date, so the top-level and unit
+       testbenches are only linked again
+     - 5.4 min
+     -
 
 The coverage build overlapped another build of ours for about ten of its minutes.
 From these CPU times we estimate ``make coverage`` at about 10 minutes on 8 idle
