@@ -233,11 +233,11 @@ Coverage run
 We built ``tb_jun_hn`` and the unit tests ``rxreq``, ``pocq``, ``ram``, ``sn`` and
 ``slc_scrub`` with ``COVERAGE=1`` through the Makefile's rules, ran every test of
 ``TOP_PASSING`` once on seed 1, and counted the passing runs with
-``dv/coverage/summary.py``. A ``make coverage`` run on the same builds then gave
-the same figures. The ``dbuf`` unit test failed in the
-coverage build (a poisoned word read back without poison, README, known issues), so
-it is out of the list and the figures. ``bandwidth`` and ``mode_sweep`` were stopped after more than two
-minutes each, so ``COVERAGE_TOP_TESTS`` leaves them out. ``dbuf_bit_flip`` and
+``dv/coverage/summary.py``. A ``make coverage`` run on the same builds then gave the
+same figures. The ``dbuf`` unit test failed in the coverage build (a poisoned word
+read back without poison, README, known issues), so it is out of the list and the
+figures. ``bandwidth`` and ``mode_sweep`` were stopped after more than two minutes
+each, so ``COVERAGE_TOP_TESTS`` leaves them out. ``dbuf_bit_flip`` and
 ``direct_data_faults`` fail in Verilator only (README, known issues) and are out of
 the figures. The other 72 top-level runs and the five unit runs passed:
 
