@@ -22,6 +22,11 @@ Environment
   random with ``+backpressure``, and sends on the RX channels only against credits
   that Home returned. It carries the direct RN and SN messages (DWT data, the SN's
   DBIDResp, Persist, TagMatch and DMT CompData) with a delay of up to 16 cycles.
+* Each RN has its own request queue in front of RXREQ. A request re-sent with a
+  granted credit is placed at the head of its RN's queue, ahead of the RN's new
+  requests, as a requester should do under Protocol-credit retry in the flows.
+  RXREQ takes the oldest of the queue heads each cycle Home has given a credit, so
+  no RN is starved and the order of new requests across RNs is their arrival order.
 * Each RN model keeps its lines in I, SC, UC, UCE, UD or UDP, answers snoops from
   the state it holds when the snoop arrives, and picks among the legal responses at
   random. It sends exclusive loads and stores with an LPID when a test asks for them. It chooses WriteDataCancel, CAH, separate or combined CompAck, ExpCompAck
@@ -1058,6 +1063,8 @@ Random, reset and targets
        the RN's oldest dirty line with WriteBackFull, then take back the line written
        back longest ago with MakeUnique and store the whole line. Eight requests are
        in flight per RN (``+outstanding=N``), so the 64 together match the tracker.
+       With ``+outstanding=16`` the 128 requests oversubscribe it and retries run
+       all through the window.
        SN at 40 cycles. Prints the RXDAT beats of WriteBackFull data in the 20,000
        cycles from the first RXREQ flit (target 18,000), and fails if any request
        other than WriteBackFull and MakeUnique arrives in that window. Also prints

@@ -98,7 +98,13 @@ class jun_mesh_model;
   jun_rn_model rns[$];
   jun_sn_model sn;
 
-  std::mailbox #(req_flit_t) rxreq_queue = new();
+  // Each RN's own request queue, with credited re-sends ahead of new requests
+  req_flit_t rxreq_resends[int][$];
+  req_flit_t rxreq_new[int][$];
+  longint rxreq_resend_order[int][$];  // when each flit was queued
+  longint rxreq_new_order[int][$];
+  longint rxreq_queued;
+  int rxreq_pending;
   std::mailbox #(rsp_flit_t) rxrsp_queue = new();
   std::mailbox #(dat_flit_t) rxdat_queue = new();
 
@@ -137,7 +143,6 @@ class jun_mesh_model;
   endfunction
 
   function void reset();
-    req_flit_t req;
     rsp_flit_t rsp;
     dat_flit_t dat;
     epoch++;
@@ -147,7 +152,11 @@ class jun_mesh_model;
     txrsp_given   = 0;
     txdat_given   = 0;
     txsnp_given   = 0;
-    while (rxreq_queue.try_get(req) != 0) req = '0;
+    rxreq_resends.delete();
+    rxreq_new.delete();
+    rxreq_resend_order.delete();
+    rxreq_new_order.delete();
+    rxreq_pending = 0;
     while (rxrsp_queue.try_get(rsp) != 0) rsp = '0;
     while (rxdat_queue.try_get(dat) != 0) dat = '0;
   endfunction
@@ -176,11 +185,11 @@ class jun_mesh_model;
       vif.cb.rxreq_flit_valid <= 1'b0;
       vif.cb.rxrsp_flit_valid <= 1'b0;
       vif.cb.rxdat_flit_valid <= 1'b0;
-      if (rxreq_credits == 0 && rxreq_queue.num() > 0) rxreq_credit_waits++;
+      if (rxreq_credits == 0 && rxreq_pending > 0) rxreq_credit_waits++;
       if (rxdat_credits == 0 && rxdat_queue.num() > 0) rxdat_credit_waits++;
       if (rxdat_queue.num() == 0) rxdat_empty++;
       rxdat_credits_held += rxdat_credits;
-      if (rxreq_credits > 0 && rxreq_queue.try_get(req)) begin
+      if (rxreq_credits > 0 && next_req(req)) begin
         vif.cb.rxreq_flit_valid <= 1'b1;
         vif.cb.rxreq_flit <= req;
         rxreq_credits--;
@@ -249,12 +258,64 @@ class jun_mesh_model;
     foreach (rns[rn]) if (flit.tgt_mask[rn]) rns[rn].receive_snoop(flit);
   endfunction
 
+  // Oldest first over the heads of the RN queues. An RN puts a credited re-send
+  // at its head, ahead of its new requests, because Home holds an entry for the
+  // credit until the re-send arrives.
+  function bit next_req(output req_flit_t flit);
+    int chosen;
+    bit resend;
+    longint oldest;
+    flit = '0;
+    if (rxreq_pending == 0) return 0;
+    chosen = -1;
+    foreach (rxreq_new[source]) begin
+      bit source_resend;
+      longint order;
+      source_resend = rxreq_resends[source].size() > 0;
+      if (source_resend) order = rxreq_resend_order[source][0];
+      else if (rxreq_new[source].size() > 0) order = rxreq_new_order[source][0];
+      else continue;
+      if (chosen < 0 || order < oldest) begin
+        chosen = source;
+        resend = source_resend;
+        oldest = order;
+      end
+    end
+    if (chosen < 0) return 0;
+    if (resend) begin
+      flit = rxreq_resends[chosen].pop_front();
+      void'(rxreq_resend_order[chosen].pop_front());
+    end else begin
+      flit = rxreq_new[chosen].pop_front();
+      void'(rxreq_new_order[chosen].pop_front());
+    end
+    rxreq_pending--;
+    return 1;
+  endfunction
+
   // Requests and responses from an RN reach Home after a random mesh delay
   task automatic send_req(req_flit_t flit);
     int start;
+    int source;
     start = epoch;
     repeat (tb_random::range(0, settings.rx_latency_max)) @(vif.cb);
-    if (epoch == start) rxreq_queue.put(flit);
+    if (epoch != start) return;
+    source = int'(flit.src_id);
+    if (!rxreq_new.exists(source)) begin
+      rxreq_new[source] = {};
+      rxreq_new_order[source] = {};
+      rxreq_resends[source] = {};
+      rxreq_resend_order[source] = {};
+    end
+    if (flit.allow_retry) begin
+      rxreq_new[source].push_back(flit);
+      rxreq_new_order[source].push_back(rxreq_queued);
+    end else begin
+      rxreq_resends[source].push_back(flit);
+      rxreq_resend_order[source].push_back(rxreq_queued);
+    end
+    rxreq_queued++;
+    rxreq_pending++;
   endtask
 
   task automatic send_rsp(rsp_flit_t flit);
