@@ -931,8 +931,8 @@ share the read port:
 At most one access a cycle reads the row, so each bank still sends at most one
 SECDED report a cycle. ``jun_dbuf`` builds the SLC reader as a line reader
 when ``SLC_LINE_READ`` is set, as ``jun_hn`` does. With it clear the SLC
-reader reads one beat a request like the other two, which is how the dbuf
-unit testbench builds it.
+reader reads one beat a request like the other two. The dbuf unit testbench
+is run both ways (unit tests ``dbuf`` and ``dbuf_line``).
 
 ``jun_slc_data`` keeps one four-deep request FIFO per bank and serves it in
 order, so a read queued behind a write to the same line sees that write.

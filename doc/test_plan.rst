@@ -1265,7 +1265,14 @@ built in Verilator as well.
      - Content
    * - ``dbuf``
      - Random traffic on the data buffer against a byte-level reference model,
-       with backdoor single and double flips (S5).
+       with backdoor single and double flips (S5). The SLC reader reads one beat
+       a request (``SLC_LINE_READ`` clear).
+   * - ``dbuf_line``
+     - ``dbuf`` with ``SLC_LINE_READ`` set, as ``jun_hn`` builds it. Each SLC read
+       takes line and beat 0 and must return both beats together two cycles later,
+       each against the model, with the SECDED reports of both banks. The run
+       fails unless line reads were taken within 4 cycles of a write to each beat
+       of their line and waited with one pending.
    * - ``fifo``
      - Random traffic on ``jun_fifo`` at three depths against a queue model.
    * - ``link``

@@ -1,5 +1,7 @@
 // Random testbench of the data buffer against a byte-level reference model.
-module tb_dbuf;
+module tb_dbuf #(
+    parameter bit SLC_LINE_READ = 1'b0
+);
   import jun_pkg::*;
   import tb_dbuf_pkg::*;
 
@@ -14,6 +16,7 @@ module tb_dbuf;
   localparam int SWEEP_TAIL_CYCLES = 8;
   localparam int ONE_BANK_PHASE = 1;
   localparam int BANK_ROWS = LINES / 2;
+  localparam int WRITE_NEAR_CYCLES = 4;
 
   typedef enum int {
     MODE_TRAFFIC,
@@ -50,6 +53,7 @@ module tb_dbuf;
   logic [READERS-1:0] req_beat = '0;
   logic [READERS-1:0] rsp_valid;
   dbuf_beat_t rsp[READERS];
+  dbuf_beat_t rsp_upper;
 
   logic [LINES-1:0] full;
   logic [LINES-1:0] poisoned;
@@ -61,7 +65,8 @@ module tb_dbuf;
   logic [ERROR_SLOTS-1:0][7:0] error_syndrome;
 
   jun_dbuf #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .SLC_LINE_READ(SLC_LINE_READ)
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -99,6 +104,7 @@ module tb_dbuf;
       .slc_req_beat      (req_beat[2]),
       .slc_rsp_valid     (rsp_valid[2]),
       .slc_rsp           (rsp[2]),
+      .slc_rsp_upper     (rsp_upper),
       .full              (full),
       .poisoned          (poisoned),
       .error_valid       (error_valid),
@@ -135,6 +141,9 @@ module tb_dbuf;
   int sweep_tail = 0;
   int lines_marked = 0;
   bit [DBUF_LINE_W-1:0] clear_history[2] = '{default: '1};  // lines cleared at the last two edges
+  longint last_write[LINES][2];  // edge of the last write of each line and beat
+  int line_reads_near[2] = '{default: 0};  // line reads taken soon after a write of a beat
+  int line_read_waits[2] = '{default: 0};  // cycles a line read waited after one
 
   // Link writers pop a beat while the buffer is ready and present it two edges later, as the
   // snoop and SN units do. This is the beat popped at the last edge.
@@ -286,6 +295,7 @@ module tb_dbuf;
       record.response_valid[reader] = rsp_valid[reader];
       record.response[reader] = rsp[reader];
     end
+    record.response_upper = rsp_upper;
     for (int slot = 0; slot < ERROR_SLOTS; slot++) begin
       record.error_valid[slot] = error_valid[slot];
       record.error_type[slot]  = error_type[slot];
@@ -343,6 +353,20 @@ module tb_dbuf;
     quiet = (mode != MODE_TRAFFIC);
 
     records.put(record);
+
+    // Line reads that meet a recent write of either beat of their line
+    if (SLC_LINE_READ && rst_n) begin
+      for (int beat = 0; beat < 2; beat++) begin
+        bit near;
+        near = cycle - last_write[req_line[SLC_READER]][beat] <= WRITE_NEAR_CYCLES;
+        if (near && req_valid[SLC_READER] && req_ready[SLC_READER]) line_reads_near[beat]++;
+        if (near && req_valid[SLC_READER] && !req_ready[SLC_READER]) line_read_waits[beat]++;
+      end
+    end
+    for (int port = 0; port < WRITERS; port++) begin
+      if (record.write_valid[port])
+        last_write[record.write[port].line][record.write[port].beat] = cycle;
+    end
 
     // Link writers, stopped by the buffer ready
     rxdat_valid    <= link_popped[0];
@@ -416,7 +440,8 @@ module tb_dbuf;
         end
       end else if (!req_valid[reader] || req_ready[reader]) begin
         next_valid[reader] = !quiet && chance(profile.read_percent);
-        next_beat[reader]  = 1'($urandom_range(1, 0));
+        next_beat[reader] = (SLC_LINE_READ && reader == SLC_READER) ? 1'b0 :
+            1'($urandom_range(1, 0));
         req_line[reader] <= DBUF_LINE_W'(pick_line());
         read_wait[reader] = 0;
       end else begin
@@ -468,7 +493,8 @@ module tb_dbuf;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
     profile = new();
-    scoreboard = new();
+    scoreboard = new(SLC_LINE_READ);
+    foreach (last_write[line, beat]) last_write[line][beat] = -WRITE_NEAR_CYCLES - 1;
     new_phase();
     reset_at = $urandom_range(TRAFFIC_CYCLES * 3 / 4, TRAFFIC_CYCLES / 4);
     wait (done);
@@ -481,6 +507,15 @@ module tb_dbuf;
                       ));
     end
     if (lines_marked == 0) scoreboard.fail("no line was marked poisoned");
+    if (SLC_LINE_READ) begin
+      $display(
+          "line reads: %0d and %0d taken within %0d cycles of a write of beat 0 and beat 1, %0d and %0d cycles waiting",
+          line_reads_near[0], line_reads_near[1], WRITE_NEAR_CYCLES, line_read_waits[0],
+          line_read_waits[1]);
+      if (line_reads_near[0] == 0 || line_reads_near[1] == 0 || line_read_waits[0] == 0 ||
+          line_read_waits[1] == 0)
+        scoreboard.fail("line reads never met a recent write in one of their banks");
+    end
     if (sweep_index != 2 * LINES) begin
       scoreboard.fail($sformatf("the final sweep read %0d of %0d beats", sweep_index, 2 * LINES));
     end

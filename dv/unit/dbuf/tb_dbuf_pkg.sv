@@ -7,6 +7,7 @@ package tb_dbuf_pkg;
   localparam int BYTES = LINE_BYTES;
   localparam int WRITERS = 3;
   localparam int READERS = 3;
+  localparam int SLC_READER = 2;
   localparam int BANKS = 4;
   localparam int ERROR_SLOTS = WRITERS + BANKS + 1;
   localparam int POISON_SLOT = WRITERS + BANKS;
@@ -61,6 +62,7 @@ package tb_dbuf_pkg;
     bit                      read_beat[READERS];
     bit [READERS-1:0]        response_valid;
     dbuf_beat_t              response[READERS];
+    dbuf_beat_t              response_upper;            // beat 1 of an SLC line read
     bit [ERROR_SLOTS-1:0]    error_valid;
     err_type_e               error_type[ERROR_SLOTS];
     int                      error_line[ERROR_SLOTS];
@@ -352,18 +354,21 @@ package tb_dbuf_pkg;
   // Writes presented at one edge are visible to readers taken two edges later, which is when the
   // model applies them.
   class dbuf_scoreboard;
-    dbuf_model      model;
-    expected_read_t expected_reads  [    READERS] [$];
-    report_t        expected_reports[ERROR_SLOTS] [$];
-    cycle_record_t  delayed         [          $];
-    int             checks;
-    int             failures;
-    int             reports_seen;
-    int             responses_seen;
-    longint         last_cycle;
+    dbuf_model model;
+    bit line_read;  // the SLC reader takes both beats of a line a request
+    expected_read_t expected_reads[READERS][$];
+    expected_read_t expected_upper[$];  // beat 1 of each SLC line read
+    report_t expected_reports[ERROR_SLOTS][$];
+    cycle_record_t delayed[$];
+    int checks;
+    int failures;
+    int reports_seen;
+    int responses_seen;
+    longint last_cycle;
 
-    function new();
+    function new(bit line_read);
       model = new();
+      this.line_read = line_read;
     endfunction
 
     function void fail(string text);
@@ -373,6 +378,7 @@ package tb_dbuf_pkg;
 
     function void drop_pending();
       foreach (expected_reads[reader]) expected_reads[reader].delete();
+      expected_upper.delete();
       foreach (expected_reports[slot]) expected_reports[slot].delete();
       delayed.delete();
     endfunction
@@ -421,9 +427,7 @@ package tb_dbuf_pkg;
     endfunction
 
     function void check_response(int reader, cycle_record_t record);
-      expected_read_t expected;
       dbuf_beat_t seen = record.response[reader];
-      bit mismatch;
 
       if (expected_reads[reader].size() == 0 || expected_reads[reader][0].due != record.cycle) begin
         fail($sformatf(
@@ -435,7 +439,14 @@ package tb_dbuf_pkg;
              ));
         return;
       end
-      expected = expected_reads[reader].pop_front();
+      compare_beat(reader, record.cycle, expected_reads[reader].pop_front(), seen);
+      if (reader == SLC_READER && line_read)
+        compare_beat(reader, record.cycle, expected_upper.pop_front(), record.response_upper);
+    endfunction
+
+    function void compare_beat(int reader, longint cycle, expected_read_t expected,
+                               dbuf_beat_t seen);
+      bit mismatch;
       checks++;
       responses_seen++;
       mismatch = (seen.byte_enable != expected.beat_data.byte_enable) ||
@@ -452,7 +463,7 @@ package tb_dbuf_pkg;
                "  expected be %h poison %b data %h (compared bytes %h)\n",
                "  seen     be %h poison %b data %h parity %h"
              },
-             record.cycle,
+             cycle,
              reader,
              expected.line,
              expected.beat,
@@ -553,6 +564,15 @@ package tb_dbuf_pkg;
           expected.due = record.cycle + 2;
           expected_reads[reader].push_back(expected);
           if (report.valid) expected_reports[WRITERS+bank].push_back(report);
+
+          // Beat 1 of a line read, from the other pair of banks
+          if (reader == SLC_READER && line_read) begin
+            expected = model.read(record.read_line[reader], 1'b1, report);
+            bank = 2 + (record.read_line[reader] % 2);
+            expected.due = record.cycle + 2;
+            expected_upper.push_back(expected);
+            if (report.valid) expected_reports[WRITERS+bank].push_back(report);
+          end
         end
       end
 
@@ -567,6 +587,7 @@ package tb_dbuf_pkg;
                expected_reads[reader][0].beat
                ));
           void'(expected_reads[reader].pop_front());
+          if (reader == SLC_READER && line_read) void'(expected_upper.pop_front());
         end
       end
 
