@@ -69,8 +69,9 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
   silent_persist_owed ordered_read_receipt poison_write_data direct_data_faults \
   fill_way_at_pass dirty_victim_dwt cmo_write_dropped_copy partial_write_dropped_copy \
   invalidated_dropped_copy victim_write_after_drain \
-  read_behind_dropped_copy
-TOP_KNOWN_FAIL ?= random_set_pressure random_sf_pressure
+  read_behind_dropped_copy \
+  random_set_pressure
+TOP_KNOWN_FAIL ?= random_sf_pressure
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(firstword $(SEEDS)))

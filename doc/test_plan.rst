@@ -921,7 +921,7 @@ Random, reset and targets
        evicts. Its lines share SF sets only two by two, so it sends no
        back-invalidation.
      - all flows
-     - KF
+     - P
    * - ``random_sf_pressure``
      - As ``random``, with its 64 lines kept in two SLC sets that are also two SF
        sets, so that the SLC evicts and the SF back-invalidates
