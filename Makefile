@@ -70,11 +70,12 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
   silent_persist_owed ordered_read_receipt poison_write_data direct_data_faults \
   fill_way_at_pass dirty_victim_dwt cmo_write_dropped_copy partial_write_dropped_copy \
   invalidated_dropped_copy victim_write_after_drain \
-  read_behind_dropped_copy
+  read_behind_dropped_copy \
+  random_set_pressure
 TOP_PASSING += tag_write_slot
-TOP_KNOWN_FAIL ?= random_set_pressure
 TOP_PASSING += random_tracker_pressure
-TOP_KNOWN_FAIL += random_sf_pressure random_tracker_set_pressure recovery_sf_pressure
+TOP_KNOWN_FAIL ?= random_sf_pressure
+TOP_KNOWN_FAIL += random_tracker_set_pressure recovery_sf_pressure
 TOP_KNOWN_FAIL += back_invalidation_rn_timeout
 TOP_KNOWN_FAIL += recovery_sn_choices
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))

@@ -993,7 +993,7 @@ Random, reset and targets
        evicts. Its lines share SF sets only two by two, so it sends no
        back-invalidation.
      - all flows
-     - KF
+     - P
    * - ``random_sf_pressure``
      - As ``random``, with its 64 lines kept in two SF sets (``sf_sets`` lines
        apart), 32 lines to a set of 16 ways, so that the SF victim buffer
