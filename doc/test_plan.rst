@@ -168,6 +168,13 @@ Checks
      - checker and scoreboard
    * - Outputs quiet in reset, APB zero wait states
      - checker
+   * - A ready tracker entry picked within 48 x *G* cycles (Pick wait in the
+       interface specification)
+     - ``jun_tb_pick_wait``, bound to ``jun_pocq_pick`` in every top-level run.
+       *G* is the most groups of eight that held a requester during the wait. A
+       failure counts as a test error. It prints the longest wait at the end. In
+       ``random_tracker_pressure`` on seeds 1 to 3 the longest wait was 9 cycles,
+       against bounds of 96 to 192 cycles.
 
 Cover points
 ============
@@ -1415,7 +1422,8 @@ what makes them slow. A bounded check of the tracker at depth 17 took over
 5 minutes.
 
 Not proved: the pick-wait bound of the interface specification (a check at any
-depth the target allows cannot reach it, so the earlier progress job is not run),
+depth the target allows cannot reach it, so the earlier progress job is not run, and
+the bound is checked in simulation only),
 the reservation of entries per class in ``jun_rxreq``, the 64-grant bound at the
 shipped queue size, the SF victim buffer and eviction-queue waits of the
 tracker, the held-way records, SN slots and buffer lines, monitor replacement

@@ -2,6 +2,8 @@
 package jun_tb_pkg;
   import jun_pkg::*;
 
+  int unsigned bound_check_errors;  // raised by checkers bound into the design
+
   `include "jun_tb_types.svh"
   `include "jun_ref_model.svh"
   `include "jun_tb_backdoor.svh"

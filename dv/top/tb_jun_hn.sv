@@ -138,6 +138,18 @@ module tb_jun_hn;
       .irq_err(irq_err)
   );
 
+  bind jun_pocq_pick jun_tb_pick_wait #(
+      .CFG(CFG)
+  ) u_pick_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .entry_ready(entry_ready),
+      .second_request(second_request),
+      .victim_request(victim_request),
+      .putback_request(putback_request),
+      .request_pick(request_pick)
+  );
+
   jun_tb_ram_backdoor u_ram_backdoor ();
   jun_tb_covers u_covers (
       .clk  (clk),
@@ -247,7 +259,7 @@ module tb_jun_hn;
 
   task automatic finish();
     int errors;
-    errors = env.scoreboard.total_errors() + env.failed;
+    errors = env.scoreboard.total_errors() + env.failed + int'(bound_check_errors);
     $display("%0d checks, %0d errors", env.scoreboard.total_checks(), errors);
     if (errors == 0 && env.scoreboard.total_checks() > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
