@@ -1376,12 +1376,12 @@ The severities mean:
 
 A bit flip in an SF or SLC tag row takes effect when a pass reads the row, not
 when the bit flips. A pass checks every way of the row it reads, so the first
-pass that reads the set finds the flip, whatever its line. That pass takes the action in the table
-above (for a double-bit SF way it invalidates the way and marks the set
-imprecise) and writes the record with its own line as the address. Passes of
-the set before it see the set as it was. A flipped way's own line may therefore
-never appear in a record, and a pass between the flip and the record may still
-take DWT.
+pass that reads the set finds the flip, whatever its line. That pass takes the
+action in the table above (for a double-bit SF way it invalidates the way and
+marks the set imprecise) and writes the record with its own line as the
+address. Passes of the set before it see the set as it was. A flipped way's
+own line may therefore never appear in a record, and a pass between the flip
+and the record may still take DWT.
 
 RespErr of a completion
 -----------------------
