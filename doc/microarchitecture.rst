@@ -948,12 +948,11 @@ queued or in flight.
 Write bandwidth
 ---------------
 
-The sustained target is 0.9 RXDAT beats a cycle of full-line WriteBackFull
-hitting the SLC, which is 0.45 line writes a cycle. Each line costs two RXDAT
-beat writes in dbuf, one line read out of dbuf and one SLC data bank write.
-The table gives the load on each resource with lines spread evenly over the
-banks, and with every line falling on the same ``line[0]`` (the worst case
-for dbuf).
+The sustained target is 0.9 RXDAT beats a cycle of full-line WriteBackFull,
+which is 0.45 line writes a cycle. Each line costs two RXDAT beat writes in
+dbuf, one line read out of dbuf and one SLC data bank write. The table gives
+the load on each resource with lines spread evenly over the banks, and with
+every line falling on the same ``line[0]`` or the same SLC data bank.
 
 .. list-table::
    :header-rows: 1
@@ -976,27 +975,32 @@ for dbuf).
      - none, readers wait at the port
    * - SLC fetch request
      - 1 line
-     - 0.45
-     - 0.45
+     - 0.45 to 0.9
+     - 0.45 to 0.9
      - one held pick, two in flight
    * - SLC data bank
-     - 0.5 line
+     - 0.25 line
      - 0.11
      - 0.45
      - 4 requests, one line register
-   * - SLC data request port
-     - 1 request
-     - 0.45
-     - 0.45
-     - bank FIFO
 
 A WriteBackFull beat to a cleared line keeps no byte, so it takes no read
-slot, and the read port load is the SLC fetch alone. Every resource then runs
-at half its capacity or less, except an SLC data bank that receives every line,
-which the SLC set index spreads over the four banks for consecutive lines.
-The headroom absorbs the cycles in which the two banks of a line grant
-different readers, and the single cycles in which a bank has a pending write
-to the line being fetched.
+slot, and the read port load is the SLC fetch alone. On an idle slice the
+fetch of a line is offered while the write of its beat 1 still waits in its
+bank, so the held pick is taken a cycle later. If every line paid that cycle,
+the fetcher would run at 0.9 at the target, so it is the resource closest to
+its limit. Under load the SLC write usually waits in its bank FIFO long enough
+for both beats to be written, and the bandwidth run sustains 0.5 lines a cycle.
+
+An SLC data bank fetches the line of its next write only once the head has
+written and left, so it writes one line every four cycles. The even load of
+0.11 is under half of that, and a bank saturates only when it receives more
+than about half of the lines. Consecutive lines fall in different banks.
+
+In the bandwidth run each WriteBackFull follows a MakeUnique of the same line,
+which invalidates the SLC copy, so the write misses and allocates a way. An
+allocation that evicts a dirty line adds an SLC read, two fill beats, two
+SN TXDAT reads and an SN write, which this budget does not count.
 
 Index functions and identifiers
 ===============================
