@@ -185,3 +185,61 @@ Second review
      - The (RN, class) of every RetryAck is queued and credits are granted in that
        order, which meets the bound while no more than 64 retries are pending.
      - rxreq unit test (grant distance); top-level ``retry_storm`` (passing)
+
+Data path review
+================
+
+The change to the write data path (the SLC fetch of whole lines, overlapped
+across data banks, and dbuf writes that keep no byte storing without a read) was
+reviewed from the specification and the microarchitecture alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - The fetch of a line is offered while the write of its beat 1 is still
+       queued, so dbuf refuses it and the held pick costs a second cycle. At 0.45
+       lines a cycle the fetcher runs at 0.9, not the 0.45 the budget gave.
+     - medium
+     - None in the RTL yet. The budget gives the fetcher 0.45 to 0.9 and names
+       it as the resource closest to its limit.
+     - top-level ``bandwidth`` (passing, 1.000 beats a cycle on seeds 1 to 3,
+       RXREQ the limit)
+   * - B2
+     - An SLC data bank fetches its next line only after the head has left, so it
+       writes one line every three to four cycles, not one every two.
+     - low
+     - The budget gives 0.25 a bank. No second line register is added, because
+       the even load is under half of that.
+     - top-level ``bandwidth`` (busiest data bank 0.128 line writes a cycle)
+   * - B3
+     - In the bandwidth run MakeUnique invalidates the SLC copy, so every
+       WriteBackFull misses and allocates, and an allocation that evicts a dirty
+       line costs reads and an SN write that the budget leaves out.
+     - medium
+     - The budget states the miss and what an eviction adds. Whether the victim
+       choice takes an invalid way before pLRU is not settled in this change.
+     - top-level ``bandwidth`` (passing); no run counts evictions
+   * - B4
+     - Two link writers filling one dbuf bank at full rate overflow its 8-entry
+       queue when a beat is offered three cycles after its pop.
+     - none
+     - No fault as built. ``jun_hn`` offers a beat two cycles after its pop
+       (``WRITER_LATENCY``), which leaves at most six beats uncounted by the
+       ready, so a bank holds at most seven. The case assumes three cycles.
+     - dbuf unit test (one-bank phases, with the queue overflow assertion);
+       ``rxdat_after_ready`` and ``sn_rxdat_after_ready`` assertions at the top
+   * - B5
+     - The dbuf unit testbench builds the SLC reader for single beats, so the
+       two-bank grant and the paired answer of the line reader are never run
+       there.
+     - low
+     - None in this change. The line reader runs in every top-level test.
+     - top-level ``bandwidth``, ``flow_writes``, ``random`` and ``random_small``
+       (passing); no unit test
