@@ -1313,6 +1313,13 @@ are sent:
 - PCrdGrant can reach the RN before the RetryAck it answers, and the RN must accept
   the two in either order.
 
+Because a granted credit keeps its entry idle until the re-sent request arrives, the
+entries held for credits are about the grant rate times the time a requester takes to
+re-send. A requester should send a request that carries a granted credit ahead of its
+new requests. One that queues it behind them can leave most of the tracker held for
+credits under sustained oversubscription, and throughput then falls to what the
+remaining entries allow.
+
 While no more than 64 retries are pending, the queue holds them all in RetryAck
 order, and a retried request gets its credit within 64 grants.
 
