@@ -1236,6 +1236,9 @@ class jun_tests;
           if (current == RN_UC && tb_random::chance(40)) begin
             env.rns[node].state[line] = RN_UD;
             env.rns[node].cache[line] = tb_random::line();
+            current = RN_UD;
+            opcode = pick_opcode(current);
+            while (carried_only && !reach.carried(opcode)) opcode = pick_opcode(current);
           end
           if (current == RN_UCE && tb_random::chance(50)) begin
             env.rns[node].state[line] = RN_UDP;
