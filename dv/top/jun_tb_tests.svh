@@ -338,20 +338,35 @@ class jun_env;
     end
   endtask
 
-  // Marks and returns the first unmatched record that a fault must have left
+  // Marks and returns the first unmatched record that a fault must have left. An SF
+  // or SLC tag flip is found by the first pass that reads its set, and the record
+  // names that pass's line, so a record of the flipped line is taken first and any
+  // other line of the set after it.
   function bit take_record(tb_fault fault, ref bit used[int]);
-    foreach (records[index]) begin
-      if (used.exists(index) || records[index].err_type != fault.err_type) continue;
-      if (records[index].addr != {fault.line, 6'b0}) continue;
-      if (records[index].source != fault.source) continue;
-      if (fault.sn_txn_id >= 0 && fault.err_type inside {ERR_SN_NDERR, ERR_SN_DERR,
-                                                          ERR_SN_TIMEOUT, ERR_DIRECT_DATA} &&
-          records[index].syndrome[7:0] != fault.sn_txn_id[7:0])
-        continue;
-      if (fault.err_type == ERR_PARITY && records[index].syndrome[5] != fault.on_sn_rxdat) continue;
-      used[index] = 1;
-      return 1;
+    for (int round = 0; round < 2; round++) begin
+      foreach (records[index]) begin
+        line_addr_t line;
+        if (used.exists(index) || records[index].err_type != fault.err_type) continue;
+        line = line_addr_t'(records[index].addr >> 6);
+        if (round == 0 && line != fault.line) continue;
+        if (round == 1 && !same_flip_set(fault, line)) continue;
+        if (records[index].source != fault.source) continue;
+        if (fault.sn_txn_id >= 0 && fault.err_type inside {ERR_SN_NDERR, ERR_SN_DERR,
+                                                            ERR_SN_TIMEOUT, ERR_DIRECT_DATA} &&
+            records[index].syndrome[7:0] != fault.sn_txn_id[7:0])
+          continue;
+        if (fault.err_type == ERR_PARITY && records[index].syndrome[5] != fault.on_sn_rxdat) continue;
+        used[index] = 1;
+        return 1;
+      end
     end
+    return 0;
+  endfunction
+
+  function bit same_flip_set(tb_fault fault, line_addr_t line);
+    if (fault.err_type inside {ERR_SF_CE, ERR_SF_UE})
+      return model.sf_set_of(line) == model.sf_set_of(fault.line);
+    if (fault.err_type == ERR_SLC_TAG) return model.slc_set_of(line) == model.slc_set_of(fault.line);
     return 0;
   endfunction
 
