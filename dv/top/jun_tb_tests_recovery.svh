@@ -469,6 +469,9 @@
     tb_rn_request handle;
     tb_fault fault;
     int word;
+    int bank;
+    int row;
+    tb_ram_row_t flipped_row;
     line = line_of(addr);
     word = $urandom % WORDS_PER_LINE;
     fault = new();
@@ -507,6 +510,19 @@
         end
         if (!flipped) return;
         fault.err_type = bit_count == 1 ? ERR_SF_CE : ERR_SF_UE;
+        fault.cycle = env.mesh.cycle;
+
+        // The flip takes effect when a pass reads the set, and that pass rewrites the
+        // row. Passes before it see the set precise, so the model is told only once
+        // the row has changed. With no other traffic on the set our own ReadUnique
+        // finds it, and the model must know before that request arrives.
+        bank = ram().last.bank;
+        row = ram().last.row;
+        flipped_row = ram().rows.peek(RAM_SF, bank, row);
+        for (int wait_cycles = 0; wait_cycles < 200; wait_cycles++) begin
+          @(env.vif.cb);
+          if (ram().rows.peek(RAM_SF, bank, row) != flipped_row) break;
+        end
         if (bit_count == 2) begin
           tb_line_state state;
           env.model.mark_imprecise(env.model.sf_set_of(line));
@@ -514,7 +530,6 @@
           state.presence = '0;
           state.owner_valid = 0;
         end
-        fault.cycle = env.mesh.cycle;
         issue(rn_b, READ_UNIQUE, addr, '0, handle);
       end
       default: begin
