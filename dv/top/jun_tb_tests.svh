@@ -1616,6 +1616,7 @@ class jun_tests;
       random_traffic(count, pool);
       if (ram() != null) ram_fault_thread(count / 200 > 10 ? count / 200 : 10, 0, 1);
     join
+    add_missing_data_faults();
     env.settings.fault_permille = 0;
     env.drain();
     env.polling = 0;

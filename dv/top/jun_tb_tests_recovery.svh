@@ -577,6 +577,28 @@
     end
   endtask
 
+  // A short run can draw too few RN data faults for their kinds to take turns through
+  // all three, so a write with each missing kind follows the traffic
+  task automatic add_missing_data_faults();
+    string kinds[$] = '{"poison", "parity", "rn_derr"};
+    bit seen[string];
+    foreach (env.mesh.fault_log.faults[index]) seen[env.mesh.fault_log.faults[index].kind] = 1;
+    foreach (kinds[index]) begin
+      tb_data_fault_t fault;
+      logic [ADDR_W-1:0] addr;
+      if (seen.exists(kinds[index])) continue;
+      addr = line_address(2100 + index);
+      fault = no_fault();
+      case (kinds[index])
+        "poison": fault.poison[0] = 1'b1;
+        "parity": fault.parity_flip[0][0] = 1'b1;
+        default: fault.err_beat[0] = 1;
+      endcase
+      env.rns[0].write_fault[line_of(addr)] = fault;
+      write_line(0, WRITE_UNIQUE_FULL, addr);
+    end
+  endtask
+
   // FAILED WRITE OF HOME'S OWN DATA
 
   // A WriteNoSnpFull that Home writes down itself fails twice. Its completion already
