@@ -513,13 +513,14 @@
         fault.cycle = env.mesh.cycle;
 
         // The flip takes effect when a pass reads the set, and that pass rewrites the
-        // row. Passes before it see the set precise, so the model is told only once
-        // the row has changed. With no other traffic on the set our own ReadUnique
-        // finds it, and the model must know before that request arrives.
+        // row. Under SF pressure the traffic shares the set and passes before that one
+        // see it precise, so the model is told only once the row has changed. Otherwise
+        // our own ReadUnique finds it, and the model must know before it arrives. The
+        // wait is kept short because the SF check cannot read the flipped way.
         bank = ram().last.bank;
         row = ram().last.row;
         flipped_row = ram().rows.peek(RAM_SF, bank, row);
-        for (int wait_cycles = 0; wait_cycles < 200; wait_cycles++) begin
+        for (int wait_cycles = 0; wait_cycles < 200 && sf_pressure != 0; wait_cycles++) begin
           @(env.vif.cb);
           if (ram().rows.peek(RAM_SF, bank, row) != flipped_row) break;
         end
