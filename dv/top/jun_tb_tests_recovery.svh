@@ -469,6 +469,9 @@
     tb_rn_request handle;
     tb_fault fault;
     int word;
+    int bank;
+    int row;
+    tb_ram_row_t flipped_row;
     line = line_of(addr);
     word = $urandom % WORDS_PER_LINE;
     fault = new();
@@ -507,6 +510,20 @@
         end
         if (!flipped) return;
         fault.err_type = bit_count == 1 ? ERR_SF_CE : ERR_SF_UE;
+        fault.cycle = env.mesh.cycle;
+
+        // The flip takes effect when a pass reads the set, and that pass rewrites the
+        // row. Under SF pressure the traffic shares the set and passes before that one
+        // see it precise, so the model is told only once the row has changed. Otherwise
+        // our own ReadUnique finds it, and the model must know before it arrives. The
+        // wait is kept short because the SF check cannot read the flipped way.
+        bank = ram().last.bank;
+        row = ram().last.row;
+        flipped_row = ram().rows.peek(RAM_SF, bank, row);
+        for (int wait_cycles = 0; wait_cycles < 200 && sf_pressure != 0; wait_cycles++) begin
+          @(env.vif.cb);
+          if (ram().rows.peek(RAM_SF, bank, row) != flipped_row) break;
+        end
         if (bit_count == 2) begin
           tb_line_state state;
           env.model.mark_imprecise(env.model.sf_set_of(line));
@@ -514,7 +531,6 @@
           state.presence = '0;
           state.owner_valid = 0;
         end
-        fault.cycle = env.mesh.cycle;
         issue(rn_b, READ_UNIQUE, addr, '0, handle);
       end
       default: begin
@@ -559,6 +575,28 @@
       tb_ram_e target;
       target = tb_ram_e'(index);
       if (!landed.exists(target)) env.error($sformatf("no flip landed in %s", target.name()));
+    end
+  endtask
+
+  // A short run can draw too few RN data faults for their kinds to take turns through
+  // all three, so a write with each missing kind follows the traffic
+  task automatic add_missing_data_faults();
+    string kinds[$] = '{"poison", "parity", "rn_derr"};
+    bit seen[string];
+    foreach (env.mesh.fault_log.faults[index]) seen[env.mesh.fault_log.faults[index].kind] = 1;
+    foreach (kinds[index]) begin
+      tb_data_fault_t fault;
+      logic [ADDR_W-1:0] addr;
+      if (seen.exists(kinds[index])) continue;
+      addr = line_address(2100 + index);
+      fault = no_fault();
+      case (kinds[index])
+        "poison": fault.poison[0] = 1'b1;
+        "parity": fault.parity_flip[0][0] = 1'b1;
+        default: fault.err_beat[0] = 1;
+      endcase
+      env.rns[0].write_fault[line_of(addr)] = fault;
+      write_line(0, WRITE_UNIQUE_FULL, addr);
     end
   endtask
 
