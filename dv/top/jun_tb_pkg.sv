@@ -12,6 +12,7 @@ package jun_tb_pkg;
   typedef class jun_register_tests;
   typedef class jun_check_tests;
   typedef class jun_trace_tests;
+  typedef class jun_cover_tests;
   `include "jun_tb_tests.svh"
   `include "jun_tb_tests_reach.svh"
   `include "jun_tb_tests_coherence.svh"
@@ -19,4 +20,5 @@ package jun_tb_pkg;
   `include "jun_tb_tests_checks.svh"
   `include "jun_tb_tests_pressure.svh"
   `include "jun_tb_tests_trace.svh"
+  `include "jun_tb_tests_cover.svh"
 endpackage

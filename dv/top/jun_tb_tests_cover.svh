@@ -1,0 +1,638 @@
+// REGISTER, RAS AND FLOW CORNER TESTS
+
+class jun_cover_tests;
+  jun_env   env;
+  jun_tests base;
+  jun_cfg_t cfg;
+
+  localparam logic [11:0] RegVersion = 12'h004;
+  localparam logic [11:0] RegIrqEnable = 12'h050;
+  localparam logic [11:0] RegCeCount0 = 12'h060;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] IrqEnableReset = 32'h0003_DFE4;
+  localparam logic [31:0] IrqEnableMask = 32'h0003_FFFE;
+  localparam logic [31:0] Config0Default = 32'h080C_4010;
+  localparam logic [31:0] Config1Default = 32'h2008_3020;
+
+  function new(jun_env env, jun_tests base);
+    this.env = env;
+    this.base = base;
+    cfg = env.cfg;
+  endfunction
+
+  // DISPATCH
+
+  task automatic run(string name, output bit found);
+    found = 1;
+    case (name)
+      "register_fields": register_fields();
+      "ce_counters": ce_counters();
+      "resperr_exokay": resperr_exokay();
+      "watchdog_off": watchdog_off();
+      "late_snoop_rn_timeout": late_snoop_rn_timeout();
+      "watchdog_burst": watchdog_burst();
+      "imprecise_set_flows": imprecise_set_flows();
+      "write_through_sf_states": write_through_sf_states();
+      "dropped_copy_flows": dropped_copy_flows();
+      "poisoned_line_flows": poisoned_line_flows();
+      default: found = 0;
+    endcase
+  endtask
+
+  // HELPERS
+
+  function void check(bit good, string text);
+    if (good) env.scoreboard.checks++;
+    else env.error(text);
+  endfunction
+
+  function logic [ADDR_W-1:0] line(int index);
+    return base.line_address(6000 + index);
+  endfunction
+
+  // Lines of one SF set, sf_sets lines apart
+  function logic [ADDR_W-1:0] sf_set_line(int index, int way);
+    return line(index) + ADDR_W'(way) * 64 * ADDR_W'(cfg.sf_sets);
+  endfunction
+
+  function int records_of(err_type_e err_type, err_severity_e severity);
+    int found;
+    found = 0;
+    foreach (env.records[index])
+    if (env.records[index].err_type == err_type && env.records[index].severity == severity)
+      found++;
+    return found;
+  endfunction
+
+  task automatic read_checked(logic [11:0] addr, logic [31:0] expected, string name);
+    logic [31:0] data;
+    bit slverr;
+    env.apb_read(addr, data, slverr);
+    check(data === expected && !slverr,
+          $sformatf("%s reads %h with pslverr %0b, expected %h", name, data, slverr, expected));
+  endtask
+
+  task automatic slc_data_flip(logic [ADDR_W-1:0] addr);
+    base.write_line(0, WRITE_UNIQUE_FULL, addr);
+    env.drain();
+    check(base.ram().flip_slc_data(line_of(addr), $urandom % WORDS_PER_LINE, 1),
+          $sformatf("line %h not found in the SLC data", line_of(addr)));
+  endtask
+
+  // IDENTIFICATION AND INTERRUPT ENABLES
+
+  // VERSION and CONFIG against the register tables, IRQ_ENABLE written and read
+  // back with its reserved bits, and record offsets past error_records unmapped
+  task automatic register_fields();
+    logic [31:0] config0, config1;
+    logic [31:0] data;
+    logic [31:0] patterns[4] = '{32'hFFFF_FFFF, 32'h0001_5555, 32'h0002_AAAA, 32'h0};
+    bit slverr;
+    read_checked(RegVersion, VersionValue, "VERSION");
+    config0 = {8'(cfg.link_depth), 8'($clog2(cfg.sf_sets)), 8'(cfg.tracker_depth), 8'(cfg.rn_count)};
+    config1 = {8'(cfg.sn_slots), 8'(cfg.error_records), 1'b0, 7'(cfg.sn_node_id), 1'b0,
+               7'(cfg.hn_node_id)};
+    if (cfg.rn_count == 16 && cfg.tracker_depth == 64 && cfg.sf_sets == 4096) begin
+      check(config0 == Config0Default, $sformatf("default build, CONFIG0 fields give %h", config0));
+      check(config1 == Config1Default, $sformatf("default build, CONFIG1 fields give %h", config1));
+    end
+    read_checked(REG_CONFIG0, config0, "CONFIG0");
+    read_checked(REG_CONFIG1, config1, "CONFIG1");
+
+    read_checked(RegIrqEnable, IrqEnableReset, "IRQ_ENABLE at reset");
+    foreach (patterns[index]) begin
+      logic [31:0] value;
+      value = patterns[index];
+      env.apb_write(RegIrqEnable, value);
+      read_checked(RegIrqEnable, value & IrqEnableMask, $sformatf("IRQ_ENABLE after %h", value));
+    end
+    env.apb_write(RegIrqEnable, IrqEnableReset);
+    read_checked(RegIrqEnable, IrqEnableReset, "IRQ_ENABLE restored");
+
+    // Each field of the first record past the last, and of the last the map allows
+    for (int record = cfg.error_records; record < 16; record += 16 - cfg.error_records - 1)
+    for (int field = 0; field < 4; field++) begin
+      logic [11:0] addr;
+      addr = REG_ERR_BASE + 12'(16 * record + 4 * field);
+      env.apb_read(addr, data, slverr);
+      check(data === 32'h0 && slverr === 1'b1,
+            $sformatf("unmapped record %0d field %0d reads %h with pslverr %0b", record, field,
+                      data, slverr));
+      if (record == cfg.error_records - 1) break;
+    end
+    env.apb_write(REG_ERR_BASE + 12'(16 * cfg.error_records), 32'h1);
+    read_checked(REG_ERR_BASE, 32'h0, "ERR_STATUS(0) after a write past the records");
+  endtask
+
+  // CORRECTED-ERROR COUNTERS
+
+  // One single-bit fault of each counted class, each counter matched against the
+  // corrected records of its type, then a clear by write while faults are still being
+  // found. Saturation at 0xFFFF is not run, because 65,535 faults take too long.
+  task automatic ce_counters();
+    logic [31:0] count0, count1;
+    bit slverr;
+    int before_clear;
+    int total;
+    int issued;
+
+    env.apb_write(RegCeCount0, 32'h0);
+    env.apb_write(REG_CE_COUNT1, 32'h0);
+    env.sweep_records();
+    env.records.delete();
+
+    // SLC data word
+    slc_data_flip(line(0));
+    base.request(1, READ_ONCE, line(0));
+
+    // SLC tag, one copy
+    base.write_line(0, WRITE_UNIQUE_FULL, line(1));
+    env.drain();
+    check(base.ram().flip_slc_tag(line_of(line(1)), 0, 1), "SLC tag of the line not found");
+    base.request(1, READ_ONCE, line(1));
+
+    // SF way
+    base.request(2, READ_SHARED, line(2));
+    check(env.ram_backdoor.flip_sf_way(line_of(line(2)), 1), "SF way of the line not found");
+    base.request(3, READ_SHARED, line(2));
+    env.drain();
+
+    env.sweep_records();
+    env.apb_read(RegCeCount0, count0, slverr);
+    env.apb_read(REG_CE_COUNT1, count1, slverr);
+    $display("ce_counters: CE_COUNT0 %h CE_COUNT1 %h", count0, count1);
+    check(records_of(ERR_SLC_DATA_CE, SEV_CORRECTED) == 1, "no SLC_DATA_CE record for the flip");
+    check(records_of(ERR_SF_CE, SEV_CORRECTED) == 1, "no SF_CE record for the flip");
+    check(count0[15:0] == 16'(records_of(ERR_SLC_DATA_CE, SEV_CORRECTED)),
+          $sformatf("CE_COUNT0.slc_data %0d", count0[15:0]));
+    check(count0[31:16] == 16'(records_of(ERR_SLC_TAG, SEV_CORRECTED)),
+          $sformatf("CE_COUNT0.slc_tag %0d, %0d corrected SLC_TAG records", count0[31:16],
+                    records_of(ERR_SLC_TAG, SEV_CORRECTED)));
+    check(count1[15:0] == 16'(records_of(ERR_SF_CE, SEV_CORRECTED)),
+          $sformatf("CE_COUNT1.sf %0d", count1[15:0]));
+    check(count1[31:16] == 16'(records_of(ERR_DBUF_CE, SEV_CORRECTED)),
+          $sformatf("CE_COUNT1.dbuf %0d", count1[31:16]));
+
+    // A write to one register leaves the other
+    env.apb_write(REG_CE_COUNT1, 32'h0);
+    read_checked(REG_CE_COUNT1, 32'h0, "CE_COUNT1 after its clear");
+    read_checked(RegCeCount0, count0, "CE_COUNT0 after a clear of CE_COUNT1");
+
+    // Three more faults, then eight read in turn with the clear after the fourth.
+    // A count that missed the clear would read at least 12.
+    for (int index = 0; index < 11; index++) slc_data_flip(line(10 + index));
+    for (int index = 0; index < 3; index++) base.request(1, READ_ONCE, line(10 + index));
+    env.drain();
+    env.apb_read(RegCeCount0, count0, slverr);
+    before_clear = count0[15:0];
+    check(before_clear >= 4, $sformatf("CE_COUNT0.slc_data %0d after four faults", before_clear));
+    issued = 0;
+    fork
+      for (int index = 3; index < 11; index++) begin
+        base.request(1 + index % 4, READ_ONCE, line(10 + index));
+        issued++;
+      end
+      begin
+        wait (issued == 4);
+        env.apb_write(RegCeCount0, 32'h0);
+      end
+    join
+    env.drain();
+    env.apb_read(RegCeCount0, count0, slverr);
+    total = 8;
+    $display("ce_counters: %0d before the clear, %0d after eight more with the clear among them",
+             before_clear, count0[15:0]);
+    check(count0[15:0] <= 16'(total) && count0[15:0] >= 1,
+          $sformatf("CE_COUNT0.slc_data %0d after a clear among %0d faults", count0[15:0], total));
+    check(count0[31:16] == 0, $sformatf("CE_COUNT0.slc_tag %0d after the clear", count0[31:16]));
+    env.apb_write(RegCeCount0, 32'h0);
+    read_checked(RegCeCount0, 32'h0, "CE_COUNT0 cleared with no traffic");
+  endtask
+
+  // ERROR POLICY
+
+  // The EXOKAY encoding in RESPERR_MAP is handled as OK, here for poisoned read data
+  // and an SN DERR
+  task automatic resperr_exokay();
+    logic [31:0] value;
+    tb_data_fault_t fault;
+    value = RESPERR_MAP_RESET;
+    value[2*ERR_POISON+:2] = RESP_ERR_EXOKAY;
+    value[2*ERR_SN_DERR+:2] = RESP_ERR_EXOKAY;
+    env.apb_write(REG_RESPERR_MAP, value);
+    read_checked(REG_RESPERR_MAP, value, "RESPERR_MAP");
+
+    fault = base.no_fault();
+    fault.poison[1] = 1'b1;
+    env.rns[0].write_fault[line_of(line(30))] = fault;
+    base.write_line(0, WRITE_UNIQUE_FULL, line(30));
+    base.request(1, READ_ONCE, line(30));
+    env.sn.line_fault[line_of(line(31))] = SN_FAULT_DERR;
+    base.request(2, READ_NO_SNP, line(31));
+    env.drain();
+    base.expect_records(ERR_SN_DERR, line_of(line(31)), 1);
+    env.apb_write(REG_RESPERR_MAP, RESPERR_MAP_RESET);
+  endtask
+
+  // WATCHDOG
+
+  task automatic no_timeouts(string phase);
+    env.sweep_records();
+    foreach (env.records[index])
+    check(!(env.records[index].err_type inside {ERR_SN_TIMEOUT, ERR_RN_TIMEOUT}),
+          $sformatf("%s: %s record on %h", phase, env.records[index].err_type.name(),
+                    env.records[index].addr));
+  endtask
+
+  // Slow SN and RNs with the limit at zero, then with a zero tick and a limit that
+  // covers them. Neither may time out. A silent SN with a zero tick then times out
+  // once, because a zero tick counts as one cycle.
+  task automatic watchdog_off();
+    int latency_min;
+    bit fixed_latency;
+    latency_min = env.settings.sn_latency_min;
+    fixed_latency = env.settings.sn_fixed_latency;
+    env.sweep_records();
+    env.records.delete();
+
+    env.apb_write(REG_WDOG_TICK, 32'd1);
+    env.apb_write(REG_WDOG_LIMIT, 32'd0);
+    env.settings.sn_fixed_latency = 1;
+    env.settings.sn_latency_min = 300;
+    env.settings.rn_delay_max = 200;
+    fork
+      begin
+        for (int rn = 0; rn < 4; rn++)
+        fork
+          automatic int node = rn;
+          base.write_line(node, WRITE_UNIQUE_FULL, line(40));
+          base.request(node + 4, READ_ONCE, line(41 + node));
+        join_none
+        wait fork;
+      end
+    join
+    env.drain();
+    no_timeouts("WDOG_LIMIT 0");
+
+    env.apb_write(REG_WDOG_TICK, 32'd0);
+    env.apb_write(REG_WDOG_LIMIT, 32'd2000);
+    fork
+      begin
+        for (int rn = 0; rn < 4; rn++)
+        fork
+          automatic int node = rn;
+          base.write_line(node, WRITE_NO_SNP_FULL, line(50 + node));
+          base.request(node + 4, READ_SHARED, line(41 + node));
+        join_none
+        wait fork;
+      end
+    join
+    env.drain();
+    no_timeouts("WDOG_TICK 0");
+
+    env.settings.rn_delay_max = 8;
+    env.settings.sn_fixed_latency = fixed_latency;
+    env.settings.sn_latency_min = latency_min;
+    env.apb_write(REG_WDOG_LIMIT, 32'd64);
+    env.sn.line_fault[line_of(line(55))] = SN_FAULT_SILENT;
+    base.request(0, READ_ONCE, line(55));
+    env.drain();
+    base.expect_records(ERR_SN_TIMEOUT, line_of(line(55)), 1);
+    env.apb_write(REG_WDOG_TICK, 32'd16);
+    env.apb_write(REG_WDOG_LIMIT, 32'd128);
+  endtask
+
+  // An owner that answers SnpUnique late. The RN_TIMEOUT record names Home as source
+  // and the snoop response as the awaited message.
+  task automatic late_snoop_rn_timeout();
+    tb_bad_snoop slow;
+    line_addr_t owned;
+    int matching;
+    owned = line_of(line(60));
+    env.sweep_records();
+    env.records.delete();
+    base.make_dirty(1, line(60));
+    env.apb_write(REG_WDOG_TICK, 32'd16);
+    env.apb_write(REG_WDOG_LIMIT, 32'd4);
+    slow = new();
+    slow.delay = 600;
+    env.rns[1].bad_snoop[owned] = slow;
+    base.write_line(0, WRITE_UNIQUE_FULL, line(60));
+    env.drain();
+    env.sweep_records();
+    matching = 0;
+    foreach (env.records[index])
+    if (env.records[index].err_type == ERR_RN_TIMEOUT) begin
+      check(env.records[index].addr == {owned, 6'b0} && env.records[index].source == 7'(cfg.hn_node_id) &&
+            env.records[index].syndrome[9:8] == 2 && env.records[index].syndrome[7:0] < cfg.tracker_depth &&
+            env.records[index].severity == SEV_INFO,
+            $sformatf("RN_TIMEOUT record: address %h, source %0d, syndrome %h, severity %0d",
+                      env.records[index].addr, env.records[index].source, env.records[index].syndrome,
+                      env.records[index].severity));
+      matching++;
+    end
+    check(matching == 1, $sformatf("%0d RN_TIMEOUT records for one late snoop response", matching));
+    base.expect_records(ERR_SN_TIMEOUT, owned, 0, 1);
+    base.request(2, READ_ONCE, line(60));
+    env.apb_write(REG_WDOG_LIMIT, 32'd128);
+  endtask
+
+  // Four late owners reach a two-tick limit together. The write data waits of the
+  // same writes end in the same window, because no RN answers within two cycles, so
+  // their reports compete for the record path. Each snoop wait writes exactly one
+  // record naming Home, and each other record is a write data wait of the requester.
+  task automatic watchdog_burst();
+    localparam int Owners = 4;
+    int snoop_waits[line_addr_t];
+    logic [31:0] status;
+    bit slverr;
+    env.sweep_records();
+    env.records.delete();
+    env.apb_write(REG_IRQ_STATUS, '1);
+    for (int index = 0; index < Owners; index++) begin
+      tb_bad_snoop slow;
+      base.make_dirty(1 + index, line(70 + index));
+      slow = new();
+      slow.delay = 300;
+      env.rns[1 + index].bad_snoop[line_of(line(70 + index))] = slow;
+    end
+    env.drain();
+    env.apb_write(REG_WDOG_TICK, 32'd1);
+    env.apb_write(REG_WDOG_LIMIT, 32'd2);
+    fork
+      env.poll_records(16);
+    join_none
+    fork
+      begin
+        for (int index = 0; index < Owners; index++)
+        fork
+          automatic int node = index;
+          base.write_line(0, WRITE_UNIQUE_FULL, line(70 + node));
+        join_none
+        wait fork;
+      end
+    join
+    env.drain();
+    env.apb_write(REG_WDOG_TICK, 32'd16);
+    env.apb_write(REG_WDOG_LIMIT, 32'd128);
+    env.polling = 0;
+    repeat (100) @(env.vif.cb);
+    env.sweep_records();
+    env.apb_read(REG_IRQ_STATUS, status, slverr);
+    check(!status[17], $sformatf("IRQ_STATUS %h: a report found no free record", status));
+
+    foreach (env.records[index])
+    if (env.records[index].err_type == ERR_RN_TIMEOUT) begin
+      tb_err_record_t record;
+      record = env.records[index];
+      if (record.syndrome[9:8] == 2) begin
+        check(record.source == 7'(cfg.hn_node_id),
+              $sformatf("snoop wait record on %h names source %0d", record.addr, record.source));
+        if (snoop_waits.exists(line_of(record.addr))) snoop_waits[line_of(record.addr)]++;
+        else snoop_waits[line_of(record.addr)] = 1;
+      end else
+        check(record.syndrome[9:8] == 0 && record.source == 0,
+              $sformatf("RN_TIMEOUT record on %h: source %0d, syndrome %h", record.addr,
+                        record.source, record.syndrome));
+    end
+    for (int index = 0; index < Owners; index++) begin
+      line_addr_t owned;
+      owned = line_of(line(70 + index));
+      check(snoop_waits.exists(owned) && snoop_waits[owned] == 1,
+            $sformatf("line %h: %0d snoop wait records, expected 1", owned,
+                      snoop_waits.exists(owned) ? snoop_waits[owned] : 0));
+    end
+    check(snoop_waits.size() == Owners, $sformatf("snoop wait records on %0d lines, expected %0d",
+                                                  snoop_waits.size(), Owners));
+    for (int index = 0; index < Owners; index++) base.request(6, READ_ONCE, line(70 + index));
+  endtask
+
+  // FLOWS IN AN IMPRECISE SF SET
+
+  // A double-bit flip makes one SF set imprecise. Misses in it then run the dataless,
+  // Immediate and Write Zero flows under each Home choice they allow.
+  task automatic imprecise_set_flows();
+    mode_t mode;
+    mem_attr_t through;
+    tb_rn_request done;
+    int way;
+    base.request(0, READ_SHARED, sf_set_line(90, 0));
+    base.request(1, READ_SHARED, sf_set_line(90, 0));
+    if (!env.ram_backdoor.flip_sf_way(line_of(sf_set_line(90, 0)), 2)) begin
+      env.error("SF backdoor found no way for the line");
+      return;
+    end
+    env.model.mark_imprecise(env.model.sf_set_of(line_of(sf_set_line(90, 0))));
+    begin
+      tb_line_state state;
+      state = env.model.line_state(line_of(sf_set_line(90, 0)));
+      state.presence = '0;
+      state.owner_valid = 0;
+    end
+    base.request(2, READ_UNIQUE, sf_set_line(90, 0));
+    env.drain();
+    base.expect_records(ERR_SF_UE, line_of(sf_set_line(90, 0)), 1);
+
+    through = '{allocate: 1'b1, cacheable: 1'b1, device: 1'b0, early_write_ack: 1'b0};
+    way = 1;
+    for (int round = 0; round < 2; round++) begin
+      mode = MODE_RESET;
+      mode.rsp_combined = round[0];
+      base.set_mode(mode);
+
+      // Dataless
+      base.request(3, CLEAN_UNIQUE, sf_set_line(90, way++));
+      base.request(3, CLEAN_SHARED, sf_set_line(90, way++));
+      base.request(3, CLEAN_INVALID, sf_set_line(90, way++));
+      base.write_line(0, WRITE_UNIQUE_FULL, sf_set_line(90, way));
+      base.request(3, CLEAN_SHARED, sf_set_line(90, way++));
+
+      // Immediate
+      base.write_line(4, WRITE_UNIQUE_FULL, sf_set_line(90, way++));
+      base.write_line(4, WRITE_UNIQUE_PTL, sf_set_line(90, way++), 0);
+      base.write_line(4, WRITE_UNIQUE_FULL_CLEAN_SH, sf_set_line(90, way++));
+      base.coherence.issue_with_attr(4, WRITE_UNIQUE_FULL, sf_set_line(90, way++), through, done);
+
+      // Write Zero
+      base.request(5, WRITE_UNIQUE_ZERO, sf_set_line(90, way++));
+      base.coherence.issue_with_attr(5, WRITE_UNIQUE_ZERO, sf_set_line(90, way++), through, done);
+      env.drain();
+    end
+    base.set_mode(MODE_RESET);
+    for (int index = 1; index < way; index++) base.request(6, READ_ONCE, sf_set_line(90, index));
+  endtask
+
+  // WRITE-THROUGH CASES BY SF STATE
+
+  // WriteUniqueFull and WriteUniqueZero with EWA clear on lines that the SF finds
+  // empty, held by the requester alone, shared and owned
+  task automatic write_through_sf_states();
+    mem_attr_t through;
+    tb_rn_request done;
+    req_opcode_e opcodes[2] = '{WRITE_UNIQUE_FULL, WRITE_UNIQUE_ZERO};
+    through = '{allocate: 1'b1, cacheable: 1'b1, device: 1'b0, early_write_ack: 1'b0};
+    foreach (opcodes[op]) begin
+      int first;
+      first = 100 + 10 * op;
+
+      // Empty
+      base.coherence.issue_with_attr(0, opcodes[op], line(first), through, done);
+
+      // Self, after a silent eviction of a shared copy
+      base.request(1, READ_SHARED, line(first + 1));
+      env.rns[1].state.delete(line_of(line(first + 1)));
+      base.coherence.issue_with_attr(1, opcodes[op], line(first + 1), through, done);
+
+      // Shared
+      base.request(2, READ_SHARED, line(first + 2));
+      base.request(3, READ_SHARED, line(first + 2));
+      base.coherence.issue_with_attr(0, opcodes[op], line(first + 2), through, done);
+
+      // Owned
+      base.make_dirty(2, line(first + 3));
+      base.coherence.issue_with_attr(0, opcodes[op], line(first + 3), through, done);
+
+      // Write Zero, plain, from the only sharer
+      if (opcodes[op] == WRITE_UNIQUE_ZERO) begin
+        base.request(4, READ_SHARED, line(first + 4));
+        env.rns[4].state.delete(line_of(line(first + 4)));
+        base.request(4, WRITE_UNIQUE_ZERO, line(first + 4));
+      end
+      env.drain();
+      for (int index = 0; index < 5; index++) base.request(5, READ_ONCE, line(first + index));
+    end
+  endtask
+
+  // FLOWS ON A COPY THAT MAY HAVE BEEN DROPPED
+
+  // Way-th line of one SLC set
+  function logic [ADDR_W-1:0] slc_set_line(int way);
+    return base.base + ADDR_W'(250 + 512 * way) * 64;
+  endfunction
+
+  // More clean lines than ways in one SLC set, so that the model cannot tell which
+  // clean copies the victim choices dropped. Each flow then runs on one such line,
+  // under each Home choice it allows.
+  task automatic dropped_copy_flows();
+    mode_t mode;
+    mem_attr_t through;
+    tb_rn_request done;
+    int way;
+    through = '{allocate: 1'b1, cacheable: 1'b1, device: 1'b0, early_write_ack: 1'b0};
+    for (int index = 0; index < 6; index++) base.make_dirty(1 + index, slc_set_line(index));
+    env.rns[7].state.delete(line_of(slc_set_line(5)));
+    base.request(7, READ_SHARED, slc_set_line(5));
+    for (way = 6; way < 42; way++) base.request(0, READ_ONCE, slc_set_line(way));
+    env.drain();
+
+    // CopyBack
+    base.request(1, WRITE_BACK_FULL, slc_set_line(0));
+    base.request(2, WRITE_BACK_FULL_CLEAN_SH, slc_set_line(1));
+    base.request(3, WRITE_BACK_FULL_CLEAN_SH_PER_SEP, slc_set_line(2));
+    base.request(4, WRITE_CLEAN_FULL, slc_set_line(3));
+    mode = MODE_RESET;
+    mode.cah_policy = CAH_ALWAYS_COMP;
+    base.set_mode(mode);
+    base.request(7, WRITE_EVICT_OR_EVICT, slc_set_line(5));
+    env.drain();
+
+    way = 6;
+    for (int round = 0; round < 3; round++) begin
+      mode = MODE_RESET;
+      mode.rsp_combined = round == 0;
+      mode.dwt = round == 2;
+      base.set_mode(mode);
+
+      // Dataless
+      base.request(8, CLEAN_SHARED, slc_set_line(way++));
+      base.request(8, CLEAN_SHARED_PERSIST_SEP, slc_set_line(way++));
+      base.request(8, MAKE_INVALID, slc_set_line(way++));
+
+      // Immediate
+      base.write_line(9, WRITE_UNIQUE_FULL, slc_set_line(way++));
+      base.write_line(9, WRITE_NO_SNP_FULL, slc_set_line(way++));
+      base.write_line(9, WRITE_UNIQUE_FULL_CLEAN_SH, slc_set_line(way++));
+      base.coherence.issue_with_attr(9, WRITE_UNIQUE_FULL, slc_set_line(way++), through, done);
+
+      // Write Zero
+      base.request(10, WRITE_UNIQUE_ZERO, slc_set_line(way++));
+      base.coherence.issue_with_attr(10, WRITE_NO_SNP_ZERO, slc_set_line(way++), through, done);
+      env.drain();
+
+      // Refill the set, so the lines left are dropped copies again
+      for (int index = 0; index < 8; index++)
+        base.request(0, READ_ONCE, slc_set_line(100 + 8 * round + index));
+      env.drain();
+    end
+    base.set_mode(MODE_RESET);
+    for (int index = 0; index < way; index++) base.request(11, READ_ONCE, slc_set_line(index));
+  endtask
+
+  // FLOWS ON A POISONED LINE
+
+  // Index-th flow on a line that the SLC holds poisoned
+  task automatic poisoned_flow(int index, logic [ADDR_W-1:0] addr);
+    mode_t mode;
+    mem_attr_t through;
+    tb_rn_request done;
+    through = '{allocate: 1'b1, cacheable: 1'b1, device: 1'b0, early_write_ack: 1'b0};
+    mode = MODE_RESET;
+    mode.rsp_combined = index != 7 && index != 10;
+    base.set_mode(mode);
+    case (index)
+      0, 1, 2: begin
+        base.make_dirty(1 + index, addr);
+        base.request(1 + index, index == 0 ? WRITE_BACK_FULL :
+                     index == 1 ? WRITE_BACK_FULL_CLEAN_SH : WRITE_BACK_FULL_CLEAN_SH_PER_SEP, addr);
+      end
+      3: base.request(4, CLEAN_SHARED, addr);
+      4: base.request(4, CLEAN_SHARED_PERSIST_SEP, addr);
+      5: base.request(4, MAKE_INVALID, addr);
+      6, 7: base.request(5, WRITE_UNIQUE_ZERO, addr);
+      8: base.coherence.issue_with_attr(5, WRITE_NO_SNP_ZERO, addr, through, done);
+      9: base.coherence.issue_with_attr(6, WRITE_UNIQUE_FULL, addr, through, done);
+      10: base.write_line(6, WRITE_UNIQUE_PTL, addr, 0);
+      11: base.write_line(6, WRITE_UNIQUE_FULL_CLEAN_SH, addr);
+      12: base.write_line(6, WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, addr);
+      default: ;
+    endcase
+  endtask
+
+  // Dirty victims whose writes fail twice are parked poisoned, as in
+  // victim_write_fail. Each flow then runs on one line that the model knows is
+  // poisoned, a set at a time until every flow has had a line.
+  task automatic poisoned_line_flows();
+    localparam int Flows = 13;
+    int next_flow;
+    next_flow = 0;
+    for (int round = 0; round < 6 && next_flow < Flows; round++) begin
+      logic [ADDR_W-1:0] lines[$];
+      for (int way = 0; way < cfg.slc_ways + 4; way++)
+        lines.push_back(base.base + ADDR_W'(270 + round + 512 * way) * 64);
+      for (int way = 0; way < cfg.slc_ways; way++) base.write_line(0, WRITE_UNIQUE_FULL, lines[way]);
+      env.drain();
+      env.settings.sn_nderr_percent = 100;
+      for (int way = cfg.slc_ways; way < cfg.slc_ways + 4; way++)
+        base.write_line(0, WRITE_UNIQUE_FULL, lines[way]);
+      env.drain();
+      repeat (3000) @(env.vif.cb);
+      env.settings.sn_nderr_percent = 0;
+      env.drain();
+      env.sweep_records();
+      foreach (lines[way]) begin
+        tb_line_state state;
+        state = env.model.line_state(line_of(lines[way]));
+        if (next_flow < Flows && state.slc == SLC_ST_POISONED && !state.park_unsure &&
+            !state.slc_maybe) begin
+          $display("poisoned_line_flows: flow %0d on line %h", next_flow, line_of(lines[way]));
+          poisoned_flow(next_flow++, lines[way]);
+          env.drain();
+        end
+      end
+      base.set_mode(MODE_RESET);
+      foreach (lines[way]) base.request(7, READ_ONCE, lines[way]);
+      env.drain();
+    end
+    check(next_flow == Flows, $sformatf("poisoned lines for %0d of %0d flows", next_flow, Flows));
+  endtask
+endclass
