@@ -462,6 +462,41 @@ Flows and Home choices
      - the choice of each mode field and of each allocation group
      - Mode and allocation (I)
      - P
+   * - ``imprecise_set_flows``
+     - A double-bit flip makes one SF set imprecise. Misses in it then run CleanUnique,
+       CleanShared, CleanInvalid, WriteUniqueFull, WriteUniquePtl,
+       WriteUniqueFullCleanSh, WriteUniqueZero, and WriteUniqueFull and
+       WriteUniqueZero with EWA clear, with combined and separate responses.
+     - one SF_UE record, responses, snoops to all other RNs, memory
+     - Snoop filter, Write flows
+     - P
+   * - ``write_through_sf_states``
+     - WriteUniqueFull and WriteUniqueZero with EWA clear on lines whose SF state is
+       Empty, Self (after a silent eviction), Shared and Owned, and a plain
+       WriteUniqueZero from the only sharer
+     - responses, snoops, memory
+     - Data placement without DWT, Write Zero
+     - P
+   * - ``dropped_copy_flows``
+     - More clean lines than ways in one SLC set, then CopyBacks (plain, with
+       CleanSh and CleanShPerSep, WriteCleanFull, WriteEvictOrEvict with
+       CAH_ALWAYS_COMP), dataless CMOs and MakeInvalid, Immediate writes (plain,
+       with CMO, write-through) and Write Zero, each on a copy that a victim choice
+       may have dropped, with combined responses, separate responses and DWT
+     - responses and data sources, both outcomes accepted where the copy may be
+       gone, memory
+     - SLC allocation
+     - P
+   * - ``poisoned_line_flows``
+     - Dirty victim writes that fail twice park lines poisoned, then one flow on
+       each poisoned line: three CopyBacks, CleanShared, CleanSharedPersistSep,
+       MakeInvalid, WriteUniqueZero combined and separate, WriteNoSnpZero and
+       WriteUniqueFull with EWA clear, WriteUniquePtl, WriteUniqueFullCleanSh and
+       WriteNoSnpFullCleanShPerSep
+     - responses, poison and RespErr of later reads, memory, a poisoned line for
+       every flow
+     - System level cache, Failed downstream writes
+     - KF
 
 Exclusive accesses
 ------------------
@@ -966,6 +1001,52 @@ Errors and recovery
      - as ``recovery``, and at least one back-invalidation
      - Recovery bound (I)
      - KF
+   * - ``register_fields``
+     - ``VERSION``, ``CONFIG0`` and ``CONFIG1`` read once, ``IRQ_ENABLE`` written
+       with four patterns and read back, every field of the first and last record
+       offsets past ``error_records`` read, and a write to one of them
+     - the register table values (for the default build 0x080C4010 and
+       0x20083020), reserved bits zero, ``pslverr`` and zero data for unmapped
+       offsets, no record changed
+     - Registers (I)
+     - P
+   * - ``ce_counters``
+     - One single-bit flip each in SLC data, an SLC tag copy and an SF way, then
+       eight SLC data faults read in turn with a write to ``CE_COUNT0`` after the
+       fourth
+     - each counter equal to the corrected records of its type, a write clearing
+       only its own register, a count after the clear of at most the faults left
+     - Corrected-error counters (I)
+     - P
+   * - ``resperr_exokay``
+     - ``RESPERR_MAP`` with the EXOKAY encoding in the POISON and SN_DERR fields,
+       poisoned write data read back, and an SN DERR on a ReadNoSnp
+     - read back of the map, RespErr OK on both reads, one SN_DERR record
+     - Error policy (I)
+     - P
+   * - ``watchdog_off``
+     - A slow SN (300 cycles) and slow RNs (up to 200 cycles) with ``WDOG_LIMIT``
+       0 and tick 1, then with ``WDOG_TICK`` 0 and limit 2,000, then a silent SN
+       with tick 0 and limit 64
+     - no SN_TIMEOUT or RN_TIMEOUT record in the first two phases, one
+       SN_TIMEOUT record in the last
+     - Watchdog (I)
+     - P
+   * - ``late_snoop_rn_timeout``
+     - An owner answers SnpUnique for a WriteUniqueFull 600 cycles late, against
+       a limit of four 16-cycle ticks
+     - one RN_TIMEOUT record on the line, source ``hn_node_id``, awaited message
+       2, a tracker entry in bits [7:0], severity info, no SN_TIMEOUT
+     - Watchdog (I), Error records (I)
+     - P
+   * - ``watchdog_burst``
+     - Four owners answer snoops 300 cycles late with tick 1 and limit 2, so
+       their snoop waits and the write data waits of the same writes end
+       together and their reports compete for the records
+     - exactly one snoop-response record per line naming ``hn_node_id``, every
+       other RN_TIMEOUT record a write data wait of the requester, no overflow
+     - Watchdog (I), Error records (I)
+     - P
 
 Random, reset and targets
 -------------------------
@@ -1426,5 +1507,10 @@ Not yet covered
   tests. It accepts ReadReceipt and CompData in either order.
 * Clean CopyBack data allocated under ``copy_back`` and later evicted is not directed.
 * ``flow_writes`` with ``+backpressure`` is in no Makefile list.
+* Saturation of the corrected-error counters at 0xFFFF is not run, because it takes
+  65,535 faults of one class.
+* The reference model names allocation as the Home choice of a pass only for reads
+  and Immediate writes, so the ``cg_pass`` bins of allocation on CopyBack and
+  Write Zero passes stay unhit although ``ALLOC`` allows both.
 * Two RNs that both return dirty data for one snoop are not directed, because the
   specification does not say which data Home keeps.
