@@ -989,25 +989,23 @@ class jun_ref_model;
     end
   endfunction
 
-  // Dirty snoop data of a read or dataless request is kept at Home
+  // Dirty snoop data of a read, dataless request or CopyBack whose CMO reaches Home is
+  // kept at Home. Only that of a read or dataless request allocates on a miss.
   function void keep_snoop_data(tb_txn txn, tb_line_state state);
     tb_line_t merged;
+    bit alloc_if_miss;
     if (!txn.snoop_any_pd) return;
     if (txn.info.flow == FLOW_READ && granted_state(txn) == RESP_UD_PD) return;
     drop_stale_maybe(state);
     merged = merge_line(home_data(state), txn.snoop_line);
+    alloc_if_miss = txn.info.flow inside {FLOW_READ, FLOW_DATALESS} && line_full(txn.snoop_line)
+        && !txn.snoop_partial && txn.regs.alloc.snoop_dirty && allocatable(txn);
     if (slc_valid(state) && !state.slc_maybe) begin
       state.slc = SLC_ST_DIRTY;
       state.slc_data = merged;
     end else if (state.slc_maybe) begin
-      place_on_maybe(txn, state, merged, txn.snoop_line, line_full(txn.snoop_line
-                     ) && !txn.snoop_partial && txn.regs.alloc.snoop_dirty && allocatable(txn),
-                     DOWN_WRITE, 0);
-    end else if (line_full(
-            txn.snoop_line
-        ) && !txn.snoop_partial && txn.regs.alloc.snoop_dirty && allocatable(
-            txn
-        )) begin
+      place_on_maybe(txn, state, merged, txn.snoop_line, alloc_if_miss, DOWN_WRITE, 0);
+    end else if (alloc_if_miss) begin
       state.slc = SLC_ST_DIRTY;
       state.slc_maybe = 0;
       state.slc_data = merged;
