@@ -718,6 +718,10 @@ class jun_ref_model;
     // while no transaction is live, so the value at arrival is the one at the pass.
     txn.passed = 1;
     drop_stale_maybe(state);
+
+    // A request passes only after the SF victim entry of its line has left, so victim
+    // data that may have missed the SLC hit it and is the dirty copy now
+    if (state.victim_write_due && state.victim_write_optional) state.victim_write_due = 0;
     state.victim_hit_unsure = 0;
     state.evict_maybe = 0;
     refresh_slc_set(txn.line);
