@@ -2465,6 +2465,10 @@ class jun_ref_model;
     end
     if (flit.opcode != WRITE_NO_SNP_FULL) return 0;
     if (state.slc == SLC_ST_DIRTY) begin
+      // The copy being evicted is the one the last pass placed, so its miss-path write
+      // will not come
+      state.late.delete();
+      state.late_owner.delete();
       down.data = state.slc_data;
       if (state.victim_hit_unsure) begin
         down.has_alt = 1;
