@@ -647,10 +647,14 @@ class jun_rn_model;
     op_info_t info;
     tb_direct_message direct;
     bit combined_ack;
+    int start;
     info = op_info(request.flit.opcode);
     line = line_of(request.flit.addr);
     if (info.flow == FLOW_WRITE_ZERO || request.data_sent) return;
+    // A reset during the delay drops the write, as it drops the messages in the mesh
+    start = mesh.epoch;
     repeat (tb_random::range(0, settings.rn_delay_max)) @(vif.cb);
+    if (mesh.epoch != start) return;
     if (info.flow == FLOW_COPY_BACK && drop_before_data.exists(line)) begin
       // A clean copy may go silently at any time, also under a CopyBack
       drop_before_data.delete(line);
