@@ -74,10 +74,10 @@ TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless 
   random_set_pressure
 TOP_PASSING += tag_write_slot
 TOP_PASSING += random_tracker_pressure
+TOP_PASSING += recovery_sn_choices
 TOP_KNOWN_FAIL ?= random_sf_pressure
 TOP_KNOWN_FAIL += random_tracker_set_pressure recovery_sf_pressure
 TOP_KNOWN_FAIL += back_invalidation_rn_timeout
-TOP_KNOWN_FAIL += recovery_sn_choices
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(SEEDS))
@@ -96,7 +96,6 @@ TOP_CONFIG_TESTS += random random_small random_sf_pressure random_tracker_pressu
 TOP_CONFIG_PAIRS ?= rn16_t64_sf64/random_sf_pressure rn16_t64_sf64/recovery_sf_pressure
 TOP_CONFIG_KNOWN_FAIL += rn2_t64_sf4096/random_sf_pressure
 TOP_CONFIG_KNOWN_FAIL += rn2_t8_sf64/random_sf_pressure rn16_t8_sf64/random_sf_pressure \
-  rn2_t8_sf64/random_small rn16_t8_sf64/random_small rn2_t64_sf4096/random_small \
   rn16_t64_sf64/recovery_sf_pressure
 config_field = $(patsubst $(2)%,%,$(filter $(2)%,$(subst _, ,$(1))))
 config_defines = +define+JUN_TB_RN_COUNT=$(call config_field,$(1),rn) \
