@@ -56,6 +56,13 @@ foreach dir $includes {
 foreach name $::env(SYNTH_DEFINES) {
   lappend rtl_options -define $name
 }
+
+# Parameters of the top, one name=value a word
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach setting [regexp -all -inline {\S+} $::env(SYNTH_PARAMETERS)] {
+    lappend rtl_options -parameter $setting
+  }
+}
 read_rtl {*}$rtl_options {*}$sources
 set_design_rules -same_polarity
 read_sdc $::env(SYNTH_SDC)

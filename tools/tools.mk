@@ -20,8 +20,10 @@ elab_cmd = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches $(addprefix -
   $(addprefix --ours ,$(ELAB_TRUSTED)) $(addprefix --blackbox ,$(ELAB_BLACKBOXES)) -f $(2)
 
 # SYNTHESIS
-# $(call synth_cmd,TOP,FILE_LIST,OUT_DIR)
+# $(call synth_cmd,TOP,FILE_LIST,OUT_DIR[,PARAMETERS]) takes the parameters of TOP as name=value
+# words without spaces
 synth_cmd = SYNTH_TOP=$(1) SYNTH_LIST=$(2) SYNTH_OUT=$(3) SYNTH_SDC=$(SDC) SYNTH_DEFINES="$(RTL_DEFINES)" \
+  SYNTH_PARAMETERS="$(4)" \
   SYNTH_LIBS="$(SLOW_LIB_FILES)" SYNTH_MACRO_LIBS="$(MACRO_LIB_FILES)" \
   SYNTH_DONT_USE="$(DONT_USE_CELLS)" SYNTH_THREADS=$(JOBS) SYNTH_KEEP="$(SYNTH_KEEP)" \
   $(SYNTH_TOOL) tools/synth.tcl
