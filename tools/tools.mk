@@ -14,6 +14,11 @@ sim_cmd = $(SIM_TOOL) sim --threads 1 --timescale 1ns/1ps --cache $(BUILD)/sim-c
 # $(call sim_build_cmd,FILE_LIST,TOP) compiles and elaborates without running
 sim_build_cmd = $(SIM_TOOL) sim --lint-only --timescale 1ns/1ps -f $(1) --top $(2)
 
+# $(call netlist_sim_cmd,FILE_LIST,NETLIST,TOP,SEED) runs a synthesized netlist on the cell
+# models without their timing. Registers start unknown, as no -initreg is given.
+netlist_sim_cmd = $(SIM_TOOL) sim --threads 1 --timescale 1ns/1ps -nospecify \
+  $(addprefix -v ,$(CELL_MODEL_FILES)) -f $(1) $(2) --top $(3) --seed $(4) +seed=$(4)
+
 # ELABORATION CHECK
 # $(call elab_cmd,TOP,FILE_LIST)
 elab_cmd = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches $(addprefix -D ,$(RTL_DEFINES)) \
