@@ -6,6 +6,7 @@ class jun_scoreboard;
   jun_sn_model   sn;
   tb_sf_backdoor sf_backdoor;
   tb_ram_flipper flipper;  // sets it flipped are left out of the quiet-line check
+  bit            netlist;  // no SF rows to read, so the SF invariants are left out
   int            errors;
   int            checks;
   int            completions;  // Comp, CompDBIDResp and CompData messages seen
@@ -411,7 +412,8 @@ class jun_scoreboard;
     model.final_check();
     check_ownership();
     check_completion_total();
-    if (sf_backdoor == null) error("no SF backdoor, so the SF invariants could not run");
+    if (netlist) $display("scoreboard: SF invariants left out, a netlist keeps no SF rows to read");
+    else if (sf_backdoor == null) error("no SF backdoor, so the SF invariants could not run");
     $display("scoreboard: %0d SF entries checked, %0d completions for %0d accepted requests",
              sf_checks, completions, model.accepted_count);
     $display("scoreboard: %0d quiet-line checks, %0d skipped in imprecise or flipped SF sets",

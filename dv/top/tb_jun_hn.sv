@@ -44,9 +44,13 @@ module tb_jun_hn;
 
   // DESIGN
 
+`ifdef JUN_TB_NETLIST
+  jun_hn dut (
+`else
   jun_hn #(
       .CFG(CFG)
   ) dut (
+`endif
       .clk(clk),
       .rst_n(bus.rst_n),
       .rxreq_flit_valid(bus.rxreq_flit_valid),
@@ -138,6 +142,30 @@ module tb_jun_hn;
       .irq_err(irq_err)
   );
 
+  // NETLIST RUNS
+  // A netlist keeps neither the RAM wrappers nor the signals that the backdoor and
+  // the covers name, so its runs have neither and check the control outputs for x.
+`ifdef JUN_TB_NETLIST
+  jun_tb_known_outputs u_known_outputs (
+      .clk     (clk),
+      .rst_n   (bus.rst_n),
+      .controls({
+        bus.txrsp_flit_valid,
+        bus.txdat_flit_valid,
+        bus.txsnp_flit_valid,
+        bus.sn_txreq_flit_valid,
+        bus.sn_txdat_flit_valid,
+        bus.rxreq_credit_return,
+        bus.rxrsp_credit_return,
+        bus.rxdat_credit_return,
+        bus.sn_rxrsp_credit_return,
+        bus.sn_rxdat_credit_return,
+        bus.pready,
+        bus.pslverr,
+        bus.irq_err
+      })
+  );
+`else
   jun_tb_ram_backdoor u_ram_backdoor ();
   jun_tb_covers u_covers (
       .clk  (clk),
@@ -183,6 +211,7 @@ module tb_jun_hn;
       return found;
     endfunction
   endclass
+`endif
 
   // TEST
 
@@ -201,6 +230,9 @@ module tb_jun_hn;
     settings.rn_count = CFG.rn_count;
     if ($test$plusargs("backpressure")) settings.credit_percent = 30;
     env   = new(bus, CFG, settings);
+`ifdef JUN_TB_NETLIST
+    env.scoreboard.netlist = 1;
+`else
     flipper = new(u_ram_backdoor.rows, CFG);
     env.ram_backdoor = flipper;
     env.scoreboard.flipper = flipper;
@@ -209,8 +241,11 @@ module tb_jun_hn;
       sf_peek = new();
       env.scoreboard.sf_backdoor = sf_peek;
     end
+`endif
     tests = new(env);
+`ifndef JUN_TB_NETLIST
     tests.checks.covers = u_covers.counts;
+`endif
     $display("test %s, seed %0d, %0d RNs, tracker %0d, SF sets %0d", test_name, settings.seed,
              CFG.rn_count, CFG.tracker_depth, CFG.sf_sets);
 
@@ -247,9 +282,15 @@ module tb_jun_hn;
 
   task automatic finish();
     int errors;
+    int checks;
     errors = env.scoreboard.total_errors() + env.failed;
-    $display("%0d checks, %0d errors", env.scoreboard.total_checks(), errors);
-    if (errors == 0 && env.scoreboard.total_checks() > 0) $display("TEST PASSED");
+    checks = env.scoreboard.total_checks();
+`ifdef JUN_TB_NETLIST
+    errors += u_known_outputs.errors;
+    checks += u_known_outputs.checks;
+`endif
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   endtask
