@@ -301,6 +301,52 @@ equiv:
 	  || { tail -n 5 $(EQUIV_DIR)/equiv.log $(EQUIV_DIR)/ref.log 2>/dev/null; echo "equiv $(TOP): not proved"; exit 1; }
 	@echo "equiv $(TOP): routed netlist proved equal to the RTL"
 
+# NETLIST SIMULATION
+# Outside CI. Synthesis builds the top at NETLIST_CONFIG, named as in the parameter
+# range, with every other field of the configuration at its default. The simulator
+# runs the netlist from X through reset, then each test of NETLIST_TESTS on seed 1.
+NETLIST_CONFIG ?= rn2_t8_sf64
+NETLIST_TESTS ?= flow_writes
+NETLIST_DIR = $(BUILD)/netlist/$(NETLIST_CONFIG)
+NETLIST_DEFAULT_FIELDS = sf_ways sf_banks sf_victim_depth slc_sets slc_ways slc_tag_banks \
+  slc_data_banks evict_depth sn_slots link_depth excl_entries error_records hn_node_id sn_node_id \
+  init_sets
+comma := ,
+space := $(subst x, ,x)
+netlist_fields = rn_count:$(call config_field,$(1),rn) tracker_depth:$(call config_field,$(1),t) \
+  sf_sets:$(call config_field,$(1),sf) $(foreach field,$(NETLIST_DEFAULT_FIELDS),$(field):jun_pkg::JUN_CFG_DEFAULT.$(field))
+netlist_parameter = CFG='{$(subst $(space),$(comma),$(strip $(call netlist_fields,$(1))))}
+NETLIST_RESULTS = $(NETLIST_DIR)/x_start.result $(foreach test,$(NETLIST_TESTS),$(NETLIST_DIR)/$(test).result)
+
+netlist-sim:
+	@rm -f $(NETLIST_RESULTS)
+	@$(MAKE) $(NETLIST_DIR)/jun_hn.v
+	@$(MAKE) -O -j$(JOBS) $(NETLIST_RESULTS) || true
+	@for result in $(NETLIST_RESULTS); do cat $$result 2>/dev/null || echo "FAIL $$result not written"; done
+	@passed=$$(cat $(NETLIST_RESULTS) /dev/null 2>/dev/null | grep -c '^PASS' || true); \
+	total=$(words $(NETLIST_RESULTS)); \
+	echo "netlist $(NETLIST_CONFIG): $$passed of $$total runs passed" | tee $(NETLIST_DIR)/summary.txt; \
+	test $$passed -eq $$total
+
+$(NETLIST_DIR)/jun_hn.v: $(filter %.sv,$(call list_words,rtl/jun_hn.f)) tools/synth.tcl
+	@mkdir -p $(@D)
+	@echo "synth jun_hn at $(NETLIST_CONFIG), results in $(@D)"
+	@$(call synth_cmd,jun_hn,rtl/jun_hn.f,$(@D),$(call netlist_parameter,$(NETLIST_CONFIG))) \
+	  > $(@D)/synth.log 2>&1 || { tail -n 30 $(@D)/synth.log; rm -f $@; exit 1; }
+	@grep -v '^#' $(@D)/results.rpt
+
+# The x-start run idles the netlist through reset and the init sweep, and the tests
+# run tb_jun_hn built with JUN_TB_NETLIST, which has no RAM backdoor or covers.
+NETLIST_TIMEOUT ?= 3600
+$(NETLIST_DIR)/x_start.result: FORCE
+	@TEST_TIMEOUT=$(NETLIST_TIMEOUT) dv/run_test.sh "netlist $(NETLIST_CONFIG) x start" $(basename $@) \
+	  $(call netlist_sim_cmd,dv/netlist/files.f,$(NETLIST_DIR)/jun_hn.v,tb_jun_hn_x_start,1)
+
+$(NETLIST_DIR)/%.result: FORCE
+	@TEST_TIMEOUT=$(NETLIST_TIMEOUT) dv/run_test.sh "netlist $(NETLIST_CONFIG) $* seed 1" $(basename $@) \
+	  $(call netlist_sim_cmd,dv/netlist/files.f,$(NETLIST_DIR)/jun_hn.v,tb_jun_hn,1) \
+	  $(call config_defines,$(NETLIST_CONFIG)) +test=$*
+
 mutants:
 	@python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --seeds "$(SEEDS)" --jobs $(JOBS)
 
@@ -314,7 +360,7 @@ check-tools:
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: all lint test known-issues latency bandwidth recovery soak test-verilator top-verilator elab formal model synth pnr pnr-report equiv mutants check-tools clean FORCE
+.PHONY: all lint test known-issues latency bandwidth recovery soak test-verilator top-verilator elab formal model synth pnr pnr-report equiv netlist-sim mutants check-tools clean FORCE
 
 # RESULT RULES
 $(BUILD)/lint/%.verilator.result: FORCE

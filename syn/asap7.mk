@@ -22,3 +22,7 @@ MACRO_NAMES = $(sort $(basename $(notdir \
   $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib $(ASAP7_LIB_DIR)/fakeregfile_*.lib))))
 MACRO_LIB_FILES = $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(MACRO_NAMES)))
 MACRO_LEF_FILES = $(addprefix $(PLATFORM_DIR)/lef/,$(addsuffix .lef,$(MACRO_NAMES)))
+
+# CELL MODELS
+# Simulation views of the RVT cells, and empty modules for the physical-only cells
+CELL_MODEL_FILES = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
