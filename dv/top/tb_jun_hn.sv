@@ -9,30 +9,33 @@
 `define JUN_TB_SF_SETS 4096
 `endif
 
+// The bind below names it too, because a netlist's jun_hn has no CFG of its own
+`define JUN_TB_CFG '{ \
+    rn_count: `JUN_TB_RN_COUNT, \
+    tracker_depth: `JUN_TB_TRACKER_DEPTH, \
+    sf_sets: `JUN_TB_SF_SETS, \
+    sf_ways: jun_pkg::JUN_CFG_DEFAULT.sf_ways, \
+    sf_banks: jun_pkg::JUN_CFG_DEFAULT.sf_banks, \
+    sf_victim_depth: jun_pkg::JUN_CFG_DEFAULT.sf_victim_depth, \
+    slc_sets: jun_pkg::JUN_CFG_DEFAULT.slc_sets, \
+    slc_ways: jun_pkg::JUN_CFG_DEFAULT.slc_ways, \
+    slc_tag_banks: jun_pkg::JUN_CFG_DEFAULT.slc_tag_banks, \
+    slc_data_banks: jun_pkg::JUN_CFG_DEFAULT.slc_data_banks, \
+    evict_depth: jun_pkg::JUN_CFG_DEFAULT.evict_depth, \
+    sn_slots: jun_pkg::JUN_CFG_DEFAULT.sn_slots, \
+    link_depth: jun_pkg::JUN_CFG_DEFAULT.link_depth, \
+    excl_entries: jun_pkg::JUN_CFG_DEFAULT.excl_entries, \
+    error_records: jun_pkg::JUN_CFG_DEFAULT.error_records, \
+    hn_node_id: jun_pkg::JUN_CFG_DEFAULT.hn_node_id, \
+    sn_node_id: jun_pkg::JUN_CFG_DEFAULT.sn_node_id, \
+    init_sets: jun_pkg::JUN_CFG_DEFAULT.init_sets \
+}
+
 module tb_jun_hn;
   import jun_pkg::*;
   import jun_tb_pkg::*;
 
-  localparam jun_cfg_t CFG = '{
-      rn_count: `JUN_TB_RN_COUNT,
-      tracker_depth: `JUN_TB_TRACKER_DEPTH,
-      sf_sets: `JUN_TB_SF_SETS,
-      sf_ways: JUN_CFG_DEFAULT.sf_ways,
-      sf_banks: JUN_CFG_DEFAULT.sf_banks,
-      sf_victim_depth: JUN_CFG_DEFAULT.sf_victim_depth,
-      slc_sets: JUN_CFG_DEFAULT.slc_sets,
-      slc_ways: JUN_CFG_DEFAULT.slc_ways,
-      slc_tag_banks: JUN_CFG_DEFAULT.slc_tag_banks,
-      slc_data_banks: JUN_CFG_DEFAULT.slc_data_banks,
-      evict_depth: JUN_CFG_DEFAULT.evict_depth,
-      sn_slots: JUN_CFG_DEFAULT.sn_slots,
-      link_depth: JUN_CFG_DEFAULT.link_depth,
-      excl_entries: JUN_CFG_DEFAULT.excl_entries,
-      error_records: JUN_CFG_DEFAULT.error_records,
-      hn_node_id: JUN_CFG_DEFAULT.hn_node_id,
-      sn_node_id: JUN_CFG_DEFAULT.sn_node_id,
-      init_sets: JUN_CFG_DEFAULT.init_sets
-  };
+  localparam jun_cfg_t CFG = `JUN_TB_CFG;
 
   localparam int unsigned CYCLE_LIMIT = 2_000_000;
   localparam int unsigned IDLE_LIMIT = 20_000;  // past the 4,096-cycle recovery bound
@@ -96,7 +99,7 @@ module tb_jun_hn;
   );
 
   bind jun_hn jun_hn_checker #(
-      .CFG(CFG)
+      .CFG(`JUN_TB_CFG)
   ) u_checker (
       .clk(clk),
       .rst_n(rst_n),
