@@ -14,14 +14,21 @@ sim_cmd = $(SIM_TOOL) sim --threads 1 --timescale 1ns/1ps --cache $(BUILD)/sim-c
 # $(call sim_build_cmd,FILE_LIST,TOP) compiles and elaborates without running
 sim_build_cmd = $(SIM_TOOL) sim --lint-only --timescale 1ns/1ps -f $(1) --top $(2)
 
+# $(call netlist_sim_cmd,FILE_LIST,NETLIST,TOP,SEED) runs a synthesized netlist on the cell
+# models without their timing. Registers start unknown, as no -initreg is given.
+netlist_sim_cmd = $(SIM_TOOL) sim --threads 1 --timescale 1ns/1ps -nospecify \
+  $(addprefix -v ,$(CELL_MODEL_FILES)) -f $(1) $(2) --top $(3) --seed $(4) +seed=$(4)
+
 # ELABORATION CHECK
 # $(call elab_cmd,TOP,FILE_LIST)
 elab_cmd = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches $(addprefix -D ,$(RTL_DEFINES)) \
   $(addprefix --ours ,$(ELAB_TRUSTED)) $(addprefix --blackbox ,$(ELAB_BLACKBOXES)) -f $(2)
 
 # SYNTHESIS
-# $(call synth_cmd,TOP,FILE_LIST,OUT_DIR)
+# $(call synth_cmd,TOP,FILE_LIST,OUT_DIR[,PARAMETERS]) takes the parameters of TOP as name=value
+# words without spaces
 synth_cmd = SYNTH_TOP=$(1) SYNTH_LIST=$(2) SYNTH_OUT=$(3) SYNTH_SDC=$(SDC) SYNTH_DEFINES="$(RTL_DEFINES)" \
+  SYNTH_PARAMETERS="$(4)" \
   SYNTH_LIBS="$(SLOW_LIB_FILES)" SYNTH_MACRO_LIBS="$(MACRO_LIB_FILES)" \
   SYNTH_DONT_USE="$(DONT_USE_CELLS)" SYNTH_THREADS=$(JOBS) SYNTH_KEEP="$(SYNTH_KEEP)" \
   $(SYNTH_TOOL) tools/synth.tcl

@@ -9,30 +9,33 @@
 `define JUN_TB_SF_SETS 4096
 `endif
 
+// The bind below names it too, because a netlist's jun_hn has no CFG of its own
+`define JUN_TB_CFG '{ \
+    rn_count: `JUN_TB_RN_COUNT, \
+    tracker_depth: `JUN_TB_TRACKER_DEPTH, \
+    sf_sets: `JUN_TB_SF_SETS, \
+    sf_ways: jun_pkg::JUN_CFG_DEFAULT.sf_ways, \
+    sf_banks: jun_pkg::JUN_CFG_DEFAULT.sf_banks, \
+    sf_victim_depth: jun_pkg::JUN_CFG_DEFAULT.sf_victim_depth, \
+    slc_sets: jun_pkg::JUN_CFG_DEFAULT.slc_sets, \
+    slc_ways: jun_pkg::JUN_CFG_DEFAULT.slc_ways, \
+    slc_tag_banks: jun_pkg::JUN_CFG_DEFAULT.slc_tag_banks, \
+    slc_data_banks: jun_pkg::JUN_CFG_DEFAULT.slc_data_banks, \
+    evict_depth: jun_pkg::JUN_CFG_DEFAULT.evict_depth, \
+    sn_slots: jun_pkg::JUN_CFG_DEFAULT.sn_slots, \
+    link_depth: jun_pkg::JUN_CFG_DEFAULT.link_depth, \
+    excl_entries: jun_pkg::JUN_CFG_DEFAULT.excl_entries, \
+    error_records: jun_pkg::JUN_CFG_DEFAULT.error_records, \
+    hn_node_id: jun_pkg::JUN_CFG_DEFAULT.hn_node_id, \
+    sn_node_id: jun_pkg::JUN_CFG_DEFAULT.sn_node_id, \
+    init_sets: jun_pkg::JUN_CFG_DEFAULT.init_sets \
+}
+
 module tb_jun_hn;
   import jun_pkg::*;
   import jun_tb_pkg::*;
 
-  localparam jun_cfg_t CFG = '{
-      rn_count: `JUN_TB_RN_COUNT,
-      tracker_depth: `JUN_TB_TRACKER_DEPTH,
-      sf_sets: `JUN_TB_SF_SETS,
-      sf_ways: JUN_CFG_DEFAULT.sf_ways,
-      sf_banks: JUN_CFG_DEFAULT.sf_banks,
-      sf_victim_depth: JUN_CFG_DEFAULT.sf_victim_depth,
-      slc_sets: JUN_CFG_DEFAULT.slc_sets,
-      slc_ways: JUN_CFG_DEFAULT.slc_ways,
-      slc_tag_banks: JUN_CFG_DEFAULT.slc_tag_banks,
-      slc_data_banks: JUN_CFG_DEFAULT.slc_data_banks,
-      evict_depth: JUN_CFG_DEFAULT.evict_depth,
-      sn_slots: JUN_CFG_DEFAULT.sn_slots,
-      link_depth: JUN_CFG_DEFAULT.link_depth,
-      excl_entries: JUN_CFG_DEFAULT.excl_entries,
-      error_records: JUN_CFG_DEFAULT.error_records,
-      hn_node_id: JUN_CFG_DEFAULT.hn_node_id,
-      sn_node_id: JUN_CFG_DEFAULT.sn_node_id,
-      init_sets: JUN_CFG_DEFAULT.init_sets
-  };
+  localparam jun_cfg_t CFG = `JUN_TB_CFG;
 
   localparam int unsigned CYCLE_LIMIT = 2_000_000;
   localparam int unsigned IDLE_LIMIT = 20_000;  // past the 4,096-cycle recovery bound
@@ -44,9 +47,13 @@ module tb_jun_hn;
 
   // DESIGN
 
+`ifdef JUN_TB_NETLIST
+  jun_hn dut (
+`else
   jun_hn #(
       .CFG(CFG)
   ) dut (
+`endif
       .clk(clk),
       .rst_n(bus.rst_n),
       .rxreq_flit_valid(bus.rxreq_flit_valid),
@@ -92,7 +99,7 @@ module tb_jun_hn;
   );
 
   bind jun_hn jun_hn_checker #(
-      .CFG(CFG)
+      .CFG(`JUN_TB_CFG)
   ) u_checker (
       .clk(clk),
       .rst_n(rst_n),
@@ -138,6 +145,30 @@ module tb_jun_hn;
       .irq_err(irq_err)
   );
 
+  // NETLIST RUNS
+  // A netlist keeps neither the RAM wrappers nor the signals that the backdoor and
+  // the covers name, so its runs have neither and check the control outputs for x.
+`ifdef JUN_TB_NETLIST
+  jun_tb_known_outputs u_known_outputs (
+      .clk     (clk),
+      .rst_n   (bus.rst_n),
+      .controls({
+        bus.txrsp_flit_valid,
+        bus.txdat_flit_valid,
+        bus.txsnp_flit_valid,
+        bus.sn_txreq_flit_valid,
+        bus.sn_txdat_flit_valid,
+        bus.rxreq_credit_return,
+        bus.rxrsp_credit_return,
+        bus.rxdat_credit_return,
+        bus.sn_rxrsp_credit_return,
+        bus.sn_rxdat_credit_return,
+        bus.pready,
+        bus.pslverr,
+        bus.irq_err
+      })
+  );
+`else
   bind jun_pocq_pick jun_tb_pick_wait #(
       .CFG(CFG)
   ) u_pick_wait (
@@ -195,6 +226,7 @@ module tb_jun_hn;
       return found;
     endfunction
   endclass
+`endif
 
   // TEST
 
@@ -213,6 +245,9 @@ module tb_jun_hn;
     settings.rn_count = CFG.rn_count;
     if ($test$plusargs("backpressure")) settings.credit_percent = 30;
     env   = new(bus, CFG, settings);
+`ifdef JUN_TB_NETLIST
+    env.scoreboard.netlist = 1;
+`else
     flipper = new(u_ram_backdoor.rows, CFG);
     env.ram_backdoor = flipper;
     env.scoreboard.flipper = flipper;
@@ -221,8 +256,11 @@ module tb_jun_hn;
       sf_peek = new();
       env.scoreboard.sf_backdoor = sf_peek;
     end
+`endif
     tests = new(env);
+`ifndef JUN_TB_NETLIST
     tests.checks.covers = u_covers.counts;
+`endif
     $display("test %s, seed %0d, %0d RNs, tracker %0d, SF sets %0d", test_name, settings.seed,
              CFG.rn_count, CFG.tracker_depth, CFG.sf_sets);
 
@@ -259,9 +297,15 @@ module tb_jun_hn;
 
   task automatic finish();
     int errors;
+    int checks;
     errors = env.scoreboard.total_errors() + env.failed + int'(bound_check_errors);
-    $display("%0d checks, %0d errors", env.scoreboard.total_checks(), errors);
-    if (errors == 0 && env.scoreboard.total_checks() > 0) $display("TEST PASSED");
+    checks = env.scoreboard.total_checks();
+`ifdef JUN_TB_NETLIST
+    errors += u_known_outputs.errors;
+    checks += u_known_outputs.checks;
+`endif
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   endtask
