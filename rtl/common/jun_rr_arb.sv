@@ -14,27 +14,32 @@ module jun_rr_arb #(
     output logic                  grant_valid
 );
 
-  localparam logic [N-1:0] One = 1;
-
   logic [N-1:0] after_last_q;  // requesters behind the last taken grant
   logic [N-1:0] masked_request;
-  logic [N-1:0] masked_borrow;
-  logic [N-1:0] request_borrow;
+  logic [N-1:0] masked_below;
+  logic [N-1:0] request_below;
   logic         use_masked;
-  logic [N-1:0] next_after_last;
+
+  // Bit i of the result is set when a bit of the argument under i is set
+  function automatic logic [N-1:0] any_below(input logic [N-1:0] bits);
+    logic [N-1:0] prefix;
+    prefix = bits;
+    for (int unsigned level = 0; level < IndexWidth; level++) begin
+      prefix = prefix | (prefix << (1 << level));
+    end
+    return prefix << 1;
+  endfunction
 
   // PRIORITY SELECT
   // Two lowest-set-bit picks run in parallel, one over the requesters behind the pointer and one
-  // over all of them, in place of a rotate. Each decrement serves both the grant and the next
-  // pointer, so the longest path is one borrow chain and a mux.
+  // over all of them, in place of a rotate. Each pick is a prefix OR of log2(N) levels, because a
+  // decrement here was built as a ripple borrow chain that missed the clock at N=64.
   assign masked_request = request & after_last_q;
-  assign masked_borrow = masked_request - One;
-  assign request_borrow = request - One;
+  assign masked_below = any_below(masked_request);
+  assign request_below = any_below(request);
   assign use_masked = (masked_request != '0);
-  assign grant = use_masked ? (masked_request & ~masked_borrow) : (request & ~request_borrow);
+  assign grant = use_masked ? (masked_request & ~masked_below) : (request & ~request_below);
   assign grant_valid = (request != '0);
-  assign next_after_last = use_masked ? ~(masked_request ^ masked_borrow) :
-      ~(request ^ request_borrow);
 
   always_comb begin
     grant_index = '0;
@@ -46,11 +51,12 @@ module jun_rr_arb #(
   end
 
   // POINTER
+  // The requesters behind the grant are those with a requester under them in the chosen vector.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       after_last_q <= '1;
     end else if (advance && grant_valid) begin
-      after_last_q <= next_after_last;
+      after_last_q <= use_masked ? masked_below : request_below;
     end
   end
 
