@@ -20,20 +20,43 @@ module jun_rr_arb #(
   logic [N-1:0] request_below;
   logic         use_masked;
 
-  // Bit i of the result is set when a bit of the argument under i is set
+  localparam int unsigned Group = 8;
+  localparam int unsigned Groups = (N + Group - 1) / Group;
+
+  // Bit i of the result is set when a bit of the argument under i is set. The OR is split into
+  // groups of eight and the groups below, because a plain prefix OR was rebuilt by synthesis as a
+  // ripple chain through all N bits.
   function automatic logic [N-1:0] any_below(input logic [N-1:0] bits);
-    logic [N-1:0] prefix;
-    prefix = bits;
-    for (int unsigned level = 0; level < IndexWidth; level++) begin
-      prefix = prefix | (prefix << (1 << level));
+    logic [Groups-1:0] group_any;
+    logic [Groups-1:0] group_below;
+    logic [     N-1:0] below;
+    group_any   = '0;
+    group_below = '0;
+    below       = '0;
+
+    for (int unsigned index = 0; index < N; index++) begin
+      group_any[index/Group] |= bits[index];
     end
-    return prefix << 1;
+
+    for (int unsigned group = 0; group < Groups; group++) begin
+      for (int unsigned lower = 0; lower < group; lower++) begin
+        group_below[group] |= group_any[lower];
+      end
+    end
+
+    for (int unsigned index = 0; index < N; index++) begin
+      below[index] = group_below[index/Group];
+      for (int unsigned lower = (index / Group) * Group; lower < index; lower++) begin
+        below[index] |= bits[lower];
+      end
+    end
+    return below;
   endfunction
 
   // PRIORITY SELECT
   // Two lowest-set-bit picks run in parallel, one over the requesters behind the pointer and one
-  // over all of them, in place of a rotate. Each pick is a prefix OR of log2(N) levels, because a
-  // decrement here was built as a ripple borrow chain that missed the clock at N=64.
+  // over all of them, in place of a rotate. Each pick is built from ORs, because a decrement here
+  // was built as a ripple borrow chain that missed the clock at N=64.
   assign masked_request = request & after_last_q;
   assign masked_below = any_below(masked_request);
   assign request_below = any_below(request);
