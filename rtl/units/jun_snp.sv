@@ -212,6 +212,31 @@ module jun_snp
     end
   end
 
+  // RESPONDER DECODE
+  // The responding RN is decoded one-hot from the buffer head, so the snoop rows read a register
+  // instead of a decoder behind the flit register. It is zero for a source that is not an RN.
+  logic [RN_MAX-1:0] rsp_rn_hot_q;
+  logic [RN_MAX-1:0] dat_rn_hot_q;
+
+  function automatic logic [RN_MAX-1:0] rn_hot(input logic [NODE_ID_W-1:0] src_id);
+    logic [RN_MAX-1:0] hot;
+    hot = '0;
+    if (src_id < NODE_ID_W'(CFG.rn_count)) begin
+      hot[src_id[RN_ID_W-1:0]] = 1'b1;
+    end
+    return hot;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_rn_hot_q <= '0;
+      dat_rn_hot_q <= '0;
+    end else begin
+      if (rsp_pop) rsp_rn_hot_q <= rn_hot(rsp_head.src_id);
+      if (dat_pop) dat_rn_hot_q <= rn_hot(dat_head.src_id);
+    end
+  end
+
   assign ack_valid   = rsp_valid_q && (rsp_route_q == ROUTE_FORWARD);
   assign ack_flit    = rsp_q;
   assign wdata_valid = dat_valid_q && (dat_route_q == ROUTE_FORWARD);
@@ -316,7 +341,9 @@ module jun_snp
       .open_ret_to_src(open_flit.ret_to_src),
       .rsp_valid      (rsp_is_snoop),
       .rsp_flit       (rsp_q),
+      .rsp_rn_hot     (rsp_rn_hot_q),
       .dat_flit       (dat_q),
+      .dat_rn_hot     (dat_rn_hot_q),
       .dat_valid      (dat_is_snoop),
       .dat_poison     (dat_poison),
       .rsp_id         (rsp_id),

@@ -25,6 +25,8 @@ module jun_snp_collect
     input rsp_flit_t                      rsp_flit,
     input dat_flit_t                      dat_flit,
     // verilator lint_on UNUSEDSIGNAL
+    input logic      [        RN_MAX-1:0] rsp_rn_hot,  // source RN of rsp_flit, zero if none
+    input logic      [        RN_MAX-1:0] dat_rn_hot,  // source RN of dat_flit, zero if none
     input logic                           dat_valid,
     input logic      [WORDS_PER_BEAT-1:0] dat_poison,
 
@@ -157,8 +159,6 @@ module jun_snp_collect
   // The checks below read the named row for the error reports and the data buffer write. Each
   // row repeats them on its own state in the STATE UPDATE, so no row update waits on a read of
   // the row array.
-  logic               rsp_from_rn;
-  logic               dat_from_rn;
   logic [RN_ID_W-1:0] rsp_rn;
   logic [RN_ID_W-1:0] dat_rn;
   // The checks read only the pending, data and open-beat fields.
@@ -176,8 +176,6 @@ module jun_snp_collect
   assign dat_id = dat_flit.txn_id[IdWidth-1:0];
   assign rsp_known = (rsp_flit.txn_id < TXN_ID_W'(IdSpace)) && live[rsp_id];
   assign dat_known = (dat_flit.txn_id < TXN_ID_W'(IdSpace)) && live[dat_id];
-  assign rsp_from_rn = (rsp_flit.src_id < NODE_ID_W'(CFG.rn_count));
-  assign dat_from_rn = (dat_flit.src_id < NODE_ID_W'(CFG.rn_count));
   assign rsp_rn = rsp_flit.src_id[RN_ID_W-1:0];
   assign dat_rn = dat_flit.src_id[RN_ID_W-1:0];
   assign rsp_row = row_q[rsp_id];
@@ -186,19 +184,20 @@ module jun_snp_collect
   assign dat_dirty = dat_flit.resp[2] || dat_partial;
   assign same_responder = dat_valid && (dat_id == rsp_id) && (dat_flit.src_id == rsp_flit.src_id);
 
-  assign dat_over = dat_valid && dat_known && dat_from_rn && dat_row.pending[dat_rn] &&
-      dat_row.data && !dat_row.dirty && dat_dirty && !dropping_q[dat_id][dat_rn] &&
+  assign dat_over = dat_valid && dat_known && ((dat_row.pending & dat_rn_hot) != '0) &&
+      dat_row.data && !dat_row.dirty && dat_dirty && ((dropping_q[dat_id] & dat_rn_hot) == '0) &&
       !((dat_row.beats != '0) && (dat_row.data_rn == dat_rn));
-  assign dat_take = dat_over || (dat_valid && dat_known && dat_from_rn &&
-      dat_row.pending[dat_rn] && (!dat_row.data || ((dat_row.beats != '0) &&
+  assign dat_take = dat_over || (dat_valid && dat_known &&
+      ((dat_row.pending & dat_rn_hot) != '0) && (!dat_row.data || ((dat_row.beats != '0) &&
       (dat_row.data_rn == dat_rn) && !dat_row.beats[dat_flit.beat])));
-  assign dat_drop = dat_valid && dat_known && dat_from_rn && dat_row.pending[dat_rn] &&
+  assign dat_drop = dat_valid && dat_known && ((dat_row.pending & dat_rn_hot) != '0) &&
       dat_row.data && !((dat_row.beats != '0) && (dat_row.data_rn == dat_rn)) && !dat_over;
   assign dat_apply = dat_take || dat_drop;
-  assign dat_quiet = dat_drop && superseded_q[dat_id][dat_rn];
+  assign dat_quiet = dat_drop && ((superseded_q[dat_id] & dat_rn_hot) != '0);
 
-  assign rsp_take = rsp_valid && rsp_known && rsp_from_rn && rsp_row.pending[rsp_rn] &&
-      !((rsp_row.beats != '0) && (rsp_row.data_rn == rsp_rn)) && !dropping_q[rsp_id][rsp_rn] &&
+  assign rsp_take = rsp_valid && rsp_known && ((rsp_row.pending & rsp_rn_hot) != '0) &&
+      !((rsp_row.beats != '0) && (rsp_row.data_rn == rsp_rn)) &&
+      ((dropping_q[rsp_id] & rsp_rn_hot) == '0) &&
       !same_responder;
 
   assign dat_resp_ok = resp_allowed(
@@ -233,6 +232,11 @@ module jun_snp_collect
     if (id_exists(id)) begin : gen_held
       row_t row;
       logic here_live;
+      logic dat_pending;
+      logic dat_dropping;
+      logic dat_superseded;
+      logic rsp_pending;
+      logic rsp_dropping;
       logic open_hit;
       logic rsp_hit;
       logic dat_hit;
@@ -243,6 +247,7 @@ module jun_snp_collect
       logic here_dat_ok;
       logic here_rsp_ok;
       logic here_closes;
+      logic [RN_MAX-1:0] dat_kept;
       row_t dat_new;
       row_t rsp_new;
       row_t row_next;
@@ -250,22 +255,24 @@ module jun_snp_collect
 
       assign row = row_q[id];
       assign here_live = busy_q[id] && !done_q[id];
+      assign dat_pending = (row.pending & dat_rn_hot) != '0;
+      assign dat_dropping = (dropping_q[id] & dat_rn_hot) != '0;
+      assign dat_superseded = (superseded_q[id] & dat_rn_hot) != '0;
+      assign rsp_pending = (row.pending & rsp_rn_hot) != '0;
+      assign rsp_dropping = (dropping_q[id] & rsp_rn_hot) != '0;
 
       assign here_over = dat_valid && (dat_flit.txn_id == TXN_ID_W'(id)) && here_live &&
-          dat_from_rn && row.pending[dat_rn] && row.data && !row.dirty && dat_dirty &&
-          !dropping_q[id][dat_rn] && !((row.beats != '0) && (row.data_rn == dat_rn));
+          dat_pending && row.data && !row.dirty && dat_dirty && !dat_dropping &&
+          !((row.beats != '0) && (row.data_rn == dat_rn));
       assign here_take = here_over || (dat_valid && (dat_flit.txn_id == TXN_ID_W'(id)) &&
-          here_live && dat_from_rn && row.pending[dat_rn] &&
-          (!row.data || ((row.beats != '0) && (row.data_rn == dat_rn) &&
+          here_live && dat_pending && (!row.data || ((row.beats != '0) && (row.data_rn == dat_rn) &&
                          !row.beats[dat_flit.beat])));
       assign here_drop = dat_valid && (dat_flit.txn_id == TXN_ID_W'(id)) && here_live &&
-          dat_from_rn && row.pending[dat_rn] && row.data &&
-          !((row.beats != '0) && (row.data_rn == dat_rn)) && !here_over;
+          dat_pending && row.data && !((row.beats != '0) && (row.data_rn == dat_rn)) && !here_over;
       assign dat_hit = here_take || here_drop;
 
       assign rsp_hit = rsp_valid && (rsp_flit.txn_id == TXN_ID_W'(id)) && here_live &&
-          rsp_from_rn && row.pending[rsp_rn] &&
-          !((row.beats != '0) && (row.data_rn == rsp_rn)) && !dropping_q[id][rsp_rn] &&
+          rsp_pending && !((row.beats != '0) && (row.data_rn == rsp_rn)) && !rsp_dropping &&
           !same_responder;
 
       assign open_hit = open_valid_q && (open_id_q == IdWidth'(id));
@@ -276,15 +283,17 @@ module jun_snp_collect
       );
       assign here_rsp_ok = resp_allowed(opcode_q[id], ret_to_src_q[id], 1'b0, 1'b0, rsp_flit.resp);
       assign here_closes = (row.beats != '0);
+      assign dat_kept = (row.kept & ~dat_rn_hot) |
+          (dat_rn_hot & {RN_MAX{dat_flit.resp[1:0] != 2'b00}});
 
       always_comb begin
         dat_new = row;
         if (here_drop) begin
-          if (dropping_q[id][dat_rn]) begin
-            dat_new.pending[dat_rn] = 1'b0;
-            dat_new.kept[dat_rn]    = (dat_flit.resp[1:0] != 2'b00);
+          if (dat_dropping) begin
+            dat_new.pending = row.pending & ~dat_rn_hot;
+            dat_new.kept    = dat_kept;
           end
-          dat_new.error = row.error || !superseded_q[id][dat_rn];
+          dat_new.error = row.error || !dat_superseded;
         end else if (here_over) begin
           // Partial dirty data keeps the clean bytes beside it, and their poison with them
           dat_new.data_rn              = dat_rn;
@@ -296,9 +305,9 @@ module jun_snp_collect
           dat_new.error                = row.error || !here_dat_ok;
         end else begin
           if (here_closes) begin
-            dat_new.pending[dat_rn] = 1'b0;
-            dat_new.kept[dat_rn]    = (dat_flit.resp[1:0] != 2'b00);
-            dat_new.beats           = '0;
+            dat_new.pending = row.pending & ~dat_rn_hot;
+            dat_new.kept    = dat_kept;
+            dat_new.beats   = '0;
           end else begin
             dat_new.data_rn              = dat_rn;
             dat_new.beats[dat_flit.beat] = 1'b1;
@@ -310,12 +319,13 @@ module jun_snp_collect
           dat_new.error    = row.error || !here_dat_ok;
         end
 
-        rsp_new                 = dat_hit ? dat_new : row;
-        rsp_new.pending[rsp_rn] = 1'b0;
-        rsp_new.kept[rsp_rn]    = (rsp_flit.resp[1:0] != 2'b00);
-        rsp_new.error           = rsp_new.error || !here_rsp_ok;
+        rsp_new = dat_hit ? dat_new : row;
+        rsp_new.pending = rsp_new.pending & ~rsp_rn_hot;
+        rsp_new.kept    = (rsp_new.kept & ~rsp_rn_hot) |
+            (rsp_rn_hot & {RN_MAX{rsp_flit.resp[1:0] != 2'b00}});
+        rsp_new.error = rsp_new.error || !here_rsp_ok;
 
-        row_next  = row;
+        row_next = row;
         busy_next = busy_q[id];
         if (open_hit) begin
           busy_next        = 1'b1;
@@ -361,8 +371,8 @@ module jun_snp_collect
         dropping_next   = dropping_q[id];
         superseded_next = superseded_q[id];
         if (here_drop) begin
-          dropping_next[dat_rn] = !dropping_q[id][dat_rn];
-          if (dropping_q[id][dat_rn]) superseded_next[dat_rn] = 1'b0;
+          dropping_next = dropping_q[id] ^ dat_rn_hot;
+          if (dat_dropping) superseded_next = superseded_q[id] & ~dat_rn_hot;
         end else if (here_over && (row.beats != '0)) begin
           dropping_next[row.data_rn]   = 1'b1;
           superseded_next[row.data_rn] = 1'b1;
