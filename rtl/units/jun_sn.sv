@@ -267,6 +267,7 @@ module jun_sn
   logic       [SN_SLOT_W-1:0] send_take_slot;
   logic                       sent_valid;
   sn_txn_id_t                 sent_txn;
+  logic                       sent_partial;
   logic                       cancel_valid;
   logic       [   DBID_W-1:0] cancel_dbid;
   logic                       cancel_ready;
@@ -296,6 +297,7 @@ module jun_sn
       .cancel_room        (cancel_room),
       .sent_valid         (sent_valid),
       .sent_txn           (sent_txn),
+      .partial_valid      (sent_partial),
       .dbuf_read_valid    (dbuf_read_valid),
       .dbuf_read_ready    (dbuf_read_ready),
       .dbuf_read_line     (dbuf_read_line),
@@ -311,6 +313,7 @@ module jun_sn
   logic [SlotSpace-1:0] abort_taken;
   logic [SlotSpace-1:0] complete_now;
   logic [SlotSpace-1:0] sent_hits;
+  logic [SlotSpace-1:0] partial_hits;
 
   jun_sn_wait #(
       .CFG(CFG)
@@ -407,6 +410,8 @@ module jun_sn
     if (slot < Slots) begin : gen_held
       assign sent_hits[slot] = sent_valid && busy_slot[slot] &&
           (sent_txn.slot == SN_SLOT_W'(slot)) && (sent_txn.generation == generation_q[slot]);
+      assign partial_hits[slot] = sent_partial && busy_slot[slot] &&
+          (sent_txn.slot == SN_SLOT_W'(slot)) && (sent_txn.generation == generation_q[slot]);
 
       jun_sn_slot u_slot (
           .clk(clk),
@@ -429,6 +434,7 @@ module jun_sn
           .dat_resp_err(dat_q.resp_err),
           .take_hit(send_take_valid && (send_take_slot == SN_SLOT_W'(slot))),
           .sent_hit(sent_hits[slot]),
+          .partial_hit(partial_hits[slot]),
           .late_hit(late_emit && (late_slot == SN_SLOT_W'(slot))),
           .abort_taken(abort_taken[slot]),
           .report_hit(report_valid && (report_slot == SN_SLOT_W'(slot))),
@@ -477,6 +483,7 @@ module jun_sn
       assign retry_slots[slot]  = 1'b0;
       assign complete_now[slot] = 1'b0;
       assign sent_hits[slot]    = 1'b0;
+      assign partial_hits[slot] = 1'b0;
     end
   end
 

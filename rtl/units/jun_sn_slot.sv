@@ -30,6 +30,7 @@ module jun_sn_slot
     // Write data, completion, aborts and releases
     input logic               take_hit,             // write data started
     input logic               sent_hit,             // both beats on SN TXDAT
+    input logic               partial_hit,          // a beat on SN TXDAT had bytes disabled
     input logic               late_hit,             // late Comp event sent
     input logic               abort_taken,
     input logic               report_hit,           // completion reported
@@ -87,18 +88,13 @@ module jun_sn_slot
   endfunction
 
   // A failed write goes again as the plain write, which sends nothing more to the requester. The
-  // CMO it carried is not repeated, since its responses went with the first failure.
-  function automatic slot_info_t second_attempt(input slot_info_t info);
+  // CMO it carried is not repeated, since its responses went with the first failure. The opcode
+  // follows the bytes that went out, because a WriteNoSnpDef that missed carries only the
+  // requester's bytes.
+  function automatic slot_info_t second_attempt(input slot_info_t info, input logic partial);
     slot_info_t again;
     again = info;
-    if (info.opcode inside {WRITE_NO_SNP_PTL_CLEAN_INV, WRITE_NO_SNP_PTL_CLEAN_SH,
-                            WRITE_NO_SNP_PTL_CLEAN_INV_POPA, WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP}) begin
-      again.opcode = WRITE_NO_SNP_PTL;
-    end else if (info.opcode inside {WRITE_NO_SNP_FULL_CLEAN_INV, WRITE_NO_SNP_FULL_CLEAN_SH,
-                                     WRITE_NO_SNP_FULL_CLEAN_INV_POPA,
-                                     WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP}) begin
-      again.opcode = WRITE_NO_SNP_FULL;
-    end
+    again.opcode = partial ? WRITE_NO_SNP_PTL : WRITE_NO_SNP_FULL;
     again.direct = 1'b0;
     if (info.tag_op == TAG_OP_MATCH) begin
       again.tag_op = TAG_OP_INVALID;
@@ -111,6 +107,7 @@ module jun_sn_slot
   logic        released_q;  // owner entry released
   logic        release_hit;
   logic        released;
+  logic        partial_q;  // some byte of the write data was disabled
   slot_got_t   got_next;
 
   assign slot_free = (state_q == SLOT_FREE);
@@ -156,6 +153,7 @@ module jun_sn_slot
       comp_err_q   <= RESP_ERR_OK;
       resent_q     <= 1'b0;
       parked_q     <= 1'b0;
+      partial_q    <= 1'b0;
     end else if (open_hit) begin
       state_q      <= SLOT_BUSY;
       expect_q     <= open_expect;
@@ -168,6 +166,7 @@ module jun_sn_slot
       comp_owed_q  <= 1'b0;
       comp_err_q   <= RESP_ERR_OK;
       parked_q     <= 1'b0;
+      partial_q    <= 1'b0;
       if (!open_resend) begin
         resent_q <= 1'b0;
       end
@@ -180,6 +179,9 @@ module jun_sn_slot
       end
       if (slot_busy) begin
         got_q <= got_next;
+        if (partial_hit) begin
+          partial_q <= 1'b1;
+        end
         if (rsp_hit) begin
           resp_err_q   <= worse(resp_err_q, rsp_resp_err);
           data_fault_q <= data_fault_q || (rsp_comp && rsp_data_fault);
@@ -205,7 +207,7 @@ module jun_sn_slot
         if (retry && !info_q.reissue) begin
           state_q      <= SLOT_RESEND;
           generation_q <= next_generation(generation_q);
-          info_q       <= second_attempt(info_q);
+          info_q       <= second_attempt(info_q, partial_q);
           resent_q     <= 1'b1;
         end else if (retry) begin
           state_q <= SLOT_PARK;
@@ -239,6 +241,11 @@ module jun_sn_slot
   assert property (state_q inside {SLOT_RESEND, SLOT_PARK} |-> expect_q.dbid &&
                    info_q.owner < DBUF_LINE_W'(DBUF_EVICT_BASE))
   else $error("jun_sn_slot: slot sends again a request that carries no data of Home");
+
+  second_attempt_is_plain_write :
+  assert property (state_q inside {SLOT_RESEND, SLOT_PARK} |-> info_q.opcode inside {
+                   WRITE_NO_SNP_FULL, WRITE_NO_SNP_PTL})
+  else $error("jun_sn_slot: write sent again as %0h rather than the plain write", info_q.opcode);
 
   generation_held :
   assert property (!(state_q inside {SLOT_FREE, SLOT_RESEND}) && $past(

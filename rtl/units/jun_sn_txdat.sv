@@ -35,6 +35,7 @@ module jun_sn_txdat
     // Last beat of a write handed to the link
     output logic       sent_valid,
     output sn_txn_id_t sent_txn,
+    output logic       partial_valid, // a data beat with some bytes disabled, for sent_txn
 
     // Data buffer reader
     output logic                    dbuf_read_valid,
@@ -70,7 +71,8 @@ module jun_sn_txdat
   typedef struct packed {
     dat_flit_t  flit;
     sn_txn_id_t txn;
-    logic       last;  // second beat of a write
+    logic       last;     // second beat of a write
+    logic       partial;  // write data beat with some bytes disabled
   } out_entry_t;
 
   // SEND REQUESTS
@@ -265,6 +267,7 @@ module jun_sn_txdat
       arrive_entry.flit.tag         = dbuf_read_data.tag;
       arrive_entry.flit.tag_update  = {TAG_GRANULES{arrive.tag_op == TAG_OP_UPDATE}};
       arrive_entry.flit.byte_enable = dbuf_read_data.byte_enable;
+      arrive_entry.partial          = !(&dbuf_read_data.byte_enable);
       arrive_entry.flit.poison      = dbuf_read_data.poison;
       arrive_entry.flit.parity      = dbuf_read_data.parity;
       arrive_entry.flit.data        = dbuf_read_data.data;
@@ -302,7 +305,8 @@ module jun_sn_txdat
   );
 
   assign sent_valid = out_valid && link_ready && out_entry.last;
-  assign sent_txn   = out_entry.txn;
+  assign sent_txn = out_entry.txn;
+  assign partial_valid = out_valid && link_ready && out_entry.partial;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
