@@ -306,8 +306,11 @@ module jun_pass_flow
             flow.copy_back     = 1'b1;
             if (cmo_down) begin
               // Placement is decided with the CMO above
-            end else if (!sf_owner_self || (slc_valid_copy && !slc_dirty)) begin
+            end else if (!sf_owner_self || (slc_valid_copy && !slc_dirty)
+                         || (slc_poisoned && info.full_line)) begin
               // A clean copy stays clean unless the data comes dirty, so a place pass marks it.
+              // A poisoned copy that a full line replaces is marked the same way, so that data
+              // with Resp I leaves it poisoned.
               flow.place = PLACE_SECOND;
             end else if (slc_hit) begin
               // A dirty or poisoned tag is marked before the data arrives, so that a
@@ -408,6 +411,11 @@ module jun_pass_flow
   a_clean_place_of_copy_back :
   assert property (live && kind == PASS_PLACE && place_pass == PLACE_PASS_CLEAN |-> op_copy_back)
   else $error("jun_pass_flow: clean place pass for line %h of a non-CopyBack", line_addr);
+
+  a_poisoned_copy_kept_until_data :
+  assert property (live && kind == PASS_REQUEST && op_copy_back && slc_poisoned && info.full_line
+                   |-> tag_action != TAG_HIT_DIRTY && flow.place != PLACE_SLC)
+  else $error("jun_pass_flow: full CopyBack to poisoned line %h placed before its data", line_addr);
   // verilator lint_on SYNCASYNCNET
 `endif
 
