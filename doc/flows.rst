@@ -842,8 +842,8 @@ cancelled write sends nothing downstream.
 A write-through case that hits the SLC keeps the copy, clean or dirty, until its data
 has arrived. The copy is invalidated then, and a dirty copy is merged under the data.
 A poisoned copy is handled as a dirty one. A full-line write replaces every word of
-it, so the downstream WriteNoSnpFull carries the requester's data without poison, and
-Comp waits for the SN's Comp as for any write-through case.
+it, so the downstream WriteNoSnpFull carries the requester's data without poison.
+Comp is timed as for a clean or dirty copy.
 After WriteDataCancel the copy stays as it was, still dirty where it was dirty, so a
 later write to the line sees newer data at Home and does not take DWT.
 
