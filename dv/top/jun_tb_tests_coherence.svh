@@ -1203,8 +1203,12 @@ class jun_coherence_tests;
   task automatic issue_with_attr(int rn, req_opcode_e opcode, logic [ADDR_W-1:0] addr,
                                  mem_attr_t attr, output tb_rn_request done);
     req_flit_t flit;
+    tb_line_t  data;
     flit = env.rns[rn].make_request(opcode, addr);
     flit.mem_attr = attr;
-    env.rns[rn].transact_request(flit, '0, 0, done);
+    // An Immediate write carries bytes of its own, all of them for the Full forms
+    data = '0;
+    if (op_info(opcode).flow == FLOW_IMMEDIATE) data = tb_random::line(op_info(opcode).full_line);
+    env.rns[rn].transact_request(flit, data, 0, done);
   endtask
 endclass
