@@ -142,6 +142,12 @@ class jun_mesh_model;
     this.cfg = cfg;
   endfunction
 
+  // A push_back through another object's handle fails to compile in Verilator 5.052,
+  // whose C++ takes the queue as const, so the RN models add requests here.
+  function void note_request(line_addr_t line, tb_rn_request request);
+    requests_by_line[line].push_back(request);
+  endfunction
+
   function void reset();
     rsp_flit_t rsp;
     dat_flit_t dat;
@@ -506,7 +512,7 @@ class jun_rn_model;
     request.issue_cycle = mesh.cycle;
     request.first_issue_cycle = mesh.cycle;
     outstanding[txn_id] = request;
-    mesh.requests_by_line[line_of(flit.addr)].push_back(request);
+    mesh.note_request(line_of(flit.addr), request);
     mesh.send_req(flit);
     wait (request.done);
     completed++;
