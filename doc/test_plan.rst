@@ -335,6 +335,20 @@ all hit. Of the bins that no exclusion names, ``cg_exclusive`` hit 22 of 22,
 ``cg_pass`` 212 of 343. The ``cg_pass`` bins missed are three-way crosses that
 still need a test or a reason to exclude them.
 
+A later run with the register, watchdog and flow corner tests (the 94 passing runs
+of the same list) gave jun_ras 184 of 184 lines and 58 of 62 branches (93.5%),
+jun_regs 107 of 108 lines and 56 of 57 branches (98.2%), and 98.3% of lines and
+95.7% of branches for all RTL. ``recovery`` failed on seed 1 in that run, as it does
+in the simulator on the same base, so its run is out of those figures and the
+summary was taken with ``recovery`` left out of ``COVERAGE_TOP_TESTS``. With the
+exclusions for SF classes that no dataless or CopyBack pass sees, dataless
+allocation, DWT over newer data at Home, allocation on a hit and SnpCleanInvalid
+with data, ``cg_snoop`` hit 71 of 71 and ``cg_pass`` 248 of 303. The 55 bins left
+are allocation on CopyBack and Write Zero passes (never reported by the model),
+flows on poisoned lines (``poisoned_line_flows`` fails), Comp alone with an empty,
+imprecise or owned SF or an invalid or poisoned SLC line, and a few SF classes of
+the CMO, DWT and allocation choices, some of which ``recovery`` hits when it passes.
+
 The random and reset tests, ``own_write_fail``, ``rn_timeout``, ``ram_flip_sweep``
 and the ``slc_scrub`` unit test failed in Verilator in an earlier run and pass now. ``rn_timeout`` and ``ram_flip_sweep`` met a testbench race. A thread
 of the test that started an APB access in the time step in which another thread had
