@@ -257,7 +257,7 @@ top-verilator:
 # Fails when a run fails, a figure cannot be computed, a unit is under 90% of its
 # lines or branches, or a cover bin that no exclusion names was never hit
 coverage:
-	@rm -f $(COVERAGE_RESULTS)
+	@rm -f $(COVERAGE_RESULTS) $(BUILD)/coverage/summary.txt
 	@$(MAKE) -O -j$(JOBS) BUILD=$(BUILD)/coverage COVERAGE=1 $(COVERAGE_RESULTS) || true
 	@python3 dv/coverage/summary.py --exclusions dv/coverage/exclusions --sets "$(LINT_SETS)" \
 	  --out $(BUILD)/coverage $(COVERAGE_RESULTS)

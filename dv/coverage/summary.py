@@ -295,6 +295,16 @@ def main():
              if percent(totals[0], totals[1]) < TARGET or percent(totals[2], totals[3]) < TARGET]
     if below:
         report.append(f"units below 90% of lines or branches: {' '.join(below)}")
+    # VERDICT
+    # Bins alone short of the plan are told apart from every other failure, so CI can
+    # report that known shortfall while it still fails on the rest.
+    if missing or missed or below:
+        verdict = "coverage: FAIL"
+    elif bins_missed:
+        verdict = "coverage: FAIL, cover bins only"
+    else:
+        verdict = "coverage: PASS"
+    report.append(verdict)
     print("\n".join(report))
     (args.out / "summary.txt").write_text("\n".join(report) + "\n")
 
