@@ -13,7 +13,6 @@ rtl/common/jun_reset_sync.sv
 rtl/units/jun_rxreq_excl.sv
 rtl/units/jun_rxreq_queue.sv
 rtl/units/jun_rxreq_buffer.sv
-rtl/units/jun_rxreq_refill_arb.sv
 rtl/units/jun_rxreq_retry.sv
 rtl/units/jun_rxreq.sv
 rtl/units/jun_pocq_pick.sv

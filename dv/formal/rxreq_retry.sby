@@ -6,7 +6,7 @@ depth 10
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS jun_pkg.sv jun_fifo.sv jun_rr_arb.sv jun_rxreq_queue.sv jun_rxreq_refill_arb.sv jun_rxreq_retry.sv fv_rxreq_retry.sv --top fv_rxreq_retry
+read_slang -D SYNTHESIS jun_pkg.sv jun_fifo.sv jun_rr_arb.sv jun_rxreq_queue.sv jun_rxreq_retry.sv fv_rxreq_retry.sv --top fv_rxreq_retry
 prep -top fv_rxreq_retry
 
 [files]
@@ -14,6 +14,5 @@ prep -top fv_rxreq_retry
 ../../rtl/common/jun_fifo.sv
 ../../rtl/common/jun_rr_arb.sv
 ../../rtl/units/jun_rxreq_queue.sv
-../../rtl/units/jun_rxreq_refill_arb.sv
 ../../rtl/units/jun_rxreq_retry.sv
 fv_rxreq_retry.sv

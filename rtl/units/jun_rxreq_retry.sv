@@ -91,7 +91,7 @@ module jun_rxreq_retry #(
   logic refill_valid;
   logic refill;
 
-  jun_rxreq_refill_arb #(
+  jun_rr_arb #(
       .N(PAIRS)
   ) u_refill_arb (
       .clk        (clk),
