@@ -1110,9 +1110,12 @@ entry, and one at 64 or above follows CompData that the SN sent directly.
        victim data) have ``qos`` zero and ``mem_attr`` cacheable. An SLC
        eviction is always WriteNoSnpFull, and SF victim data goes down as
        WriteNoSnpFull or WriteNoSnpPtl by the bytes the RN returned. A
-       reissued write is the write alone (WriteNoSnpFull or WriteNoSnpPtl by
-       the enabled bytes) with a new TxnID, Home's own return IDs and TagOp
-       Invalid, so the requester gets no second Persist or TagMatch. ``do_dwt``
+       reissued write is the write alone with a new TxnID. A full or partial
+       form goes again as WriteNoSnpFull or WriteNoSnpPtl, and a WriteNoSnpDef
+       as WriteNoSnpFull when every byte of the data it sent was enabled and as
+       WriteNoSnpPtl otherwise, also when its data never went out. It carries
+       Home's own return IDs and TagOp Invalid, so the requester gets no
+       second Persist or TagMatch. ``do_dwt``
        is set for a direct write. ``tag_op`` is the requester's TagOp on the
        write that carries the requester's data (or on the direct write), and
        Invalid on every other SN request.

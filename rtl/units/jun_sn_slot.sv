@@ -88,13 +88,23 @@ module jun_sn_slot
   endfunction
 
   // A failed write goes again as the plain write, which sends nothing more to the requester. The
-  // CMO it carried is not repeated, since its responses went with the first failure. The opcode
-  // follows the bytes that went out, because a WriteNoSnpDef that missed carries only the
-  // requester's bytes.
-  function automatic slot_info_t second_attempt(input slot_info_t info, input logic partial);
+  // CMO it carried is not repeated, since its responses went with the first failure. Full and
+  // partial forms keep their size. A WriteNoSnpDef that missed carries only the requester's
+  // bytes, so it goes again as WriteNoSnpFull only when every byte of the data it sent was
+  // enabled, and as WriteNoSnpPtl when its data never went out.
+  function automatic slot_info_t second_attempt(input slot_info_t info, input logic full_sent);
     slot_info_t again;
     again = info;
-    again.opcode = partial ? WRITE_NO_SNP_PTL : WRITE_NO_SNP_FULL;
+    if (info.opcode inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_PTL_CLEAN_INV, WRITE_NO_SNP_PTL_CLEAN_SH,
+                            WRITE_NO_SNP_PTL_CLEAN_INV_POPA, WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP}) begin
+      again.opcode = WRITE_NO_SNP_PTL;
+    end else if (info.opcode inside {WRITE_NO_SNP_FULL, WRITE_NO_SNP_FULL_CLEAN_INV,
+                                     WRITE_NO_SNP_FULL_CLEAN_SH, WRITE_NO_SNP_FULL_CLEAN_INV_POPA,
+                                     WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP}) begin
+      again.opcode = WRITE_NO_SNP_FULL;
+    end else begin
+      again.opcode = full_sent ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL;
+    end
     again.direct = 1'b0;
     if (info.tag_op == TAG_OP_MATCH) begin
       again.tag_op = TAG_OP_INVALID;
@@ -207,7 +217,7 @@ module jun_sn_slot
         if (retry && !info_q.reissue) begin
           state_q      <= SLOT_RESEND;
           generation_q <= next_generation(generation_q);
-          info_q       <= second_attempt(info_q, partial_q);
+          info_q       <= second_attempt(info_q, got_q.data_sent && !partial_q);
           resent_q     <= 1'b1;
         end else if (retry) begin
           state_q <= SLOT_PARK;

@@ -635,9 +635,8 @@ module tb_sn;
     req_opcode_e plain;
     persist = opcode inside {WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP, WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP};
     combined = !(opcode inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL});
-    // The reissue is named by the bytes it sends, and the buffer line enables them all
-    plain = (&pattern(DBUF_LINE_W'(30), 1'b0).byte_enable && &pattern(DBUF_LINE_W'(30), 1'b1).byte_enable)
-        ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL;
+    plain = (opcode inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP,
+                            WRITE_NO_SNP_PTL_CLEAN_INV}) ? WRITE_NO_SNP_PTL : WRITE_NO_SNP_FULL;
     what = $sformatf("%s failing %0d times", opcode.name(), failures_wanted);
     issue(make_req(opcode, 30, LINE_ADDR_W'(400), 1'b0, persist), txn_id);
     take_txreq(flit, what);
