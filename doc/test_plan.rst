@@ -517,7 +517,7 @@ Flows and Home choices
      - responses, poison and RespErr of later reads, memory, a poisoned line for
        every flow
      - System level cache, Failed downstream writes
-     - KF
+     - P
 
 Exclusive accesses
 ------------------
@@ -667,8 +667,7 @@ Shared lines and races
        bit 15 and ``irq_err`` set, no other RN_TIMEOUT or SN_TIMEOUT record, and a
        ReadOnce of the line afterwards
      - Watchdog, Error records
-     - F. The RN wait of a back-invalidation is not built in this branch. The test
-       passed once on seed 1 in a scratch copy of a branch that builds it.
+     - P
    * - ``tag_write_slot``
      - Sixteen RNs send ReadOnce and WriteUniqueFull to three lines in each of four
        SLC sets of one tag bank
@@ -1015,7 +1014,7 @@ Errors and recovery
        before its DBIDResp or after its data.
      - as ``recovery``
      - Recovery bound (I), Subordinate contract (I)
-     - KF
+     - P
    * - ``recovery_sf_pressure``
      - ``recovery_sn_choices`` with 2,000 requests on the lines of
        ``random_sf_pressure``
@@ -1102,7 +1101,7 @@ Random, reset and targets
        back-invalidates all through the run. At the default build the lines also
        fall in two SLC sets. The run fails if no snoop or back-invalidation went out.
      - all flows
-     - KF
+     - P
    * - ``random_tracker_pressure``
      - 3,000 requests on 128 lines from several threads per RN, enough to keep
        ``tracker_depth`` + 32 requests open. Half the requests are in QoS class 0
