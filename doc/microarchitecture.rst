@@ -65,8 +65,9 @@ a whole unit.
      - Parts
    * - ``jun_rxreq``
      - ``jun_rxreq_excl`` (exclusive monitor), ``jun_rxreq_retry`` (retry queue,
-       overflow and credits per pair), ``jun_rxreq_buffer`` (RXREQ receive buffer)
-       with ``jun_rxreq_queue`` (FIFO with a registered head)
+       overflow and credits per pair, its queue a ``jun_fifo_head``), and the
+       RXREQ receive buffer, a ``jun_link_rx`` with ``HEAD_REGISTER`` set, whose
+       ``jun_fifo_head`` holds the head flit in a register
    * - ``jun_pocq``
      - ``jun_pocq_pick`` (PK arbiter, hazard filter, init sweep), ``jun_pocq_held``
        (held SF and SLC ways of tracker entries, SF victim lines and put-back lines)
@@ -1174,7 +1175,7 @@ register. Counts are register bits from the flat synthesis netlist.
 
 Storage read one entry at a time stays in registers in these places: the link
 receive buffers (``jun_link_rx`` in ``jun_snp`` and ``jun_sn``, 8 flits of 346 to
-348 bits, and ``jun_rxreq_buffer``), the dbuf bank write queues, the RAS report
+348 bits, and in ``jun_rxreq``), the dbuf bank write queues, the RAS report
 queues, the SN TXDAT output queue and the TXDAT FIFO of ``jun_tx`` (1,292 bits).
 Each holds under 4,096 bits, so the wrapper keeps it in flops by its rule. A
 1R1W register-file macro would have to be tiled several times over the flit width

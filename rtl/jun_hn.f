@@ -1,6 +1,7 @@
 rtl/jun_pkg.sv
 +incdir+rtl/common
 rtl/common/jun_fifo.sv
+rtl/common/jun_fifo_head.sv
 rtl/common/jun_rr_arb.sv
 rtl/common/jun_secded_enc.sv
 rtl/common/jun_secded_dec.sv
@@ -11,8 +12,6 @@ rtl/common/jun_link_rx_stage.sv
 rtl/common/jun_link_tx.sv
 rtl/common/jun_reset_sync.sv
 rtl/units/jun_rxreq_excl.sv
-rtl/units/jun_rxreq_queue.sv
-rtl/units/jun_rxreq_buffer.sv
 rtl/units/jun_rxreq_retry.sv
 rtl/units/jun_rxreq.sv
 rtl/units/jun_pocq_pick.sv

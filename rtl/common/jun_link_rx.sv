@@ -1,7 +1,8 @@
 // Receive side of one credited link channel.
 module jun_link_rx #(
     parameter type FLIT_T = logic [7:0],
-    parameter int unsigned DEPTH = 8
+    parameter int unsigned DEPTH = 8,
+    parameter bit HEAD_REGISTER = 1'b0  // head flit held in a register, for a long decode behind it
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,20 +28,37 @@ module jun_link_rx #(
   logic                  pop;
 
   // BUFFER
-  jun_fifo #(
-      .T    (FLIT_T),
-      .DEPTH(DEPTH)
-  ) u_buffer (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (flit_valid),
-      .in_ready (buffer_ready),
-      .in_data  (flit),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
-      .out_data (out_flit),
-      .count    (buffer_count)
-  );
+  if (HEAD_REGISTER) begin : gen_head_register
+    jun_fifo_head #(
+        .T    (FLIT_T),
+        .DEPTH(DEPTH)
+    ) u_buffer (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (flit_valid),
+        .in_ready (buffer_ready),
+        .in_data  (flit),
+        .out_valid(out_valid),
+        .out_ready(out_ready),
+        .out_data (out_flit),
+        .count    (buffer_count)
+    );
+  end else begin : gen_buffer
+    jun_fifo #(
+        .T    (FLIT_T),
+        .DEPTH(DEPTH)
+    ) u_buffer (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (flit_valid),
+        .in_ready (buffer_ready),
+        .in_data  (flit),
+        .out_valid(out_valid),
+        .out_ready(out_ready),
+        .out_data (out_flit),
+        .count    (buffer_count)
+    );
+  end
 
   assign pop   = out_valid && out_ready;
 

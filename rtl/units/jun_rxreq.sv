@@ -78,9 +78,12 @@ module jun_rxreq #(
   logic      request_ready;
   req_flit_t request;
 
-  jun_rxreq_buffer #(
-      .FLIT_T(req_flit_t),
-      .DEPTH (CFG.link_depth)
+  // The head flit is registered because the decode, the class checks and the retry counters
+  // all start from it.
+  jun_link_rx #(
+      .FLIT_T       (req_flit_t),
+      .DEPTH        (CFG.link_depth),
+      .HEAD_REGISTER(1'b1)
   ) u_buffer (
       .clk          (clk),
       .rst_n        (rst_n),

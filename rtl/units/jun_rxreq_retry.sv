@@ -70,7 +70,7 @@ module jun_rxreq_retry #(
   logic [$clog2(RETRY_QUEUE_DEPTH+1)-1:0] queue_count;
 
   // The head is registered because the grant and every per-pair credit decode start from it.
-  jun_rxreq_queue #(
+  jun_fifo_head #(
       .T    (pair_t),
       .DEPTH(RETRY_QUEUE_DEPTH)
   ) u_retry_queue (

@@ -1,5 +1,5 @@
 // FIFO whose head entry is held in a register, with the same timing as jun_fifo.
-module jun_rxreq_queue #(
+module jun_fifo_head #(
     parameter type T = logic [7:0],
     parameter int unsigned DEPTH = 4,
     localparam int unsigned CountWidth = $clog2(DEPTH + 1)
@@ -88,7 +88,7 @@ module jun_rxreq_queue #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   if (DEPTH == 0) begin : gen_depth_check
-    $error("jun_rxreq_queue: DEPTH must be at least 1");
+    $error("jun_fifo_head: DEPTH must be at least 1");
   end
 
   // Reset only disables the properties below. Verilator counts that as a synchronous use of rst_n.
@@ -97,23 +97,23 @@ module jun_rxreq_queue #(
   endclocking
   default disable iff (!rst_n); controls_known :
   assert property (!$isunknown({in_valid, out_ready}))
-  else $error("jun_rxreq_queue: in_valid or out_ready unknown");
+  else $error("jun_fifo_head: in_valid or out_ready unknown");
 
   tail_push_has_space :
   assert property (tail_push |-> tail_ready)
-  else $error("jun_rxreq_queue: tail push while full");
+  else $error("jun_fifo_head: tail push while full");
 
   tail_behind_head :
   assert property (tail_valid |-> head_valid_q)
-  else $error("jun_rxreq_queue: tail holds an entry while the head is empty");
+  else $error("jun_fifo_head: tail holds an entry while the head is empty");
 
   count_in_range :
   assert property (32'(count) <= DEPTH)
-  else $error("jun_rxreq_queue: count %0d above depth %0d", count, DEPTH);
+  else $error("jun_fifo_head: count %0d above depth %0d", count, DEPTH);
 
   output_held :
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_data))
-  else $error("jun_rxreq_queue: head entry changed before it was taken");
+  else $error("jun_fifo_head: head entry changed before it was taken");
 
   // Order
   // A reference queue holds the pushed entries, so the head must be its oldest entry.
@@ -137,11 +137,11 @@ module jun_rxreq_queue #(
 
   entries_in_order :
   assert property (out_valid |-> model_size != 0 && out_data == model_head)
-  else $error("jun_rxreq_queue: head entry is not the oldest one pushed");
+  else $error("jun_fifo_head: head entry is not the oldest one pushed");
 
   entries_counted :
   assert property (model_size == 32'(count))
-  else $error("jun_rxreq_queue: count %0d, %0d entries pushed and not popped", count, model_size);
+  else $error("jun_fifo_head: count %0d, %0d entries pushed and not popped", count, model_size);
   // verilator lint_on SYNCASYNCNET
 `endif
 
