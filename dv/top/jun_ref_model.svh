@@ -243,6 +243,8 @@ class jun_ref_model;
   tb_txn stream_tail[int];  // last ordered write per source
   bit imprecise_set[int];
   line_addr_t slc_members[int][$];  // lines the model has seen, by SLC set
+  line_addr_t sf_members[int][$];  // and by SF set
+  bit sf_full_set[int];  // SF sets that have held as many lines as they have ways
   string exclusive_agents[$];  // "src:lpid", oldest set first
   line_addr_t exclusive_lines[$];  // line of each entry, same order
   int exclusive_entries = 32;
@@ -311,6 +313,7 @@ class jun_ref_model;
       lines[line].line = line;
       lines[line].memory = zero_line();
       slc_members[slc_set_of(line)].push_back(line);
+      sf_members[sf_set_of(line)].push_back(line);
     end
     return lines[line];
   endfunction
@@ -395,6 +398,28 @@ class jun_ref_model;
       if (member.slc == SLC_ST_DIRTY && !(member.queue.size() > 0 && member.queue[0].passed))
         member.evict_maybe = 1;
     end
+  endfunction
+
+  // SF CAPACITY
+  // SF victim choice is not modelled. Once an SF set has held as many lines as it has
+  // ways, another line's pass can choose any line of it that an RN holds, also one
+  // whose own request waits in the tracker. That request then passes after the
+  // back-invalidation, so it is passed only on evidence.
+
+  function void refresh_sf_set(line_addr_t line);
+    int set_index;
+    int held;
+    line_addr_t members[$];
+    set_index = sf_set_of(line);
+    if (sf_full_set.exists(set_index) || !sf_members.exists(set_index)) return;
+    members = sf_members[set_index];
+    held = 0;
+    foreach (members[index]) if (lines[members[index]].presence != '0) held++;
+    if (held >= cfg.sf_ways) sf_full_set[set_index] = 1;
+  endfunction
+
+  function bit sf_victim_maybe(tb_line_state state);
+    return state.presence != '0 && sf_full_set.exists(sf_set_of(state.line));
   endfunction
 
   // Poisoned lines of the set other than this one, those that may have been dropped
@@ -665,6 +690,7 @@ class jun_ref_model;
       state.late_owner.delete();
     end
     if (!evidence && state.slc == SLC_ST_DIRTY && state.evict_maybe) return;
+    if (!evidence && sf_victim_maybe(state)) return;
     if (earlier_unresolved(state.queue[0])) return;
     do_pass(state.queue[0], state);
   endfunction
@@ -746,6 +772,7 @@ class jun_ref_model;
     endcase
     if (txn.snoop_pending == '0) txn.events[EV_SNOOPS_DONE] = 1;
     refresh_slc_set(txn.line);
+    refresh_sf_set(txn.line);
     if (txn.info.flow == FLOW_COPY_BACK && txn.cmo_to_memory) copy_back_cmo_when_ready(txn, state);
     if (txn.info.flow == FLOW_IMMEDIATE) begin
       if (txn.own_cancelled) release_cancelled_responses(txn);
@@ -2056,6 +2083,7 @@ class jun_ref_model;
            state.presence
            ));
     if (flit.qos != 0) fail("back-invalidation QoS not zero");
+    sf_full_set[sf_set_of(flit.line_addr)] = 1;
     state.presence = '0;
     state.owner_valid = 0;
     begin
