@@ -2025,6 +2025,8 @@ class jun_ref_model;
     if (flit.txn_id >= 64) return observe_back_invalidation(flit);
     txn = by_dbid.exists(flit.txn_id) ? by_dbid[flit.txn_id] : null;
     if (txn != null && txn.line != flit.line_addr) txn = null;
+    // An ordered write has its DBID from allocation, and its snoop shows its pass
+    if (txn != null && !txn.passed) try_pass(txn.line, 1);
     if (txn == null) begin
       try_pass(flit.line_addr, 1);
       txn = active_on_line(flit.line_addr);
