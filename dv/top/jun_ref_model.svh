@@ -1308,7 +1308,8 @@ class jun_ref_model;
       ));
     end
     if (txn.info.cmo != CMO_NONE) plan_write_cmo_responses(txn);
-    txn.own_line = '0;
+    // The data of an ordered write may be in before its pass
+    if (!txn.has(EV_DATA)) txn.own_line = '0;
     if (exclusive_fail) txn.write_through = 0;
   endfunction
 
