@@ -141,6 +141,7 @@ class tb_txn;
   bit exclusive_pass;
   bit exokay;  // an exclusive load or passing store, EXOKAY unless an error
   req_opcode_e served;  // a failing exclusive MakeReadUnique without a copy runs as ReadShared
+  bit upgrade;  // MakeReadUnique of a held copy, answered with Comp
   int snoop_opcode = -1;
   bit snoop_ret_to_src;
   int snoop_not_allowed;  // responses whose Resp the snoop does not allow
@@ -926,6 +927,7 @@ class jun_ref_model;
             void'(expect_rsp(txn, COMP, RESP_SC, RE_OK, 0, ev(EV_COMP_SENT)));
             return;
           end
+          txn.upgrade = 1;
           send_snoop(txn, SNP_CLEAN_INVALID, others, 0);
           make_owner(txn, state);
           void'(expect_rsp(
@@ -2229,10 +2231,9 @@ class jun_ref_model;
 
   function void snoops_done(tb_txn txn, tb_line_state state);
     case (txn.info.flow)
-      FLOW_READ:
-      if (!(txn.req.opcode == MAKE_READ_UNIQUE && txn.expected.size() > 0 &&
-                       txn.expected[0].opcode == SNP_CLEAN_INVALID))
-        plan_read_data(txn, state);
+      // A MakeReadUnique without a copy in an imprecise set also snoops with
+      // SnpCleanInvalid, and it needs data
+      FLOW_READ: if (!txn.upgrade) plan_read_data(txn, state);
       FLOW_DATALESS: begin
         if (txn.cmo_to_memory) plan_cmo_downstream(txn, state);
         else keep_snoop_data(txn, state);
