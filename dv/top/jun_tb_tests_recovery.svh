@@ -460,6 +460,21 @@
 
   // RECOVERY RUN: SRAM FLIPS
 
+  // Under SF pressure the traffic shares the sets of the flipped line. A pass of it may
+  // read the row before the flip and write it back after, which undoes the flip unseen,
+  // and which pass reads the row first is not seen at the ports. SF and tag flips
+  // therefore wait for the other threads to stop and the slice to go idle, so our own
+  // request is the first pass to read the row.
+  task automatic hold_traffic(output bit taken);
+    taken = 0;
+    if (sf_pressure == 0) return;
+    taken = !env.traffic_hold;
+    env.traffic_hold = 1;
+    wait (env.traffic_active == 1);
+    env.drain();
+    while (env.busy() || env.model.victim_snoops.size() != 0) @(env.vif.cb);
+  endtask
+
   // One flip on a line of its own, then the request that finds it. The lines sit
   // outside the SF and SLC sets of the traffic pool, so an imprecise SF set or a
   // poisoned word never reaches the random traffic.
@@ -469,9 +484,7 @@
     tb_rn_request handle;
     tb_fault fault;
     int word;
-    int bank;
-    int row;
-    tb_ram_row_t flipped_row;
+    bit hold_taken;
     line = line_of(addr);
     word = $urandom % WORDS_PER_LINE;
     fault = new();
@@ -479,10 +492,12 @@
     fault.source = cfg.hn_node_id;
     fault.kind = bit_count == 1 ? "sram_single" : "sram_double";
     flipped = 0;
+    hold_taken = 0;
     handle = null;
     case (target)
       RAM_SLC_DATA, RAM_TAG0, RAM_TAG1: begin
         write_line(rn_a, WRITE_UNIQUE_FULL, addr);
+        if (target != RAM_SLC_DATA) hold_traffic(hold_taken);
 
         // The SLC write may follow the completion by some cycles. Until the data has
         // reached Home the model holds no data for the line, and a search for it would
@@ -494,7 +509,10 @@
           end
           if (!flipped) @(env.vif.cb);
         end
-        if (!flipped) return;
+        if (!flipped) begin
+          if (hold_taken) env.traffic_hold = 0;
+          return;
+        end
         if (target == RAM_SLC_DATA) begin
           fault.err_type = bit_count == 1 ? ERR_SLC_DATA_CE : ERR_SLC_DATA_UE;
           if (bit_count == 2) env.model.lines[line].slc_data.poison[word] = 1'b1;
@@ -504,26 +522,19 @@
       end
       RAM_SF: begin
         request(rn_a, READ_SHARED, addr);
+        hold_traffic(hold_taken);
         for (int wait_cycles = 0; wait_cycles < 100 && !flipped; wait_cycles++) begin
           flipped = ram().flip_sf_way(line, bit_count);
           if (!flipped) @(env.vif.cb);
         end
-        if (!flipped) return;
+        if (!flipped) begin
+          if (hold_taken) env.traffic_hold = 0;
+          return;
+        end
         fault.err_type = bit_count == 1 ? ERR_SF_CE : ERR_SF_UE;
         fault.cycle = env.mesh.cycle;
-
-        // The flip takes effect when a pass reads the set, and that pass rewrites the
-        // row. Under SF pressure the traffic shares the set and passes before that one
-        // see it precise, so the model is told only once the row has changed. Otherwise
-        // our own ReadUnique finds it, and the model must know before it arrives. The
-        // wait is kept short because the SF check cannot read the flipped way.
-        bank = ram().last.bank;
-        row = ram().last.row;
-        flipped_row = ram().rows.peek(RAM_SF, bank, row);
-        for (int wait_cycles = 0; wait_cycles < 200 && sf_pressure != 0; wait_cycles++) begin
-          @(env.vif.cb);
-          if (ram().rows.peek(RAM_SF, bank, row) != flipped_row) break;
-        end
+        // The flip takes effect when a pass reads the set, so the model must know before
+        // our own ReadUnique arrives
         if (bit_count == 2) begin
           tb_line_state state;
           env.model.mark_imprecise(env.model.sf_set_of(line));
@@ -546,6 +557,7 @@
     fault.request = handle;
     env.mesh.fault_log.add(fault);
     wait (handle.done);
+    if (hold_taken) env.traffic_hold = 0;
   endtask
 
   // Every array gets single and double flips in turn. A flip that finds no data (a
