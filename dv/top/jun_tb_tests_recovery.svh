@@ -12,12 +12,12 @@
 
   // Starts a request and returns the RN's record of it once it is outstanding
   task automatic issue(int rn, req_opcode_e opcode, logic [ADDR_W-1:0] addr, tb_line_t data,
-                       output tb_rn_request handle);
+                       output tb_rn_request handle, input int order = 0);
     line_addr_t line;
     line = line_of(addr);
     handle = null;
     fork
-      request(rn, opcode, addr, data);
+      request(rn, opcode, addr, data, 0, order);
     join_none
     while (handle == null) begin
       foreach (env.rns[rn].outstanding[txn_id])
@@ -87,7 +87,8 @@
 
   // A flip in the buffered data of a WriteNoSnpFull that waits for the SN's DBIDResp
   task automatic dbuf_flip_write(int rn, logic [ADDR_W-1:0] addr, int bit_count,
-                                 output tb_rn_request handle, output bit flipped);
+                                 output tb_rn_request handle, output bit flipped,
+                                 input bit ordered = 0);
     tb_line_t data;
     line_addr_t line;
     int word;
@@ -95,7 +96,7 @@
     data = tb_random::line();
     word = $urandom % WORDS_PER_LINE;
     env.sn.line_fault[line] = SN_FAULT_HOLD;
-    issue(rn, WRITE_NO_SNP_FULL, addr, data, handle);
+    issue(rn, WRITE_NO_SNP_FULL, addr, data, handle, ordered ? ORDER_REQUEST : ORDER_NONE);
     flipped = 0;
     wait (handle.data_sent || handle.done);
 
@@ -545,7 +546,9 @@
         issue(rn_b, READ_UNIQUE, addr, '0, handle);
       end
       default: begin
-        dbuf_flip_write(rn_a, addr, bit_count, handle, flipped);
+        // An ordered write never takes DWT, so its data enters the write buffer
+        // whatever the mode
+        dbuf_flip_write(rn_a, addr, bit_count, handle, flipped, env.model.regs.mode.dwt);
         if (!flipped) begin
           wait (handle.done);
           return;
