@@ -668,6 +668,16 @@ Shared lines and races
        ReadOnce of the line afterwards
      - Watchdog, Error records
      - P
+   * - ``sf_victim_accepted_write``
+     - Sixteen RNs fill one SF set with ReadShared, with SLC allocation off. Once a
+       ReadShared of a new line has arrived, each line of the set gets an ordered
+       WriteUniqueFull from an RN that does not hold it, so the write to the SF
+       victim is accepted with DBIDRespOrd and passes after the back-invalidation.
+       The old model, which passed it at acceptance, failed on seed 1.
+     - exactly one back-invalidation, to the RN the SF held, and the write's
+       snoops, responses and data by the model
+     - Snoop filter, Races
+     - P
    * - ``tag_write_slot``
      - Sixteen RNs send ReadOnce and WriteUniqueFull to three lines in each of four
        SLC sets of one tag bank
