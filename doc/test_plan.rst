@@ -491,6 +491,14 @@ Flows and Home choices
      - one SF_UE record, responses, snoops to all other RNs, memory
      - Snoop filter, Write flows
      - P
+   * - ``imprecise_make_read_unique``
+     - A double-bit flip makes one SF set imprecise. Twice, an RN reads a line of it,
+       another RN's CleanInvalid takes the copy, and the first RN sends
+       MakeReadUnique, plain and then exclusive after an exclusive ReadShared.
+     - one SF_UE record, SnpCleanInvalid to all other RNs, CompData_UC from memory
+       with OK and then EXOKAY
+     - Reads, Exclusive accesses, Snoop filter errors
+     - P
    * - ``write_through_sf_states``
      - WriteUniqueFull and WriteUniqueZero with EWA clear on lines whose SF state is
        Empty, Self (after a silent eviction), Shared and Owned, and a plain

@@ -32,6 +32,7 @@ class jun_cover_tests;
       "late_snoop_rn_timeout": late_snoop_rn_timeout();
       "watchdog_burst": watchdog_burst();
       "imprecise_set_flows": imprecise_set_flows();
+      "imprecise_make_read_unique": imprecise_make_read_unique();
       "write_through_sf_states": write_through_sf_states();
       "dropped_copy_flows": dropped_copy_flows();
       "poisoned_line_flows": poisoned_line_flows();
@@ -460,6 +461,44 @@ class jun_cover_tests;
     end
     base.set_mode(MODE_RESET);
     for (int index = 1; index < way; index++) base.request(6, READ_ONCE, sf_set_line(90, index));
+  endtask
+
+  // A MakeReadUnique from an RN whose copy another RN's CleanInvalid took, in a set
+  // made imprecise, once plain and once exclusive after an exclusive ReadShared. It
+  // misses, so it is served as ReadUnique in an imprecise set: SnpCleanInvalid to all
+  // other RNs and CompData_UC from memory.
+  task automatic imprecise_make_read_unique();
+    tb_rn_request done;
+    base.request(0, READ_SHARED, sf_set_line(91, 0));
+    if (!env.ram_backdoor.flip_sf_way(line_of(sf_set_line(91, 0)), 2)) begin
+      env.error("SF backdoor found no way for the line");
+      return;
+    end
+    env.model.mark_imprecise(env.model.sf_set_of(line_of(sf_set_line(91, 0))));
+    begin
+      tb_line_state state;
+      state = env.model.line_state(line_of(sf_set_line(91, 0)));
+      state.presence = '0;
+      state.owner_valid = 0;
+    end
+    base.request(2, READ_UNIQUE, sf_set_line(91, 0));
+    env.drain();
+    base.expect_records(ERR_SF_UE, line_of(sf_set_line(91, 0)), 1);
+
+    for (int round = 0; round < 2; round++) begin
+      logic [ADDR_W-1:0] addr;
+      bit excl;
+      addr = sf_set_line(91, round + 1);
+      excl = round[0];
+      base.coherence.issue(3, READ_SHARED, addr, excl, 1, done);
+      base.request(4, CLEAN_INVALID, addr);
+      base.coherence.issue(3, MAKE_READ_UNIQUE, addr, excl, 1, done);
+      check(done.comp_resp == RESP_UC, $sformatf("MakeReadUnique got %s, expected UC",
+                                                 resp_name(done.comp_resp)));
+      check(done.resp_err == (excl ? RESP_ERR_EXOKAY : RESP_ERR_OK),
+            $sformatf("MakeReadUnique RespErr %0d", done.resp_err));
+    end
+    env.drain();
   endtask
 
   // WRITE-THROUGH CASES BY SF STATE
