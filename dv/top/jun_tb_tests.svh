@@ -82,13 +82,15 @@ class jun_env;
   function void trace_flits();
     if (vif.mon.rxreq_flit_valid)
       $display(
-          "%0d RXREQ  %s src %0d txn %0d addr %h ar %0d",
+          "%0d RXREQ  %s src %0d txn %0d addr %h ar %0d qos %0d order %0d",
           cycle,
           vif.mon.rxreq_flit.opcode.name(),
           vif.mon.rxreq_flit.src_id,
           vif.mon.rxreq_flit.txn_id,
           vif.mon.rxreq_flit.addr,
-          vif.mon.rxreq_flit.allow_retry
+          vif.mon.rxreq_flit.allow_retry,
+          vif.mon.rxreq_flit.qos,
+          vif.mon.rxreq_flit.order
       );
     if (vif.mon.rxrsp_flit_valid)
       $display(
@@ -147,14 +149,15 @@ class jun_env;
       );
     if (vif.mon.sn_txreq_flit_valid)
       $display(
-          "%0d SNREQ  %s txn %0d addr %h ret %0d/%0d dwt %0d",
+          "%0d SNREQ  %s txn %0d addr %h ret %0d/%0d dwt %0d qos %0d",
           cycle,
           vif.mon.sn_txreq_flit.opcode.name(),
           vif.mon.sn_txreq_flit.txn_id,
           vif.mon.sn_txreq_flit.addr,
           vif.mon.sn_txreq_flit.return_nid,
           vif.mon.sn_txreq_flit.return_txn_id,
-          vif.mon.sn_txreq_flit.do_dwt
+          vif.mon.sn_txreq_flit.do_dwt,
+          vif.mon.sn_txreq_flit.qos
       );
     if (vif.mon.sn_txdat_flit_valid)
       $display(
