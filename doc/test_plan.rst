@@ -95,6 +95,11 @@ for, so a message that arrives early is reported as early.
   answered, dirty data overwrites a held SLC copy or is expected downstream
   (WriteNoSnpFull or WriteNoSnpPtl, QoS zero). A back-invalidation still open, or
   dirty victim data never written, fails at the end of the test.
+* SF victim choice is not modelled either. A request accepted before its pass (one
+  re-sent with a credit, or an ordered write) can see its line become the victim of
+  another line's pass, and it then passes after the back-invalidation. Once an SF
+  set has held as many lines as it has ways, or has sent a back-invalidation, a
+  request to a line that an RN holds there is passed only on evidence.
 * ``MODE`` and ``ALLOC`` are taken when the request arrives at RXREQ. Tests write
   them only while no transaction is live (random threads hold off while one of
   them changes the mode), so this is the value at the pass.
@@ -1035,10 +1040,13 @@ Errors and recovery
      - P
    * - ``recovery_sf_pressure``
      - ``recovery_sn_choices`` with 2,000 requests on the lines of
-       ``random_sf_pressure``
+       ``random_sf_pressure``. The flipped lines share the SF and SLC sets of the
+       traffic, so each SF and tag flip waits for the other threads to stop and the
+       slice to go idle, and the test's own request is the first pass to read the
+       row.
      - as ``recovery``, and at least one back-invalidation
      - Recovery bound (I)
-     - KF
+     - P
    * - ``register_fields``
      - ``VERSION``, ``CONFIG0`` and ``CONFIG1`` read once, ``IRQ_ENABLE`` written
        with four patterns and read back, every field of the first and last record
@@ -1137,7 +1145,7 @@ Random, reset and targets
        back-invalidations and SLC evictions go on beside the retries. It also
        fails if no back-invalidation is seen.
      - all flows
-     - KF
+     - P
    * - ``random_carried``
      - As ``random``, without CMOs, Write Zero, WriteDataCancel, mode changes or
        non-snoopable lines. It is the random test of the configurations below.
