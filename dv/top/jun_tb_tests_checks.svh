@@ -298,52 +298,6 @@ class jun_check_tests;
   // cycles, far past a 64-cycle watchdog limit, and the others are released once the
   // victim is known. The wait must be logged once as an RN wait, raise the interrupt,
   // and never be aborted. A second set evicted with prompt answers adds no record.
-  // A full SF set, then a ReadShared that needs a way and, once it has arrived, an
-  // ordered WriteUniqueFull to every line of the set from an RN that holds none of
-  // them. Each write is accepted with DBIDRespOrd before its pass, and the write to
-  // the line chosen as SF victim passes only after the back-invalidation. Nothing
-  // allocates in the SLC, whose set the lines share.
-  task automatic sf_victim_accepted_write();
-    logic [ADDR_W-1:0] lines[$];
-    int back_invalidations;
-    bit counting;
-    env.apb_write(REG_ALLOC, 32'(alloc_policy_t'('0)));
-    for (int way = 0; way <= cfg.sf_ways; way++)
-      lines.push_back(line_address(2002) + ADDR_W'(way) * 64 * ADDR_W'(cfg.sf_sets));
-    for (int way = 0; way < cfg.sf_ways; way++) tests.request(way, READ_SHARED, lines[way]);
-    env.drain();
-
-    back_invalidations = 0;
-    counting = 1;
-    fork
-      while (counting) begin
-        @(env.vif.mon);
-        if (env.vif.mon.txsnp_flit_valid && env.vif.mon.txsnp_flit.txn_id >= 64)
-          back_invalidations++;
-      end
-    join_none
-    fork
-      tests.request(cfg.sf_ways, READ_SHARED, lines[cfg.sf_ways]);
-      begin
-        do @(env.vif.mon);
-        while (!(env.vif.mon.rxreq_flit_valid &&
-                 line_of(env.vif.mon.rxreq_flit.addr) == line_of(lines[cfg.sf_ways])));
-        for (int way = 0; way < cfg.sf_ways; way++)
-        fork
-          automatic int index = way;
-          tests.request(index + 1, WRITE_UNIQUE_FULL, lines[index], tb_random::line(1), 0,
-                        ORDER_REQUEST);
-        join_none
-        wait fork;
-      end
-    join
-    env.drain();
-    counting = 0;
-    check(back_invalidations == 1, $sformatf("%0d back-invalidations, expected 1",
-                                             back_invalidations));
-    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
-  endtask
-
   task automatic back_invalidation_rn_timeout();
     localparam logic [11:0] RegIrqEnable = 12'h050;
     localparam int IrqRnTimeout = 15;
@@ -435,5 +389,51 @@ class jun_check_tests;
     env.apb_write(RegIrqEnable, 32'd0);
     env.apb_write(REG_WDOG_LIMIT, 32'd128);
     env.settings.sn_fixed_latency = 0;
+  endtask
+
+  // A full SF set, then a ReadShared that needs a way and, once it has arrived, an
+  // ordered WriteUniqueFull to every line of the set from an RN that holds none of
+  // them. Each write is accepted with DBIDRespOrd before its pass, and the write to
+  // the line chosen as SF victim passes only after the back-invalidation. Nothing
+  // allocates in the SLC, whose set the lines share.
+  task automatic sf_victim_accepted_write();
+    logic [ADDR_W-1:0] lines[$];
+    int back_invalidations;
+    bit counting;
+    env.apb_write(REG_ALLOC, 32'(alloc_policy_t'('0)));
+    for (int way = 0; way <= cfg.sf_ways; way++)
+      lines.push_back(line_address(2002) + ADDR_W'(way) * 64 * ADDR_W'(cfg.sf_sets));
+    for (int way = 0; way < cfg.sf_ways; way++) tests.request(way, READ_SHARED, lines[way]);
+    env.drain();
+
+    back_invalidations = 0;
+    counting = 1;
+    fork
+      while (counting) begin
+        @(env.vif.mon);
+        if (env.vif.mon.txsnp_flit_valid && env.vif.mon.txsnp_flit.txn_id >= 64)
+          back_invalidations++;
+      end
+    join_none
+    fork
+      tests.request(cfg.sf_ways, READ_SHARED, lines[cfg.sf_ways]);
+      begin
+        do @(env.vif.mon);
+        while (!(env.vif.mon.rxreq_flit_valid &&
+                 line_of(env.vif.mon.rxreq_flit.addr) == line_of(lines[cfg.sf_ways])));
+        for (int way = 0; way < cfg.sf_ways; way++)
+        fork
+          automatic int index = way;
+          tests.request(index + 1, WRITE_UNIQUE_FULL, lines[index], tb_random::line(1), 0,
+                        ORDER_REQUEST);
+        join_none
+        wait fork;
+      end
+    join
+    env.drain();
+    counting = 0;
+    check(back_invalidations == 1, $sformatf("%0d back-invalidations, expected 1",
+                                             back_invalidations));
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
   endtask
 endclass
