@@ -476,9 +476,10 @@
     while (env.busy() || env.model.victim_snoops.size() != 0) @(env.vif.cb);
   endtask
 
-  // One flip on a line of its own, then the request that finds it. The lines sit
-  // outside the SF and SLC sets of the traffic pool, so an imprecise SF set or a
-  // poisoned word never reaches the random traffic.
+  // One flip on a line of its own, then the request that finds it. Without SF
+  // pressure the lines sit outside the SF and SLC sets of the traffic pool, so an
+  // imprecise SF set or a poisoned word never reaches the random traffic. Under SF
+  // pressure they share the pool's sets, and the traffic meets the imprecise set.
   task automatic ram_fault(tb_ram_e target, int bit_count, logic [ADDR_W-1:0] addr, int rn_a,
                            int rn_b, output bit flipped);
     line_addr_t line;
