@@ -1578,14 +1578,15 @@ class jun_ref_model;
     end
     comp_needs = ev(EV_SNOOPS_DONE, EV_PRED_COMP);
 
-    // With EWA clear Comp waits for the SN's Comp, so DBIDResp goes first even when combined
+    // With EWA clear Comp waits for the SN's Comp, so DBIDResp goes first even when combined.
+    // Otherwise it waits only for the snoops, and an SN error that came first is still
+    // mapped into it, as for any response still owed.
     if (!txn.req.mem_attr.early_write_ack) comp_needs |= ev(EV_WRITE_DOWN_DONE);
     if (txn.regs.mode.rsp_combined && !ordered(txn) && txn.req.mem_attr.early_write_ack)
-      void'(expect_rsp(txn, COMP_DBID_RESP, -1, RE_OK, comp_needs, ev(EV_DBID_SENT, EV_COMP_SENT)));
+      void'(expect_rsp(txn, COMP_DBID_RESP, -1, RE_SN, comp_needs, ev(EV_DBID_SENT, EV_COMP_SENT)));
     else begin
       if (!ordered(txn)) void'(expect_rsp(txn, DBID_RESP, -1, RE_OK, 0, ev(EV_DBID_SENT)));
-      void'(expect_rsp(txn, COMP, -1, txn.req.mem_attr.early_write_ack ? RE_OK : RE_SN,
-                       comp_needs | ev(EV_DBID_SENT), ev(EV_COMP_SENT)));
+      void'(expect_rsp(txn, COMP, -1, RE_SN, comp_needs | ev(EV_DBID_SENT), ev(EV_COMP_SENT)));
     end
   endfunction
 
