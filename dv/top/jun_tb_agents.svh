@@ -614,10 +614,12 @@ class jun_rn_model;
       FLOW_COPY_BACK: begin
         if (!request.dbid_seen) begin
           // Comp alone: CompAck whatever ExpCompAck says, and the copy goes. WriteClean
-          // keeps a copy in UC only if a snoop has not taken it since the request left.
-          state[line] = request.flit.opcode inside {WRITE_CLEAN_FULL, WRITE_CLEAN_FULL_CLEAN_SH,
-                                                    WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP} &&
-              line_state(line) != RN_I ? RN_UC : RN_I;
+          // keeps the copy in the state a snoop left it in since the request left, so a
+          // copy that a sharing snoop took to SC stays SC and never becomes unique again.
+          if (!(request.flit.opcode inside {WRITE_CLEAN_FULL, WRITE_CLEAN_FULL_CLEAN_SH,
+                                            WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP}))
+            state[line] = RN_I;
+          else if (line_state(line) == RN_UD) state[line] = RN_UC;
           send_comp_ack(request, flit.dbid, cfg.hn_node_id);
         end
       end
