@@ -698,17 +698,72 @@ class jun_ref_model;
     return txn;
   endfunction
 
-  // Line evidence (snoop, SN request) for a line with no transaction at its pass
-  function tb_txn resolve_by_line(line_addr_t line);
-    foreach (unresolved[index])
-    if (unresolved[index].line == line && !unresolved[index].retry_expected) begin
+  // Line evidence (snoop, SN request) for a line with no transaction at its pass. The
+  // pass is the earliest candidate's that can send the message: an unresolved request,
+  // or the accepted head of the line's queue that waits only for those. Unresolved
+  // requests ahead of the one chosen were retried, because passes go in arrival order.
+  function tb_txn resolve_by_line(line_addr_t line, tb_channel_e channel, int opcode);
+    tb_txn head;
+    head = null;
+    if (lines.exists(line) && lines[line].queue.size() > 0 && !lines[line].queue[0].passed)
+      head = lines[line].queue[0];
+    foreach (unresolved[index]) begin
       tb_txn txn;
       txn = unresolved[index];
+      if (txn.line != line || txn.retry_expected) continue;
+      if (head != null && head.serial < txn.serial) break;
+      if (!may_send_first(txn, channel, opcode)) continue;
+      foreach (unresolved[earlier])
+      if (unresolved[earlier].line == line && unresolved[earlier].serial < txn.serial)
+        unresolved[earlier].retry_expected = 1;
       accept(txn);
       try_pass(line, 1);
       return txn;
     end
-    return null;
+    if (head == null || !may_send_first(head, channel, opcode)) return null;
+    foreach (unresolved[index])
+    if (unresolved[index].line == line && unresolved[index].serial < head.serial)
+      unresolved[index].retry_expected = 1;
+    try_pass(line, 1);
+    return active_on_line(line);
+  endfunction
+
+  // Whether a pass of txn can show itself on its line first with this snoop or SN
+  // request. It rules out only what no flow of the request sends, and admits the rest.
+  function bit may_send_first(tb_txn txn, tb_channel_e channel, int opcode);
+    req_opcode_e request;
+    request = txn.req.opcode;
+    if (channel == CH_SN_TXREQ) begin
+      if (opcode == READ_NO_SNP) return txn.info.flow == FLOW_READ;
+      if (opcode == WRITE_NO_SNP_ZERO) return txn.info.flow == FLOW_WRITE_ZERO;
+      if (opcode inside {CLEAN_SHARED, CLEAN_SHARED_PERSIST, CLEAN_SHARED_PERSIST_SEP,
+                         CLEAN_INVALID, CLEAN_INVALID_POPA})
+        return txn.info.cmo != CMO_NONE;
+      return 1;
+    end
+    if (channel != CH_TXSNP) return 1;
+
+    // Snoops of each request, with SnpCleanInvalid for a miss in an imprecise set
+    if (!txn.info.snoopable || request inside {EVICT, WRITE_BACK_FULL, WRITE_BACK_PTL,
+                                               WRITE_CLEAN_FULL, WRITE_EVICT_FULL,
+                                               WRITE_EVICT_OR_EVICT})
+      return 0;
+    if (request inside {MAKE_UNIQUE, MAKE_INVALID, WRITE_UNIQUE_ZERO})
+      return opcode == SNP_MAKE_INVALID;
+    if (opcode == SNP_CLEAN_INVALID) return 1;
+    case (request)
+      READ_ONCE: return opcode == SNP_ONCE;
+      READ_CLEAN: return opcode == SNP_CLEAN;
+      READ_NOT_SHARED_DIRTY: return opcode == SNP_NOT_SHARED_DIRTY;
+      READ_SHARED: return opcode == SNP_SHARED;
+      READ_UNIQUE, READ_PREFER_UNIQUE: return opcode == SNP_UNIQUE;
+      MAKE_READ_UNIQUE: return opcode inside {SNP_UNIQUE, SNP_SHARED};
+      CLEAN_UNIQUE, CLEAN_INVALID, CLEAN_INVALID_POPA: return 0;
+      default: ;
+    endcase
+    if (txn.info.flow == FLOW_IMMEDIATE) return opcode == SNP_UNIQUE;
+    if (txn.info.cmo == CMO_CLEAN_INVALID) return 0;
+    return opcode == SNP_CLEAN_SHARED;
   endfunction
 
   // THE PASS
@@ -2002,7 +2057,7 @@ class jun_ref_model;
       try_pass(flit.line_addr, 1);
       txn = active_on_line(flit.line_addr);
     end
-    if (txn == null) txn = resolve_by_line(flit.line_addr);
+    if (txn == null) txn = resolve_by_line(flit.line_addr, CH_TXSNP, flit.opcode);
     if (txn == null) begin
       fail($sformatf("snoop %s line %h matches no transaction", flit.opcode.name(), flit.line_addr
            ));
@@ -2305,7 +2360,7 @@ class jun_ref_model;
     if (item == null && txn == null) begin
       try_pass(line, 1);
       txn = active_on_line(line);
-      if (txn == null) txn = resolve_by_line(line);
+      if (txn == null) txn = resolve_by_line(line, CH_SN_TXREQ, flit.opcode);
     end
     if (item == null && txn != null) item = find_expect(txn, CH_SN_TXREQ, flit.opcode, why);
     if (item == null && lines.exists(line)) item = take_late(lines[line], flit, txn);
