@@ -368,6 +368,34 @@ module tb_ref_model;
     accept("PCrdGrant to RN1", model.observe_txrsp(home_rsp(1, 0, PCRD_GRANT, 0)));
   endtask
 
+  // A request retried one cycle ahead of a credited re-send on its line. The re-send's
+  // ReadNoSnp is the first sign of a pass and shows that the CleanShared was retried.
+  task automatic retried_ahead_of_resend();
+    logic [ADDR_W-1:0] addr;
+    req_flit_t resend;
+    tb_line_t memory_line;
+    addr = 52'h0_0000_0006_0040;
+    memory_line = pattern(8);
+    model = new();
+    model.quiet = 1;
+    model.preload_memory(line_of(addr), memory_line);
+    model.observe_request(request(1, 1, READ_SHARED, addr));
+    accept("RetryAck to the ReadShared", model.observe_txrsp(home_rsp(1, 1, RETRY_ACK, 0)));
+    accept("PCrdGrant to RN1", model.observe_txrsp(home_rsp(1, 0, PCRD_GRANT, 0)));
+    model.observe_request(request(2, 2, CLEAN_SHARED, addr));
+    resend = request(1, 1, READ_SHARED, addr);
+    resend.allow_retry = 1'b0;
+    model.observe_request(resend);
+    accept("ReadNoSnp of the re-sent ReadShared", model.observe_sn_txreq(
+           sn_request(8'h42, READ_NO_SNP, addr)));
+    accept("RetryAck to the CleanShared", model.observe_txrsp(home_rsp(2, 2, RETRY_ACK, 0)));
+    model.observe_sn_rxdat(data_message(SN, HN, 8'h42, COMP_DATA, memory_line, RESP_UC));
+    accept("CompData_UC to RN1", model.observe_txdat(
+           data_message(HN, 1, 1, COMP_DATA, memory_line, RESP_UC, 6)));
+    model.observe_rxrsp(rn_rsp(1, 6, COMP_ACK));
+    expect_true("re-sent read released", model.live_count() == 0);
+  endtask
+
   // WriteBackFull racing a snoop that took the dirty line: Resp I data is dropped
   task automatic write_back_race();
     logic [ADDR_W-1:0] addr;
@@ -412,6 +440,7 @@ module tb_ref_model;
     partial_write_poison_negative();
     grant_order();
     write_back_race();
+    retried_ahead_of_resend();
     $display("%0d checks, %0d failures", checks, failures);
     if (failures == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
