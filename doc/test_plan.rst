@@ -627,6 +627,12 @@ Shared lines and races
      - the read sees the CopyBack's data
      - Same-line serialization
      - P
+   * - ``clean_copy_back_snoop_race``
+     - WriteCleanFull and its CMO forms with CAH from UC, answered with Comp alone,
+       racing another RN's ReadShared, ReadClean or ReadOnce
+     - the requester keeps the SC or I state the snoop left, SF invariants
+     - CopyBack, Races
+     - P
    * - ``ordered_read_receipt``
      - ReadNoSnp and ReadOnce with Order set to request or endpoint order, behind an
        earlier read of the line whose CompAck comes 300 cycles late
@@ -1260,6 +1266,8 @@ Coherence and race items
        invalidating snoop
      - ``copy_back_snoop_race`` (ReadShared, ReadUnique, ReadOnce, MakeInvalid, four
        gaps), ``copy_back_cmo_race``, ``write_back_race``
+   * - WriteCleanFull answered with Comp alone after a sharing snoop
+     - ``clean_copy_back_snoop_race``
    * - Evict racing a snoop
      - ``evict_snoop_race``
    * - ReadUnique against a CopyBack in flight

@@ -42,6 +42,7 @@ class jun_coherence_tests;
       "copy_back_cmo_race": copy_back_snoop_race(1);
       "evict_snoop_race": evict_snoop_race();
       "read_unique_copy_back": read_unique_copy_back();
+      "clean_copy_back_snoop_race": clean_copy_back_snoop_race();
       "dmt_late_comp_ack": dmt_late_comp_ack();
       "lost_write_after_comp": lost_write_after_comp();
       "back_invalidation_evict_queue": back_invalidation_evict_queue();
@@ -732,6 +733,40 @@ class jun_coherence_tests;
       join
       plain(2, READ_ONCE, addr);
     end
+  endtask
+
+  // WriteCleanFull with CAH from a UC copy, answered with Comp alone, racing another RN's
+  // read whose snoop leaves the copy in SC. The requester keeps the state the snoop left,
+  // so the line never has a unique copy beside the new sharer.
+  task automatic clean_copy_back_snoop_race();
+    req_opcode_e copy_backs[$] = '{WRITE_CLEAN_FULL, WRITE_CLEAN_FULL_CLEAN_SH,
+                                   WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP};
+    req_opcode_e reads[$] = '{READ_SHARED, READ_CLEAN, READ_ONCE};
+    mode_t mode;
+    int index;
+    index = 900;
+    mode = MODE_RESET;
+    mode.cah_policy = CAH_ALWAYS_COMP;
+    base.set_mode(mode);
+    foreach (copy_backs[copy_back])
+    foreach (reads[read])
+    for (int gap = 0; gap <= 4; gap += 2) begin
+      logic [ADDR_W-1:0] addr;
+      addr = line_address(index++);
+      plain(0, READ_UNIQUE, addr);
+      fork
+        plain(1, reads[read], addr);
+        begin
+          repeat (gap) @(env.vif.cb);
+          base.request(0, copy_backs[copy_back], addr, '0, 0, 0, 1);
+        end
+      join
+      env.drain();
+      env.scoreboard.check_ownership();
+      plain(2, READ_UNIQUE, addr);
+    end
+    env.drain();
+    base.set_mode(MODE_RESET);
   endtask
 
   // A read with DMT and ExpCompAck whose CompAck comes 400 cycles late. The next
