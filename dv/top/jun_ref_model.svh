@@ -89,6 +89,7 @@ class tb_down;
   line_addr_t line;
   tb_line_t data = '0;  // what Home must send for a write
   bit data_due;  // DBID response seen, data not yet sent
+  bit data_sent;
   int sn_dbid;
   bit comp_seen;
   bit dbid_seen;
@@ -2331,8 +2332,7 @@ class jun_ref_model;
             flit.txn_id
         ) && !by_sn_txn[flit.txn_id].dead && !by_sn_txn[flit.txn_id].comp_seen)
       fail($sformatf("SN TxnID %0d reused while live", flit.txn_id));
-    if (failed_writes.exists(line) && flit.opcode == (line_full(failed_writes[line].data) ?
-                                                       WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL))
+    if (failed_writes.exists(line) && flit.opcode == reissue_opcode(failed_writes[line]))
       return observe_reissue(flit, failed_writes[line]);
     down = new();
     down.sn_txn_id = flit.txn_id;
@@ -2443,6 +2443,13 @@ class jun_ref_model;
     state.late.delete();
     state.late_owner.delete();
     return item;
+  endfunction
+
+  // A reissue goes as WriteNoSnpFull when the line is whole, except that a WriteNoSnpDef
+  // whose data never went out goes as WriteNoSnpPtl
+  function req_opcode_e reissue_opcode(tb_down failed);
+    if (failed.opcode == WRITE_NO_SNP_DEF && !failed.data_sent) return WRITE_NO_SNP_PTL;
+    return line_full(failed.data) ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL;
   endfunction
 
   // The write alone, with Home's return IDs and TagOp Invalid, so the requester gets no
@@ -2759,6 +2766,7 @@ class jun_ref_model;
            down.data.valid
            ));
     down.data_due = 0;
+    down.data_sent = 1;
     if (down.comp_seen && !down.failed) apply_sn_comp(down);
     release_waiting_pass(down);
     pass_check();
