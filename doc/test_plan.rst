@@ -983,6 +983,13 @@ Errors and recovery
      - no DBIDResp from Home, Comp with the time-out RespErr, one SN_TIMEOUT record
      - Silent subordinate
      - P
+   * - ``silent_sn_write_def``
+     - WriteNoSnpDef without DWT whose SN is silent before its DBIDResp, with full and
+       partial data, and one answered with NDERR after its data
+     - reissued as WriteNoSnpPtl when no data went out and as WriteNoSnpFull after a
+       full line went out, one record each, reads after them by the model
+     - Silent subordinate, Failed downstream writes
+     - P
    * - ``victim_waits_for_eviction``
      - SF victim passes that meet an eviction-queue entry of their line while the SN
        holds the victim writes 200 cycles

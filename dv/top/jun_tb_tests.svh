@@ -552,6 +552,7 @@ class jun_tests;
       "sf_lost_owner_copy_back": sf_lost_owner_copy_back();
       "dirty_victim_parked": dirty_victim_parked();
       "silent_sn_after_dbid_messages": silent_sn_after_dbid_messages();
+      "silent_sn_write_def": silent_sn_write_def();
       "ram_flip_sweep": ram_flip_sweep();
       "random": begin
         random_traffic(transactions(2000), 64);

@@ -303,6 +303,44 @@
     end
   endtask
 
+  // WriteNoSnpDef without DWT whose SN stays silent before its DBIDResp, with full and
+  // partial data, then one that fails with NDERR after its data went out. The first
+  // two are reissued as WriteNoSnpPtl, because their data never went out, and the
+  // third as WriteNoSnpFull, because every byte of the data it sent was enabled.
+  task automatic silent_sn_write_def();
+    req_opcode_e reissues[line_addr_t][$];
+    req_opcode_e expected[3] = '{WRITE_NO_SNP_PTL, WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL};
+    bit watching;
+    set_mode(MODE_RESET);
+    short_watchdog();
+    env.drain();
+    watching = 1;
+    fork
+      while (watching) begin
+        @(env.vif.mon);
+        if (env.vif.mon.sn_txreq_flit_valid &&
+            env.vif.mon.sn_txreq_flit.opcode inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL})
+          reissues[line_of(env.vif.mon.sn_txreq_flit.addr)].push_back(
+              env.vif.mon.sn_txreq_flit.opcode);
+      end
+    join_none
+    for (int index = 0; index < 3; index++) begin
+      line_addr_t line;
+      line = line_of(line_address(1300 + index));
+      env.sn.line_fault[line] = index < 2 ? SN_FAULT_SILENT : SN_FAULT_NDERR;
+      write_line(index, WRITE_NO_SNP_DEF, line_address(1300 + index), index != 1);
+      env.drain();
+      expect_records(index < 2 ? ERR_SN_TIMEOUT : ERR_SN_NDERR, line, 1);
+      if (!reissues.exists(line)) reissues[line] = {};
+      if (reissues[line].size() != 1 || reissues[line][0] != expected[index])
+        env.error($sformatf("WriteNoSnpDef %0d on line %h reissued as %p, expected %s", index,
+                            line, reissues[line], expected[index].name()));
+      else env.scoreboard.checks++;
+      request(3, READ_NO_SNP, line_address(1300 + index));
+    end
+    watching = 0;
+  endtask
+
   // The SN answers a write past the watchdog. Home reissues it, and answers the late
   // DBIDResp on the dead slot with WriteDataCancel.
   task automatic late_dbid_dead_slot();
