@@ -2254,10 +2254,7 @@ class jun_ref_model;
 
   function void snoops_done(tb_txn txn, tb_line_state state);
     case (txn.info.flow)
-      FLOW_READ:
-      if (!(txn.req.opcode == MAKE_READ_UNIQUE && txn.expected.size() > 0 &&
-                       txn.expected[0].opcode == SNP_CLEAN_INVALID))
-        plan_read_data(txn, state);
+      FLOW_READ: if (!answered_by_comp(txn)) plan_read_data(txn, state);
       FLOW_DATALESS: begin
         if (txn.cmo_to_memory) plan_cmo_downstream(txn, state);
         else keep_snoop_data(txn, state);
@@ -2269,6 +2266,15 @@ class jun_ref_model;
       end
       default: ;
     endcase
+  endfunction
+
+  // MakeReadUnique with the requester present ends with Comp and reads no data. In an
+  // imprecise set it is served as a read, whose SnpCleanInvalid then goes to all others.
+  function bit answered_by_comp(tb_txn txn);
+    if (txn.req.opcode != MAKE_READ_UNIQUE) return 0;
+    foreach (txn.expected[index])
+    if (txn.expected[index].channel == CH_TXRSP && txn.expected[index].opcode == COMP) return 1;
+    return 0;
   endfunction
 
   // A back-invalidation response. Dirty data is placed once all targets have answered:
