@@ -1016,10 +1016,11 @@ class jun_ref_model;
       return;
     end
     need_home = slc_valid(state) && !state.slc_maybe;
-    // An exclusive read needs Home's own CompData for EXOKAY
+    // An exclusive read needs Home's own CompData for EXOKAY. A failing exclusive
+    // MakeReadUnique, served as ReadShared, gets OK, so the SN may answer it.
     dmt_allowed = resp inside {RESP_I, RESP_UC} &&
         !(slc_valid(state) ? txn.alloc_if_miss : txn.allocates) && !txn.snoop_partial &&
-        !txn.req.excl;
+        !(txn.req.excl && (txn.req.opcode != MAKE_READ_UNIQUE || txn.exclusive_pass));
     txn.read_line = txn.snoop_partial ? merge_line(home_data(state), txn.snoop_line) :
         home_data(state);
     if (txn.snoop_partial) keep_snoop_data(txn, state);
