@@ -491,6 +491,14 @@ Flows and Home choices
      - one SF_UE record, responses, snoops to all other RNs, memory
      - Snoop filter, Write flows
      - P
+   * - ``imprecise_set_reads``
+     - A double-bit flip makes one SF set imprecise. MakeReadUnique from RNs the SF does
+       not hold there, plain, as a failing exclusive store and after a CleanInvalid took
+       the copy
+     - SnpCleanInvalid to all others, then CompData_UC (by DMT for the failing store),
+       one SF_UE record
+     - Snoop filter, Exclusive accesses
+     - P
    * - ``write_through_sf_states``
      - WriteUniqueFull and WriteUniqueZero with EWA clear on lines whose SF state is
        Empty, Self (after a silent eviction), Shared and Owned, and a plain

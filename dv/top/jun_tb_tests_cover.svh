@@ -32,6 +32,7 @@ class jun_cover_tests;
       "late_snoop_rn_timeout": late_snoop_rn_timeout();
       "watchdog_burst": watchdog_burst();
       "imprecise_set_flows": imprecise_set_flows();
+      "imprecise_set_reads": imprecise_set_reads();
       "write_through_sf_states": write_through_sf_states();
       "dropped_copy_flows": dropped_copy_flows();
       "poisoned_line_flows": poisoned_line_flows();
@@ -460,6 +461,39 @@ class jun_cover_tests;
     end
     base.set_mode(MODE_RESET);
     for (int index = 1; index < way; index++) base.request(6, READ_ONCE, sf_set_line(90, index));
+  endtask
+
+  // MakeReadUnique, plain and as a failing exclusive store, from RNs the SF does not
+  // hold, in a set that lost a way. Each misses there, snoops all others with
+  // SnpCleanInvalid and is served as a read, so it ends with CompData.
+  task automatic imprecise_set_reads();
+    line_addr_t flipped;
+    tb_rn_request done;
+    flipped = line_of(sf_set_line(95, 0));
+    base.request(0, READ_SHARED, sf_set_line(95, 0));
+    base.request(1, READ_SHARED, sf_set_line(95, 1));
+    if (!env.ram_backdoor.flip_sf_way(flipped, 2)) begin
+      env.error("SF backdoor found no way for the line");
+      return;
+    end
+    env.model.mark_imprecise(env.model.sf_set_of(flipped));
+    begin
+      tb_line_state state;
+      state = env.model.line_state(flipped);
+      state.presence = '0;
+      state.owner_valid = 0;
+    end
+    base.request(2, READ_UNIQUE, sf_set_line(95, 0));
+    env.drain();
+    base.expect_records(ERR_SF_UE, flipped, 1);
+
+    base.request(3, MAKE_READ_UNIQUE, sf_set_line(95, 2));
+    base.coherence.issue(4, MAKE_READ_UNIQUE, sf_set_line(95, 3), 1, 0, done);
+    base.coherence.expect_outcome(done, RESP_ERR_OK, RESP_UC, "failing exclusive MakeReadUnique");
+    base.request(5, READ_SHARED, sf_set_line(95, 4));
+    base.request(3, CLEAN_INVALID, sf_set_line(95, 4));
+    base.request(5, MAKE_READ_UNIQUE, sf_set_line(95, 4));
+    for (int way = 0; way < 5; way++) base.request(6, READ_ONCE, sf_set_line(95, way));
   endtask
 
   // WRITE-THROUGH CASES BY SF STATE
