@@ -145,6 +145,14 @@ class tb_ram_flipper extends tb_ram_backdoor;
     return 1;
   endfunction
 
+  // Both tag copies of the set that holds line, one after the other
+  function logic [4095:0] slc_tag_rows(line_addr_t line);
+    int set_index;
+    set_index = int'(line[SLC_SET_W-1:0]);
+    return {rows.peek(RAM_TAG1, set_index % cfg.slc_tag_banks, set_index / cfg.slc_tag_banks),
+            rows.peek(RAM_TAG0, set_index % cfg.slc_tag_banks, set_index / cfg.slc_tag_banks)};
+  endfunction
+
   function bit flip_slc_tag(line_addr_t line, int copy, int bit_count);
     int set_index;
     int bank;

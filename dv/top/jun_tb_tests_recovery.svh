@@ -498,9 +498,12 @@
 
   // RECOVERY RUN: SRAM FLIPS
 
+  localparam int TagSettleCycles = 16;
+
   // One flip on a line of its own, then the request that finds it. The lines sit
   // outside the SF and SLC sets of the traffic pool, so an imprecise SF set or a
-  // poisoned word never reaches the random traffic.
+  // poisoned word never reaches the random traffic. Under SF pressure they share
+  // both with the traffic.
   task automatic ram_fault(tb_ram_e target, int bit_count, logic [ADDR_W-1:0] addr, int rn_a,
                            int rn_b, output bit flipped);
     line_addr_t line;
@@ -510,6 +513,8 @@
     int bank;
     int row;
     tb_ram_row_t flipped_row;
+    logic [4095:0] tag_rows;
+    int settled;
     line = line_of(addr);
     word = $urandom % WORDS_PER_LINE;
     fault = new();
@@ -525,12 +530,21 @@
         // The SLC write may follow the completion by some cycles. Until the data has
         // reached Home the model holds no data for the line, and a search for it would
         // match an empty row of zeros that nothing reads.
+        // The way's tag is written once more a few cycles after the data, and that write
+        // would replace a flip before any pass read it, so a tag flip waits until both
+        // copies of the row have stood still for TagSettleCycles.
+        settled = 0;
         for (int wait_cycles = 0; wait_cycles < 300 && !flipped; wait_cycles++) begin
           if (env.model.lines.exists(line) && env.model.lines[line].slc == SLC_ST_DIRTY) begin
             if (target == RAM_SLC_DATA) flipped = ram().flip_slc_data(line, word, bit_count);
-            else flipped = ram().flip_slc_tag(line, target == RAM_TAG1, bit_count);
+            else if (settled >= TagSettleCycles)
+              flipped = ram().flip_slc_tag(line, target == RAM_TAG1, bit_count);
           end
-          if (!flipped) @(env.vif.cb);
+          if (!flipped) begin
+            tag_rows = ram().slc_tag_rows(line);
+            @(env.vif.cb);
+            settled = ram().slc_tag_rows(line) == tag_rows ? settled + 1 : 0;
+          end
         end
         if (!flipped) return;
         if (target == RAM_SLC_DATA) begin
