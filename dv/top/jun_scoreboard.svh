@@ -303,6 +303,8 @@ class jun_scoreboard;
     logic [RN_MAX-1:0] presence;
     bit owner_valid;
     int owner;
+    // A flipped row does not read true, and an idle slice may not have read it yet
+    if (flipper != null && flipper.sf_sets_flipped.exists(model.sf_set_of(line))) return;
     sf_checks++;
     if (!sf_backdoor.read_line(line, presence, owner_valid, owner)) begin
       // A set that lost a way is imprecise, so a holder may be untracked there
