@@ -2115,6 +2115,7 @@ class jun_ref_model;
     if (flit.qos != 0) fail("back-invalidation QoS not zero");
     state.presence = '0;
     state.owner_valid = 0;
+    state.in_victim = 1;
     begin
       tb_victim_snoop victim;
       victim = new();
@@ -2295,8 +2296,11 @@ class jun_ref_model;
     if (victim.pending != '0) return;
     victim_snoops.delete(snoop_id);
     pass_check();
-    if (!victim.dirty) return;
     state = line_state(victim.line);
+    if (!victim.dirty) begin
+      leave_victim_buffer(state, victim.line);
+      return;
+    end
     drop_stale_maybe(state);
     if (slc_valid(state) && !state.slc_maybe) begin
       // A dirty copy may already sit in the eviction queue, and then this data goes
@@ -2309,6 +2313,7 @@ class jun_ref_model;
       state.slc = (state.slc == SLC_ST_POISONED && !line_full(victim.data)) ? SLC_ST_POISONED :
           SLC_ST_DIRTY;
       state.slc_data = merge_line(home_data(state), victim.data);
+      leave_victim_buffer(state, victim.line);
       return;
     end
     state.victim_write_due = 1;
@@ -2318,7 +2323,15 @@ class jun_ref_model;
       state.slc = SLC_ST_DIRTY;
       state.slc_maybe = 0;
       state.slc_data = merge_line(state.slc_data, victim.data);
+      leave_victim_buffer(state, victim.line);
     end
+  endfunction
+
+  // Requests of a line wait while it sits in the SF victim buffer. A victim whose data
+  // goes downstream leaves at that write's Comp instead, through wait_sn_txn.
+  function void leave_victim_buffer(tb_line_state state, line_addr_t line);
+    state.in_victim = 0;
+    try_pass(line);
   endfunction
 
   // DOWNSTREAM
@@ -2523,9 +2536,13 @@ class jun_ref_model;
     if (state.victim_write_due && flit.opcode == (line_full(
             state.victim_data
         ) ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL)) begin
-      // SF victim data that missed the SLC
+      // SF victim data that missed the SLC. The line's next pass follows its Comp.
       down.data = state.victim_data;
       state.victim_write_due = 0;
+      if (state.in_victim) begin
+        state.in_victim = 0;
+        state.wait_sn_txn = flit.txn_id;
+      end
       if (state.victim_write_optional) state.slc = SLC_ST_INVALID;
       by_sn_txn[flit.txn_id] = down;
       touched.push_back(down.line);
