@@ -396,6 +396,36 @@ module tb_ref_model;
     expect_true("re-sent read released", model.live_count() == 0);
   endtask
 
+  // A ReadShared that arrives while its line is in the SF victim buffer passes only once
+  // the back-invalidation's dirty data is placed in the SLC copy, and reads that data
+  task automatic read_behind_back_invalidation();
+    logic [ADDR_W-1:0] addr;
+    req_flit_t request_flit;
+    tb_line_t memory_line;
+    tb_line_t dirty;
+    addr = 52'h0_0000_0007_0080;
+    memory_line = pattern(9);
+    dirty = pattern(10);
+    model = new();
+    model.quiet = 1;
+    model.preload_memory(line_of(addr), memory_line);
+    model.observe_request(request(0, 1, READ_SHARED, addr));
+    void'(model.observe_sn_txreq(sn_request(8'h41, READ_NO_SNP, addr)));
+    model.observe_sn_rxdat(data_message(SN, HN, 8'h41, COMP_DATA, memory_line, RESP_UC));
+    void'(model.observe_txdat(data_message(HN, 0, 1, COMP_DATA, memory_line, RESP_UC, 6)));
+    model.observe_rxrsp(rn_rsp(0, 6, COMP_ACK));
+    accept("back-invalidation of the owner", model.observe_txsnp(
+           snoop(64, SNP_CLEAN_INVALID, 16'h0001, addr, 0)));
+    request_flit = request(1, 2, READ_SHARED, addr);
+    request_flit.allow_retry = 1'b0;
+    model.observe_request(request_flit);
+    model.observe_rxdat(data_message(0, HN, 64, SNP_RESP_DATA, dirty, RESP_I_PD));
+    accept("CompData_UC with the back-invalidated data", model.observe_txdat(
+           data_message(HN, 1, 2, COMP_DATA, dirty, RESP_UC, 7)));
+    model.observe_rxrsp(rn_rsp(1, 7, COMP_ACK));
+    expect_true("read released", model.live_count() == 0);
+  endtask
+
   // WriteBackFull racing a snoop that took the dirty line: Resp I data is dropped
   task automatic write_back_race();
     logic [ADDR_W-1:0] addr;
@@ -441,6 +471,7 @@ module tb_ref_model;
     grant_order();
     write_back_race();
     retried_ahead_of_resend();
+    read_behind_back_invalidation();
     $display("%0d checks, %0d failures", checks, failures);
     if (failures == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
