@@ -1623,6 +1623,7 @@ class jun_tests;
       if (ram() != null) ram_fault_thread(count / 200 > 10 ? count / 200 : 10, 0, 1);
     join
     add_missing_data_faults();
+    add_missing_sn_faults();
     env.settings.fault_permille = 0;
     env.drain();
     env.polling = 0;

@@ -652,6 +652,22 @@
     end
   endtask
 
+  // The SN faults take turns too, and a short run may draw too few for all three, so a
+  // ReadNoSnp with each missing kind follows the traffic
+  task automatic add_missing_sn_faults();
+    string kinds[$] = '{"sn_nderr", "sn_derr", "silent_sn"};
+    tb_sn_fault_e faults[$] = '{SN_FAULT_NDERR, SN_FAULT_DERR, SN_FAULT_SILENT};
+    bit seen[string];
+    foreach (env.mesh.fault_log.faults[index]) seen[env.mesh.fault_log.faults[index].kind] = 1;
+    foreach (kinds[index]) begin
+      logic [ADDR_W-1:0] addr;
+      if (seen.exists(kinds[index])) continue;
+      addr = line_address(2110 + index);
+      env.sn.line_fault[line_of(addr)] = faults[index];
+      request(0, READ_NO_SNP, addr);
+    end
+  endtask
+
   // FAILED WRITE OF HOME'S OWN DATA
 
   // A WriteNoSnpFull that Home writes down itself fails twice. Its completion already
