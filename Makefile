@@ -90,6 +90,9 @@ TOP_PASSING += write_through_sf_states
 TOP_PASSING += dropped_copy_flows
 TOP_PASSING += poisoned_line_flows
 TOP_PASSING += sf_victim_accepted_write imprecise_make_read_unique
+TOP_PASSING += clean_copy_back_snoop_race
+TOP_PASSING += silent_sn_write_def
+TOP_PASSING += imprecise_set_reads
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(SEEDS))
@@ -106,8 +109,7 @@ TOP_CONFIG_KNOWN_FAIL ?=
 TOP_CONFIG_TESTS += random random_small random_sf_pressure random_tracker_pressure
 # Single configuration/test pairs, run beside the full cross above
 TOP_CONFIG_PAIRS ?= rn16_t64_sf64/random_sf_pressure rn16_t64_sf64/recovery_sf_pressure
-TOP_CONFIG_KNOWN_FAIL += rn16_t8_sf64/random_sf_pressure rn16_t64_sf64/recovery_sf_pressure \
-  rn16_t8_sf64/random_tracker_pressure
+TOP_CONFIG_KNOWN_FAIL += rn16_t8_sf64/random_sf_pressure
 config_field = $(patsubst $(2)%,%,$(filter $(2)%,$(subst _, ,$(1))))
 config_defines = +define+JUN_TB_RN_COUNT=$(call config_field,$(1),rn) \
   +define+JUN_TB_TRACKER_DEPTH=$(call config_field,$(1),t) +define+JUN_TB_SF_SETS=$(call config_field,$(1),sf)

@@ -504,6 +504,14 @@ Flows and Home choices
        with OK and then EXOKAY
      - Reads, Exclusive accesses, Snoop filter errors
      - P
+   * - ``imprecise_set_reads``
+     - A double-bit flip makes one SF set imprecise. MakeReadUnique from RNs the SF does
+       not hold there, plain, as a failing exclusive store and after a CleanInvalid took
+       the copy
+     - SnpCleanInvalid to all others, then CompData_UC (by DMT for the failing store),
+       one SF_UE record
+     - Snoop filter, Exclusive accesses
+     - P
    * - ``write_through_sf_states``
      - WriteUniqueFull and WriteUniqueZero with EWA clear on lines whose SF state is
        Empty, Self (after a silent eviction), Shared and Owned, and a plain
@@ -639,6 +647,12 @@ Shared lines and races
      - A CopyBack accepted ahead of a ReadUnique
      - the read sees the CopyBack's data
      - Same-line serialization
+     - P
+   * - ``clean_copy_back_snoop_race``
+     - WriteCleanFull and its CMO forms with CAH from UC, answered with Comp alone,
+       racing another RN's ReadShared, ReadClean or ReadOnce
+     - the requester keeps the SC or I state the snoop left, SF invariants
+     - CopyBack, Races
      - P
    * - ``ordered_read_receipt``
      - ReadNoSnp and ReadOnce with Order set to request or endpoint order, behind an
@@ -1000,6 +1014,13 @@ Errors and recovery
      - no DBIDResp from Home, Comp with the time-out RespErr, one SN_TIMEOUT record
      - Silent subordinate
      - P
+   * - ``silent_sn_write_def``
+     - WriteNoSnpDef without DWT whose SN is silent before its DBIDResp, with full and
+       partial data, and one answered with NDERR after its data
+     - reissued as WriteNoSnpPtl when no data went out and as WriteNoSnpFull after a
+       full line went out, one record each, reads after them by the model
+     - Silent subordinate, Failed downstream writes
+     - P
    * - ``victim_waits_for_eviction``
      - SF victim passes that meet an eviction-queue entry of their line while the SN
        holds the victim writes 200 cycles
@@ -1286,6 +1307,8 @@ Coherence and race items
        invalidating snoop
      - ``copy_back_snoop_race`` (ReadShared, ReadUnique, ReadOnce, MakeInvalid, four
        gaps), ``copy_back_cmo_race``, ``write_back_race``
+   * - WriteCleanFull answered with Comp alone after a sharing snoop
+     - ``clean_copy_back_snoop_race``
    * - Evict racing a snoop
      - ``evict_snoop_race``
    * - ReadUnique against a CopyBack in flight

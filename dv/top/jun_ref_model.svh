@@ -89,6 +89,7 @@ class tb_down;
   line_addr_t line;
   tb_line_t data = '0;  // what Home must send for a write
   bit data_due;  // DBID response seen, data not yet sent
+  bit data_sent;
   int sn_dbid;
   bit comp_seen;
   bit dbid_seen;
@@ -725,17 +726,72 @@ class jun_ref_model;
     return txn;
   endfunction
 
-  // Line evidence (snoop, SN request) for a line with no transaction at its pass
-  function tb_txn resolve_by_line(line_addr_t line);
-    foreach (unresolved[index])
-    if (unresolved[index].line == line && !unresolved[index].retry_expected) begin
+  // Line evidence (snoop, SN request) for a line with no transaction at its pass. The
+  // pass is the earliest candidate's that can send the message: an unresolved request,
+  // or the accepted head of the line's queue that waits only for those. Unresolved
+  // requests ahead of the one chosen were retried, because passes go in arrival order.
+  function tb_txn resolve_by_line(line_addr_t line, tb_channel_e channel, int opcode);
+    tb_txn head;
+    head = null;
+    if (lines.exists(line) && lines[line].queue.size() > 0 && !lines[line].queue[0].passed)
+      head = lines[line].queue[0];
+    foreach (unresolved[index]) begin
       tb_txn txn;
       txn = unresolved[index];
+      if (txn.line != line || txn.retry_expected) continue;
+      if (head != null && head.serial < txn.serial) break;
+      if (!may_send_first(txn, channel, opcode)) continue;
+      foreach (unresolved[earlier])
+      if (unresolved[earlier].line == line && unresolved[earlier].serial < txn.serial)
+        unresolved[earlier].retry_expected = 1;
       accept(txn);
       try_pass(line, 1);
       return txn;
     end
-    return null;
+    if (head == null || !may_send_first(head, channel, opcode)) return null;
+    foreach (unresolved[index])
+    if (unresolved[index].line == line && unresolved[index].serial < head.serial)
+      unresolved[index].retry_expected = 1;
+    try_pass(line, 1);
+    return active_on_line(line);
+  endfunction
+
+  // Whether a pass of txn can show itself on its line first with this snoop or SN
+  // request. It rules out only what no flow of the request sends, and admits the rest.
+  function bit may_send_first(tb_txn txn, tb_channel_e channel, int opcode);
+    req_opcode_e request;
+    request = txn.req.opcode;
+    if (channel == CH_SN_TXREQ) begin
+      if (opcode == READ_NO_SNP) return txn.info.flow == FLOW_READ;
+      if (opcode == WRITE_NO_SNP_ZERO) return txn.info.flow == FLOW_WRITE_ZERO;
+      if (opcode inside {CLEAN_SHARED, CLEAN_SHARED_PERSIST, CLEAN_SHARED_PERSIST_SEP,
+                         CLEAN_INVALID, CLEAN_INVALID_POPA})
+        return txn.info.cmo != CMO_NONE;
+      return 1;
+    end
+    if (channel != CH_TXSNP) return 1;
+
+    // Snoops of each request, with SnpCleanInvalid for a miss in an imprecise set
+    if (!txn.info.snoopable || request inside {EVICT, WRITE_BACK_FULL, WRITE_BACK_PTL,
+                                               WRITE_CLEAN_FULL, WRITE_EVICT_FULL,
+                                               WRITE_EVICT_OR_EVICT})
+      return 0;
+    if (request inside {MAKE_UNIQUE, MAKE_INVALID, WRITE_UNIQUE_ZERO})
+      return opcode == SNP_MAKE_INVALID;
+    if (opcode == SNP_CLEAN_INVALID) return 1;
+    case (request)
+      READ_ONCE: return opcode == SNP_ONCE;
+      READ_CLEAN: return opcode == SNP_CLEAN;
+      READ_NOT_SHARED_DIRTY: return opcode == SNP_NOT_SHARED_DIRTY;
+      READ_SHARED: return opcode == SNP_SHARED;
+      READ_UNIQUE, READ_PREFER_UNIQUE: return opcode == SNP_UNIQUE;
+      MAKE_READ_UNIQUE: return opcode inside {SNP_UNIQUE, SNP_SHARED};
+      CLEAN_UNIQUE, CLEAN_INVALID, CLEAN_INVALID_POPA: return 0;
+      default: ;
+    endcase
+    if (txn.info.flow == FLOW_IMMEDIATE) return opcode == SNP_UNIQUE;
+    if (txn.info.cmo == CMO_CLEAN_INVALID) return 0;
+    return opcode == SNP_CLEAN_SHARED;
   endfunction
 
   // THE PASS
@@ -989,10 +1045,11 @@ class jun_ref_model;
       return;
     end
     need_home = slc_valid(state) && !state.slc_maybe;
-    // An exclusive read needs Home's own CompData for EXOKAY
+    // An exclusive read needs Home's own CompData for EXOKAY. A failing exclusive
+    // MakeReadUnique, served as ReadShared, gets OK, so the SN may answer it.
     dmt_allowed = resp inside {RESP_I, RESP_UC} &&
         !(slc_valid(state) ? txn.alloc_if_miss : txn.allocates) && !txn.snoop_partial &&
-        !txn.req.excl;
+        !(txn.req.excl && (txn.req.opcode != MAKE_READ_UNIQUE || txn.exclusive_pass));
     txn.read_line = txn.snoop_partial ? merge_line(home_data(state), txn.snoop_line) :
         home_data(state);
     if (txn.snoop_partial) keep_snoop_data(txn, state);
@@ -2035,7 +2092,7 @@ class jun_ref_model;
       try_pass(flit.line_addr, 1);
       txn = active_on_line(flit.line_addr);
     end
-    if (txn == null) txn = resolve_by_line(flit.line_addr);
+    if (txn == null) txn = resolve_by_line(flit.line_addr, CH_TXSNP, flit.opcode);
     if (txn == null) begin
       fail($sformatf("snoop %s line %h matches no transaction", flit.opcode.name(), flit.line_addr
            ));
@@ -2092,6 +2149,7 @@ class jun_ref_model;
     sf_full_set[sf_set_of(flit.line_addr)] = 1;
     state.presence = '0;
     state.owner_valid = 0;
+    state.in_victim = 1;
     begin
       tb_victim_snoop victim;
       victim = new();
@@ -2265,8 +2323,11 @@ class jun_ref_model;
     if (victim.pending != '0) return;
     victim_snoops.delete(snoop_id);
     pass_check();
-    if (!victim.dirty) return;
     state = line_state(victim.line);
+    if (!victim.dirty) begin
+      leave_victim_buffer(state, victim.line);
+      return;
+    end
     drop_stale_maybe(state);
     if (slc_valid(state) && !state.slc_maybe) begin
       // A dirty copy may already sit in the eviction queue, and then this data goes
@@ -2279,6 +2340,7 @@ class jun_ref_model;
       state.slc = (state.slc == SLC_ST_POISONED && !line_full(victim.data)) ? SLC_ST_POISONED :
           SLC_ST_DIRTY;
       state.slc_data = merge_line(home_data(state), victim.data);
+      leave_victim_buffer(state, victim.line);
       return;
     end
     state.victim_write_due = 1;
@@ -2288,7 +2350,15 @@ class jun_ref_model;
       state.slc = SLC_ST_DIRTY;
       state.slc_maybe = 0;
       state.slc_data = merge_line(state.slc_data, victim.data);
+      leave_victim_buffer(state, victim.line);
     end
+  endfunction
+
+  // Requests of a line wait while it sits in the SF victim buffer. A victim whose data
+  // goes downstream leaves at that write's Comp instead, through wait_sn_txn.
+  function void leave_victim_buffer(tb_line_state state, line_addr_t line);
+    state.in_victim = 0;
+    try_pass(line);
   endfunction
 
   // DOWNSTREAM
@@ -2309,8 +2379,7 @@ class jun_ref_model;
             flit.txn_id
         ) && !by_sn_txn[flit.txn_id].dead && !by_sn_txn[flit.txn_id].comp_seen)
       fail($sformatf("SN TxnID %0d reused while live", flit.txn_id));
-    if (failed_writes.exists(line) && flit.opcode == (line_full(failed_writes[line].data) ?
-                                                       WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL))
+    if (failed_writes.exists(line) && flit.opcode == reissue_opcode(failed_writes[line]))
       return observe_reissue(flit, failed_writes[line]);
     down = new();
     down.sn_txn_id = flit.txn_id;
@@ -2338,7 +2407,7 @@ class jun_ref_model;
     if (item == null && txn == null) begin
       try_pass(line, 1);
       txn = active_on_line(line);
-      if (txn == null) txn = resolve_by_line(line);
+      if (txn == null) txn = resolve_by_line(line, CH_SN_TXREQ, flit.opcode);
     end
     if (item == null && txn != null) item = find_expect(txn, CH_SN_TXREQ, flit.opcode, why);
     if (item == null && lines.exists(line)) item = take_late(lines[line], flit, txn);
@@ -2423,6 +2492,13 @@ class jun_ref_model;
     return item;
   endfunction
 
+  // A reissue goes as WriteNoSnpFull when the line is whole, except that a WriteNoSnpDef
+  // whose data never went out goes as WriteNoSnpPtl
+  function req_opcode_e reissue_opcode(tb_down failed);
+    if (failed.opcode == WRITE_NO_SNP_DEF && !failed.data_sent) return WRITE_NO_SNP_PTL;
+    return line_full(failed.data) ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL;
+  endfunction
+
   // The write alone, with Home's return IDs and TagOp Invalid, so the requester gets no
   // second Persist or TagMatch
   function bit observe_reissue(req_flit_t flit, tb_down failed);
@@ -2487,9 +2563,13 @@ class jun_ref_model;
     if (state.victim_write_due && flit.opcode == (line_full(
             state.victim_data
         ) ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL)) begin
-      // SF victim data that missed the SLC
+      // SF victim data that missed the SLC. The line's next pass follows its Comp.
       down.data = state.victim_data;
       state.victim_write_due = 0;
+      if (state.in_victim) begin
+        state.in_victim = 0;
+        state.wait_sn_txn = flit.txn_id;
+      end
       if (state.victim_write_optional) state.slc = SLC_ST_INVALID;
       by_sn_txn[flit.txn_id] = down;
       touched.push_back(down.line);
@@ -2737,6 +2817,7 @@ class jun_ref_model;
            down.data.valid
            ));
     down.data_due = 0;
+    down.data_sent = 1;
     if (down.comp_seen && !down.failed) apply_sn_comp(down);
     release_waiting_pass(down);
     pass_check();

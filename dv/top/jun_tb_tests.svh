@@ -555,6 +555,7 @@ class jun_tests;
       "sf_lost_owner_copy_back": sf_lost_owner_copy_back();
       "dirty_victim_parked": dirty_victim_parked();
       "silent_sn_after_dbid_messages": silent_sn_after_dbid_messages();
+      "silent_sn_write_def": silent_sn_write_def();
       "ram_flip_sweep": ram_flip_sweep();
       "random": begin
         random_traffic(transactions(2000), 64);
@@ -1625,6 +1626,7 @@ class jun_tests;
       if (ram() != null) ram_fault_thread(count / 200 > 10 ? count / 200 : 10, 0, 1);
     join
     add_missing_data_faults();
+    add_missing_sn_faults();
     env.settings.fault_permille = 0;
     env.drain();
     env.polling = 0;

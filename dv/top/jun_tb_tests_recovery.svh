@@ -304,6 +304,44 @@
     end
   endtask
 
+  // WriteNoSnpDef without DWT whose SN stays silent before its DBIDResp, with full and
+  // partial data, then one that fails with NDERR after its data went out. The first
+  // two are reissued as WriteNoSnpPtl, because their data never went out, and the
+  // third as WriteNoSnpFull, because every byte of the data it sent was enabled.
+  task automatic silent_sn_write_def();
+    req_opcode_e reissues[line_addr_t][$];
+    req_opcode_e expected[3] = '{WRITE_NO_SNP_PTL, WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL};
+    bit watching;
+    set_mode(MODE_RESET);
+    short_watchdog();
+    env.drain();
+    watching = 1;
+    fork
+      while (watching) begin
+        @(env.vif.mon);
+        if (env.vif.mon.sn_txreq_flit_valid &&
+            env.vif.mon.sn_txreq_flit.opcode inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL})
+          reissues[line_of(env.vif.mon.sn_txreq_flit.addr)].push_back(
+              env.vif.mon.sn_txreq_flit.opcode);
+      end
+    join_none
+    for (int index = 0; index < 3; index++) begin
+      line_addr_t line;
+      line = line_of(line_address(1300 + index));
+      env.sn.line_fault[line] = index < 2 ? SN_FAULT_SILENT : SN_FAULT_NDERR;
+      write_line(index, WRITE_NO_SNP_DEF, line_address(1300 + index), index != 1);
+      env.drain();
+      expect_records(index < 2 ? ERR_SN_TIMEOUT : ERR_SN_NDERR, line, 1);
+      if (!reissues.exists(line)) reissues[line] = {};
+      if (reissues[line].size() != 1 || reissues[line][0] != expected[index])
+        env.error($sformatf("WriteNoSnpDef %0d on line %h reissued as %p, expected %s", index,
+                            line, reissues[line], expected[index].name()));
+      else env.scoreboard.checks++;
+      request(3, READ_NO_SNP, line_address(1300 + index));
+    end
+    watching = 0;
+  endtask
+
   // The SN answers a write past the watchdog. Home reissues it, and answers the late
   // DBIDResp on the dead slot with WriteDataCancel.
   task automatic late_dbid_dead_slot();
@@ -461,6 +499,8 @@
 
   // RECOVERY RUN: SRAM FLIPS
 
+  localparam int TagSettleCycles = 16;
+
   // Under SF pressure the traffic shares the sets of the flipped line. A pass of it may
   // read the row before the flip and write it back after, which undoes the flip unseen,
   // and which pass reads the row first is not seen at the ports. SF and tag flips
@@ -487,6 +527,8 @@
     tb_fault fault;
     int word;
     bit hold_taken;
+    logic [4095:0] tag_rows;
+    int settled;
     line = line_of(addr);
     word = $urandom % WORDS_PER_LINE;
     fault = new();
@@ -504,12 +546,21 @@
         // The SLC write may follow the completion by some cycles. Until the data has
         // reached Home the model holds no data for the line, and a search for it would
         // match an empty row of zeros that nothing reads.
+        // The way's tag is written once more a few cycles after the data, and that write
+        // would replace a flip before any pass read it, so a tag flip waits until both
+        // copies of the row have stood still for TagSettleCycles.
+        settled = 0;
         for (int wait_cycles = 0; wait_cycles < 300 && !flipped; wait_cycles++) begin
           if (env.model.lines.exists(line) && env.model.lines[line].slc == SLC_ST_DIRTY) begin
             if (target == RAM_SLC_DATA) flipped = ram().flip_slc_data(line, word, bit_count);
-            else flipped = ram().flip_slc_tag(line, target == RAM_TAG1, bit_count);
+            else if (settled >= TagSettleCycles)
+              flipped = ram().flip_slc_tag(line, target == RAM_TAG1, bit_count);
           end
-          if (!flipped) @(env.vif.cb);
+          if (!flipped) begin
+            tag_rows = ram().slc_tag_rows(line);
+            @(env.vif.cb);
+            settled = ram().slc_tag_rows(line) == tag_rows ? settled + 1 : 0;
+          end
         end
         if (!flipped) begin
           if (hold_taken) env.traffic_hold = 0;
@@ -613,6 +664,22 @@
       endcase
       env.rns[0].write_fault[line_of(addr)] = fault;
       write_line(0, WRITE_UNIQUE_FULL, addr);
+    end
+  endtask
+
+  // The SN faults take turns too, and a short run may draw too few for all three, so a
+  // ReadNoSnp with each missing kind follows the traffic
+  task automatic add_missing_sn_faults();
+    string kinds[$] = '{"sn_nderr", "sn_derr", "silent_sn"};
+    tb_sn_fault_e faults[$] = '{SN_FAULT_NDERR, SN_FAULT_DERR, SN_FAULT_SILENT};
+    bit seen[string];
+    foreach (env.mesh.fault_log.faults[index]) seen[env.mesh.fault_log.faults[index].kind] = 1;
+    foreach (kinds[index]) begin
+      logic [ADDR_W-1:0] addr;
+      if (seen.exists(kinds[index])) continue;
+      addr = line_address(2110 + index);
+      env.sn.line_fault[line_of(addr)] = faults[index];
+      request(0, READ_NO_SNP, addr);
     end
   endtask
 
