@@ -500,6 +500,8 @@ class jun_cover_tests;
             $sformatf("MakeReadUnique RespErr %0d", done.resp_err));
     end
     env.drain();
+  endtask
+
   // MakeReadUnique, plain and as a failing exclusive store, from RNs the SF does not
   // hold, in a set that lost a way. Each misses there, snoops all others with
   // SnpCleanInvalid and is served as a read, so it ends with CompData.
