@@ -1607,12 +1607,13 @@ class jun_ref_model;
 
     // With EWA clear Comp waits for the SN's Comp, so DBIDResp goes first even when combined
     if (!txn.req.mem_attr.early_write_ack) comp_needs |= ev(EV_WRITE_DOWN_DONE);
+    // The SN's error reaches a completion still owed when it arrives, also one that
+    // does not wait for it
     if (txn.regs.mode.rsp_combined && !ordered(txn) && txn.req.mem_attr.early_write_ack)
-      void'(expect_rsp(txn, COMP_DBID_RESP, -1, RE_OK, comp_needs, ev(EV_DBID_SENT, EV_COMP_SENT)));
+      void'(expect_rsp(txn, COMP_DBID_RESP, -1, RE_SN, comp_needs, ev(EV_DBID_SENT, EV_COMP_SENT)));
     else begin
       if (!ordered(txn)) void'(expect_rsp(txn, DBID_RESP, -1, RE_OK, 0, ev(EV_DBID_SENT)));
-      void'(expect_rsp(txn, COMP, -1, txn.req.mem_attr.early_write_ack ? RE_OK : RE_SN,
-                       comp_needs | ev(EV_DBID_SENT), ev(EV_COMP_SENT)));
+      void'(expect_rsp(txn, COMP, -1, RE_SN, comp_needs | ev(EV_DBID_SENT), ev(EV_COMP_SENT)));
     end
   endfunction
 
