@@ -998,6 +998,13 @@ Errors and recovery
        full line went out, one record each, reads after them by the model
      - Silent subordinate, Failed downstream writes
      - P
+   * - ``write_zero_sn_error``
+     - WriteUniqueZero with EWA set on an SLC miss and a snooped copy, whose
+       WriteNoSnpZero the SN answers with DERR before and after the Comp, with
+       combined and separate responses
+     - the mapped DERR only when the SN answered first, one SN_DERR record each
+     - Subordinate responses, Write Zero
+     - P
    * - ``victim_waits_for_eviction``
      - SF victim passes that meet an eviction-queue entry of their line while the SN
        holds the victim writes 200 cycles

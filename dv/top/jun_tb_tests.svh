@@ -553,6 +553,7 @@ class jun_tests;
       "dirty_victim_parked": dirty_victim_parked();
       "silent_sn_after_dbid_messages": silent_sn_after_dbid_messages();
       "silent_sn_write_def": silent_sn_write_def();
+      "write_zero_sn_error": write_zero_sn_error();
       "ram_flip_sweep": ram_flip_sweep();
       "random": begin
         random_traffic(transactions(2000), 64);

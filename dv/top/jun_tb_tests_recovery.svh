@@ -341,6 +341,96 @@
     watching = 0;
   endtask
 
+  // WriteUniqueZero with EWA set on an SLC miss, whose WriteNoSnpZero the SN answers
+  // with DERR. The Comp waits only for the snoop response, so it carries the mapped
+  // DERR when the SN's answer came first and OK when the SN answered after it.
+  task automatic write_zero_sn_error();
+    int sn_comp_cycle[line_addr_t];
+    int home_comp_cycle[line_addr_t];
+    line_addr_t sn_lines[int];
+    int orders[2];
+    int saved_delay;
+    int saved_latency;
+    bit saved_fixed;
+    bit watching;
+    saved_delay = env.settings.rn_delay_max;
+    saved_latency = env.settings.sn_latency_min;
+    saved_fixed = env.settings.sn_fixed_latency;
+    env.drain();
+    watching = 1;
+    fork
+      while (watching) begin
+        @(env.vif.mon);
+        if (env.vif.mon.sn_txreq_flit_valid &&
+            env.vif.mon.sn_txreq_flit.opcode == WRITE_NO_SNP_ZERO)
+          sn_lines[env.vif.mon.sn_txreq_flit.txn_id] = line_of(env.vif.mon.sn_txreq_flit.addr);
+        if (env.vif.mon.sn_rxrsp_flit_valid &&
+            env.vif.mon.sn_rxrsp_flit.opcode inside {COMP, COMP_DBID_RESP} &&
+            sn_lines.exists(env.vif.mon.sn_rxrsp_flit.txn_id))
+          sn_comp_cycle[sn_lines[env.vif.mon.sn_rxrsp_flit.txn_id]] = env.cycle;
+      end
+    join_none
+    orders = '{0, 0};
+    for (int variant = 0; variant < 8; variant++) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      mode_t mode;
+      tb_rn_request done;
+      logic [1:0] expected;
+      bit sn_first;
+      addr = line_address(1310 + variant);
+      line = line_of(addr);
+      mode = MODE_RESET;
+      mode.rsp_combined = variant[1];
+      set_mode(mode);
+
+      // A copy in another RN to snoop, and no SLC copy, so the zero line goes down
+      coherence.issue_with_attr(2, READ_UNIQUE, addr,
+                                '{allocate: 1'b0, cacheable: 1'b1, device: 1'b0,
+                                  early_write_ack: 1'b1}, done);
+      env.drain();
+      env.sn.line_fault[line] = SN_FAULT_DERR;
+      env.settings.rn_delay_max = variant[0] ? 400 : 0;
+      env.settings.sn_fixed_latency = 1;
+      env.settings.sn_latency_min = variant[0] ? 4 : 200;
+      fork
+        begin
+          coherence.issue_with_attr(0, WRITE_UNIQUE_ZERO, addr,
+                                    '{allocate: 1'b1, cacheable: 1'b1, device: 1'b0,
+                                      early_write_ack: 1'b1}, done);
+        end
+        begin
+          // The Comp or CompDBIDResp to RN0 for this line
+          bit seen;
+          seen = 0;
+          while (!seen) begin
+            @(env.vif.mon);
+            seen = env.vif.mon.txrsp_flit_valid && env.vif.mon.txrsp_flit.tgt_id == 0 &&
+                env.vif.mon.txrsp_flit.opcode inside {COMP, COMP_DBID_RESP};
+          end
+          home_comp_cycle[line] = env.cycle;
+        end
+      join
+      env.settings.rn_delay_max = saved_delay;
+      env.settings.sn_fixed_latency = saved_fixed;
+      env.settings.sn_latency_min = saved_latency;
+      env.drain();
+      sn_first = sn_comp_cycle.exists(line) && sn_comp_cycle[line] < home_comp_cycle[line];
+      orders[sn_first]++;
+      expected = sn_first ? env.model.mapped(ERR_SN_DERR) : RESP_ERR_OK;
+      if (done.resp_err != expected)
+        env.error($sformatf("WriteUniqueZero variant %0d, SN answer %s the Comp: RespErr %0d, expected %0d",
+                            variant, sn_first ? "before" : "after", done.resp_err, expected));
+      else env.scoreboard.checks++;
+      expect_records(ERR_SN_DERR, line, 1);
+    end
+    watching = 0;
+    if (orders[0] == 0 || orders[1] == 0)
+      env.error($sformatf("SN answer before the Comp in %0d variants and after it in %0d, want both",
+                          orders[1], orders[0]));
+    set_mode(MODE_RESET);
+  endtask
+
   // The SN answers a write past the watchdog. Home reissues it, and answers the late
   // DBIDResp on the dead slot with WriteDataCancel.
   task automatic late_dbid_dead_slot();
