@@ -308,7 +308,8 @@
   // two are reissued as WriteNoSnpPtl, because their data never went out, and the
   // third as WriteNoSnpFull, because every byte of the data it sent was enabled.
   task automatic silent_sn_write_def();
-    req_opcode_e reissues[line_addr_t][$];
+    int reissues[line_addr_t];  // WriteNoSnpPtl and WriteNoSnpFull requests per line
+    req_opcode_e reissue[line_addr_t];
     req_opcode_e expected[3] = '{WRITE_NO_SNP_PTL, WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL};
     bit watching;
     set_mode(MODE_RESET);
@@ -319,9 +320,12 @@
       while (watching) begin
         @(env.vif.mon);
         if (env.vif.mon.sn_txreq_flit_valid &&
-            env.vif.mon.sn_txreq_flit.opcode inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL})
-          reissues[line_of(env.vif.mon.sn_txreq_flit.addr)].push_back(
-              env.vif.mon.sn_txreq_flit.opcode);
+            env.vif.mon.sn_txreq_flit.opcode inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL}) begin
+          line_addr_t line;
+          line = line_of(env.vif.mon.sn_txreq_flit.addr);
+          reissues[line] = reissues.exists(line) ? reissues[line] + 1 : 1;
+          reissue[line] = env.vif.mon.sn_txreq_flit.opcode;
+        end
       end
     join_none
     for (int index = 0; index < 3; index++) begin
@@ -331,10 +335,11 @@
       write_line(index, WRITE_NO_SNP_DEF, line_address(1300 + index), index != 1);
       env.drain();
       expect_records(index < 2 ? ERR_SN_TIMEOUT : ERR_SN_NDERR, line, 1);
-      if (!reissues.exists(line)) reissues[line] = {};
-      if (reissues[line].size() != 1 || reissues[line][0] != expected[index])
-        env.error($sformatf("WriteNoSnpDef %0d on line %h reissued as %p, expected %s", index,
-                            line, reissues[line], expected[index].name()));
+      if (!reissues.exists(line) || reissues[line] != 1 || reissue[line] != expected[index])
+        env.error($sformatf("WriteNoSnpDef %0d on line %h: %0d reissues, the last %s, expected one %s",
+                            index, line, reissues.exists(line) ? reissues[line] : 0,
+                            reissue.exists(line) ? reissue[line].name() : "none",
+                            expected[index].name()));
       else env.scoreboard.checks++;
       request(3, READ_NO_SNP, line_address(1300 + index));
     end
