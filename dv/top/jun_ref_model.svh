@@ -1639,6 +1639,8 @@ class jun_ref_model;
     // Otherwise it waits only for the snoops, and an SN error that came first is still
     // mapped into it, as for any response still owed.
     if (!txn.req.mem_attr.early_write_ack) comp_needs |= ev(EV_WRITE_DOWN_DONE);
+    // The SN's error reaches a completion still owed when it arrives, also one that
+    // does not wait for it
     if (txn.regs.mode.rsp_combined && !ordered(txn) && txn.req.mem_attr.early_write_ack)
       void'(expect_rsp(txn, COMP_DBID_RESP, -1, RE_SN, comp_needs, ev(EV_DBID_SENT, EV_COMP_SENT)));
     else begin
