@@ -1185,15 +1185,19 @@ link buffer that reads in the cycle after a push. We have not moved any of them.
 Differences from the specification
 ==================================
 
-The following departures were found by reading the built units and the top.
+We know of no departure of the built units or the top from the specification. The
+three found earlier by reading the RTL are fixed.
 
-* A put-back line that no way can take is dropped without an error record of
-  severity uncontained.
-* The first failure of such a write is reported on ``retry_*``, which no unit reads.
-  A failure that brought a Comp reaches ``jun_wflow`` as an SN event with its
-  RespErr, but a first attempt whose wait was aborted does not, because an aborted
-  slot that is resent sends no completion. The responses that wait for that write
-  then go only when the resend ends, without the RespErr mapped for a time-out.
-* A Write Zero always sends WriteNoSnpZero downstream at its pass and invalidates
-  an SLC copy. It never allocates a zero line under ``ALLOC.write_zero``, which the
-  flows specification gives in section SLC allocation.
+* A put-back line that no way can take writes its record with severity uncontained
+  (``jun_hn_errors``), and ``victim_write_fail`` checks the severity of every
+  put-back record.
+* The first failure of a reissued write of Home's data reaches ``jun_wflow``
+  (``sn_retry_*``), which sends the responses still owed with the mapped RespErr,
+  the time-out mapping for an aborted attempt included. The ``recovery`` test
+  checks these responses against the reference model.
+* A Write Zero allocates a zero line under ``ALLOC.write_zero`` (``jun_pass``), as
+  section SLC allocation of the flows specification gives, and
+  ``write_zero_forms`` runs every setting of it.
+
+A departure found later is listed here, with the top-level test that fails on it,
+until the RTL or the specification is fixed.
