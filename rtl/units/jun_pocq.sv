@@ -385,13 +385,15 @@ module jun_pocq #(
     end
   end
 
+  // Entries past the configured depth are held at zero. Left to entry_d, their predecessor bits
+  // would follow the events of entry 0 while they are never valid.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_q <= '0;
       ready_q <= '0;
     end else begin
-      entry_q <= entry_d;
-      ready_q <= ready_d;
+      for (int e = 0; e < TRACKER_MAX; e++) entry_q[e] <= ENTRY_EXISTS[e] ? entry_d[e] : '0;
+      ready_q <= ready_d & ENTRY_EXISTS;
     end
   end
 

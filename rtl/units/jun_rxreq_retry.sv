@@ -29,6 +29,8 @@ module jun_rxreq_retry #(
 
   // SIZES
   localparam int unsigned RETRY_QUEUE_DEPTH = QUEUE_DEPTH;
+  localparam int unsigned USED_PAIRS = CFG.rn_count * QOS_CLASSES;  // pairs of RNs that exist
+  localparam int unsigned REFILL_W = (USED_PAIRS > 1) ? $clog2(USED_PAIRS) : 1;
   localparam int unsigned COUNT_W = ENTRY_W + 1;
   localparam int unsigned OVERFLOW_W = TXN_ID_W + 1;
   localparam int unsigned PENDING_W = RN_ID_W + TXN_ID_W + 1;
@@ -85,23 +87,33 @@ module jun_rxreq_retry #(
       .count    (queue_count)
   );
 
-  // Overflow retries re-enter the queue in round-robin order over pairs
+  // Overflow retries re-enter the queue in round-robin order over pairs. Only the pairs of RNs
+  // that exist can retry, because jun_rxreq refuses an unknown source before it retries.
   logic [PAIRS-1:0] refill_grant;
   logic [PAIR_W-1:0] refill_index;
+  logic [USED_PAIRS-1:0] refill_grant_used;
+  logic [REFILL_W-1:0] refill_index_used;
   logic refill_valid;
   logic refill;
 
   jun_rr_arb #(
-      .N(PAIRS)
+      .N(USED_PAIRS)
   ) u_refill_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (overflow_waiting),
+      .request    (overflow_waiting[USED_PAIRS-1:0]),
       .advance    (refill),
-      .grant      (refill_grant),
-      .grant_index(refill_index),
+      .grant      (refill_grant_used),
+      .grant_index(refill_index_used),
       .grant_valid(refill_valid)
   );
+
+  always_comb begin
+    refill_grant = '0;
+    refill_grant[USED_PAIRS-1:0] = refill_grant_used;
+    refill_index = '0;
+    refill_index[REFILL_W-1:0] = refill_index_used;
+  end
 
   // QUEUE AND OVERFLOW CONTROL
   // While any retry waits outside the queue, new retries wait there too, so none overtakes them.
@@ -160,7 +172,7 @@ module jun_rxreq_retry #(
       requeued_q <= '0;
       overflow_total <= '0;
     end else begin
-      for (int p = 0; p < PAIRS; p++) begin
+      for (int p = 0; p < USED_PAIRS; p++) begin
         logic granted;
         logic consumed;
         logic queued;
@@ -174,6 +186,12 @@ module jun_rxreq_retry #(
         if (queued || requeued_q[p]) overflow_count[p] <= overflow_left[p] + OVERFLOW_W'(queued);
         requeued_q[p] <= requeued;
         overflow_waiting[p] <= queued || overflow_several[p] || (overflow_one[p] && !requeued);
+      end
+      for (int p = USED_PAIRS; p < PAIRS; p++) begin
+        grant_credits[p] <= '0;
+        overflow_count[p] <= '0;
+        overflow_waiting[p] <= 1'b0;
+        requeued_q[p] <= 1'b0;
       end
       if (to_overflow && !refill) overflow_total <= overflow_total + PENDING_W'(1);
       else if (refill && !to_overflow) overflow_total <= overflow_total - PENDING_W'(1);
