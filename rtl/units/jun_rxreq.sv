@@ -4,7 +4,8 @@ module jun_rxreq #(
     parameter type req_flit_t = jun_pkg::req_flit_t,
     parameter type rsp_flit_t = jun_pkg::rsp_flit_t,
     parameter type pass_req_t = jun_pkg::pass_req_t,
-    parameter type req_info_t = jun_pkg::req_info_t
+    parameter type req_info_t = jun_pkg::req_info_t,
+    parameter int unsigned RETRY_QUEUE_DEPTH = 64  // smaller only in the formal harness
 ) (
     input logic clk,
     input logic rst_n,
@@ -294,7 +295,8 @@ module jun_rxreq #(
 
   // RETRY QUEUE AND CREDITS
   jun_rxreq_retry #(
-      .CFG(CFG)
+      .CFG        (CFG),
+      .QUEUE_DEPTH(RETRY_QUEUE_DEPTH)
   ) u_retry (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -577,6 +579,41 @@ module jun_rxreq #(
   rsp_count_matches :
   assert property (rsp_valid == (rsp_count != '0))
   else $error("jun_rxreq: response FIFO count disagrees with its valid");
+
+  // Entries live and credits granted per class, counted from the allocations, releases, grants
+  // and credit uses. What each class holds, or its reservation where that is larger, fits the
+  // tracker, so no class finds its reserved entries taken by another.
+  logic [QOS_CLASSES-1:0][COUNT_W:0] live_check;
+  logic [QOS_CLASSES-1:0][COUNT_W:0] credit_check;
+  logic [COUNT_W+3:0] claimed_check;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_check   <= '0;
+      credit_check <= '0;
+    end else begin
+      for (int c = 0; c < QOS_CLASSES; c++) begin
+        live_check[c] <= live_check[c] + (COUNT_W + 1)'(alloc_valid && request_class == CLASS_W'(c))
+            - (COUNT_W + 1)'(release_valid && release_class == CLASS_W'(c));
+        credit_check[c] <= credit_check[c] + (COUNT_W + 1)'(grant_fire && head.qos_class == CLASS_W'(c))
+            - (COUNT_W + 1)'((credit_used || credit_returned) && request_class == CLASS_W'(c));
+      end
+    end
+  end
+
+  always_comb begin
+    claimed_check = '0;
+    for (int c = 0; c < QOS_CLASSES; c++) begin
+      logic [COUNT_W+1:0] held;
+      held = (COUNT_W + 2)'(live_check[c]) + (COUNT_W + 2)'(credit_check[c]);
+      claimed_check = claimed_check + (COUNT_W + 4)'((held > (COUNT_W + 2)'(active_reserved[c])) ?
+                                                     held : (COUNT_W + 2)'(active_reserved[c]));
+    end
+  end
+
+  reserve_kept :
+  assert property (claimed_check <= (COUNT_W + 4)'(TRACKER_DEPTH))
+  else $error("jun_rxreq: classes hold or reserve %0d entries of %0d", claimed_check, TRACKER_DEPTH);
 
   // verilator lint_on SYNCASYNCNET
 `endif
