@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 10
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FV_FAIR jun_pkg.sv jun_fifo.sv jun_rr_arb.sv jun_fifo_head.sv jun_rxreq_retry.sv fv_rxreq_retry.sv --top fv_rxreq_retry
