@@ -1420,19 +1420,40 @@ Yosys takes only immediate assertions, so the properties are written that way in
 the harness. The same property is written again as concurrent SVA at the end of
 the unit, where the unit and top-level tests run it in the simulator.
 
-The tracker harness sets its size in the configuration struct it passes to
-``jun_pocq`` (8 entries, 4 SF and SLC sets in 2 banks, ``init_sets`` 1, so the
-init sweep is one pass and ends in cycle 5). ``jun_pkg`` is read unchanged, so
-the port arrays keep their 64 slots and the unused ones are tied off. The SF
-victim buffer and the eviction queue are idle in this job, and the pass outcome
+The harnesses set their size in the configuration struct they pass to the unit.
+``jun_pkg`` is read unchanged, so the port arrays keep their 64 slots. The units
+keep per-slot state only for the configured tracker entries and RNs, so the
+unused slots hold no state in the proofs.
+
+The tracker harness drives ``jun_pocq`` with 8 entries, 4 SF and SLC sets in 2
+banks and ``init_sets`` 1, so the init sweep is one pass and ends in cycle 5. The
+SF victim buffer and the eviction queue are idle in this job, and the pass outcome
 comes back in P3 with a free replay bit. wflow releases only passed entries and
 asks for at most one second pass between a pass and the release.
 
-The retry harness drives ``jun_rxreq_retry`` alone with a grant queue of four
-pairs (``QUEUE_DEPTH``, 64 in the shipped build) and retries from RN 0 and RN 1.
-One pair, chosen freely in the reset cycle, is followed, so its properties stand
-for every pair. A credit is used only while its pair holds one, as ``jun_rxreq``
-checks.
+The retry harness drives ``jun_rxreq_retry`` alone, configured for two RNs, with a
+grant queue of four pairs (``QUEUE_DEPTH``, 64 in the shipped build). One pair,
+chosen freely in the reset cycle, is followed, so its properties stand for every
+pair. A credit is used only while its pair holds one, as ``jun_rxreq`` checks.
+
+The reservation harness drives the whole of ``jun_rxreq`` with 8 tracker entries,
+two RNs (SrcID 2 is an unknown source), a link buffer of 2 and a grant queue of 4
+(``RETRY_QUEUE_DEPTH``). It plays the tracker, which gives the lowest free entry
+and releases any live entry with its class, and the RNs, which send ReadNoSnp or
+PCrdReturn with a link credit, and a request without retry or a PCrdReturn only
+while the pair holds a PCrdGrant. ``QOS_RESERVE`` is chosen freely in the reset
+cycle and held, because software writes it only while the slice is idle. An RN
+keeps at most 11 retries pending and flits on the link, which keeps the unit's
+counts from wrapping. The harness clamps the fields by the rule of QoS
+reservations in the interface specification, on its own.
+
+The jobs that close by induction (``smtbmc`` with Bitwuzla, one step) carry helper
+invariants on the unit's internal state, named ``h_*`` in the harness and read by
+hierarchical name. Each is proved with the property, so none is assumed. They state
+that the grant queue holds only pairs of configured RNs and its pointers agree
+with its count, that the pending count of each class equals its retries in the
+queue and the overflow, that the per-pair credits add up to the class credits, and
+that the unit's class counts equal the shadow counts, one cycle late for a release.
 
 .. list-table::
    :header-rows: 1
@@ -1462,12 +1483,12 @@ checks.
      - prove, PDR
      - ``store_passes_on_own_entry``, ``failing_store_sets_own``
    * - ``rxreq_retry``
-     - ``jun_rxreq_retry``, queue of 4, up to 12 retries pending
+     - ``jun_rxreq_retry`` for 2 RNs, queue of 4, up to 12 retries pending
      - A pair is granted only while a retry of it is owed, so no credit goes out
        twice. A class with a retry owed shows pending, and none shows pending
        when nothing is owed. A pair holds a credit exactly while grants exceed
        its uses, and pairs that never retried hold none.
-     - bounded, depth 10
+     - prove, induction
      - ``grant_owed``, ``head_is_pending``, ``retries_all_counted``,
        ``credit_in_range``
    * - ``rxreq_retry_fair``
@@ -1475,8 +1496,16 @@ checks.
      - The properties above, and with no more retries pending than the queue
        holds, every owed grant waits in the queue and a retry gets its credit
        within 4 grants, its own included.
-     - bounded, depth 10
+     - prove, induction
      - the retry fairness measure of the top-level tests (64 grants); no SVA
+   * - ``rxreq_reserve``
+     - ``jun_rxreq`` with 8 entries, 2 RNs, link buffer of 2, grant queue of 4
+     - The tracker is never asked for an entry it does not have. For every class,
+       the larger of what it holds (live entries and PCrdGrants not yet used) and
+       its clamped reservation, summed over the classes, never exceeds the
+       tracker, so no class finds its reserved entries taken by another.
+     - prove, induction
+     - ``reserve_kept``
    * - ``pocq_tracker``
      - ``jun_pocq`` with 8 entries, 4 SF and SLC sets in 2 banks, 8 lines
      - An allocation gets the lowest free entry and never a live one. Entries
@@ -1489,38 +1518,44 @@ checks.
      - ``a_entry_by_alloc``, ``a_entry_by_release``, ``a_line_serial``,
        ``a_stream_order``
 
-All jobs ran in ``make formal`` with ``JOBS=2`` and passed, in 3 minutes 27 seconds
-of wall time (``common`` 14 s, ``rxreq_excl`` 89 s, ``rxreq_retry`` 68 s, ``rxreq_retry_fair`` 62 s, ``pocq_tracker`` 145 s).
+All jobs ran in ``make formal`` with ``JOBS=2`` and passed, in 4 minutes 0 seconds
+of wall time on a loaded machine (``common`` 25 s, ``rxreq_excl`` 91 s,
+``rxreq_retry`` 125 s, ``rxreq_retry_fair`` 13 s, ``rxreq_reserve`` 120 s,
+``pocq_tracker`` 78 s).
 
-The bounded jobs state what they cover. ``pocq_tracker`` sees allocations from
-cycle 5, so depth 14 covers 9 cycles of tracker traffic. The retry jobs take a
-retry in any cycle after reset, so depth 10 covers 9 cycles of retries, grants
-and credit uses. That reaches a full queue and retries waiting in the overflow,
-but not an overflow that drains back into the queue in every order.
+``pocq_tracker`` is the one bounded job. It sees allocations from cycle 5, so depth
+14 covers 9 cycles of tracker traffic. PDR on it ran 10 minutes without closing,
+after the entries past the configured depth were tied to zero. Induction would need
+invariants on the same-line chains and the stream links of every entry pair, which
+are not written.
 
-Each of these two harnesses was run once against a copy of its unit with one
-fault put in by hand, and found it: ``pocq_tracker`` failed ``a_alloc_fresh``
-when the lowest free entry was computed with a wrong carry, and
-``rxreq_retry_fair`` failed ``a_followed_owed`` when the queue took the overflow
-pair in place of a new retry. The faults are not kept.
+``reserve_kept`` in ``jun_rxreq`` counts grants where they are made and credit uses
+where the unit decides them, as the harness does, and both read the loaded
+reservation. The harness also counts the RN's own credits, from the PCrdGrants it
+receives, only to keep its requests legal.
 
-Induction was tried and did not close in the time the target allows. PDR on the
-tracker ran past 10 minutes at frame 8, and on the retry jobs past 5 minutes.
-k-induction of the fair retry job, on an earlier form of the harness, did not
-close by step 12. Both harnesses carry every slot of
-``jun_pkg``'s fixed-size arrays (64 tracker entries, 64 retry pairs), which is
-what makes them slow. A bounded check of the tracker at depth 17 took over
-5 minutes.
+Each proof was run against a copy of its unit with one fault put in by hand, and
+the job failed. ``rxreq_reserve`` failed when a release gave back a reserved entry
+before a pool entry, and the same fault gave a counterexample within 18 cycles in
+a bounded run. Both retry jobs failed when a grant and a credit use in one cycle
+added a credit, and a bounded run of ``rxreq_retry`` gave a counterexample at cycle 4. In the unit
+test, ``reserve_kept`` fired when the clamp left out the fields above a class.
+Earlier, ``pocq_tracker`` failed ``a_alloc_fresh`` when the lowest free entry was
+computed with a wrong carry. The faults are not kept.
 
-Not proved: the pick-wait bound of the interface specification (a check at any
-depth the target allows cannot reach it, so the earlier progress job is not run, and
-the bound is checked in simulation only),
-the reservation of entries per class in ``jun_rxreq``, the 64-grant bound at the
-shipped queue size, the SF victim buffer and eviction-queue waits of the
-tracker, the held-way records, SN slots and buffer lines, monitor replacement
-when full, and the link credit units. The cover job of the tracker was dropped
-because its covers took over 10 minutes at this size, so the reach of the
-tracker stimulus is not shown by a cover.
+``jun_dbuf`` has no line allocator. Each buffer line belongs to a fixed owner (tracker
+entry *e* is line *e*, then the SF victim buffer entries and the eviction queue
+entries), so a line is lost or shared only if its owner is, and the tracker job
+shows that no entry is given out twice.
+
+Not proved: the pick-wait bound of the interface specification (the bound is
+checked in simulation only, by ``jun_tb_pick_wait``), the SN slots of ``jun_sn``
+(no harness is written: the slot state is spread over ``jun_sn`` and its issue,
+receive and slot submodules), the 64-grant bound at the shipped queue size, the
+SF victim buffer and eviction-queue waits of the tracker, the held-way records,
+monitor replacement when full, and the link credit units. The cover job of the
+tracker was dropped because its covers took over 10 minutes at this size, so the
+reach of the tracker stimulus is not shown by a cover.
 
 Not yet covered
 ===============
