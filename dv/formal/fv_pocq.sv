@@ -304,6 +304,137 @@ module fv_pocq (
     end
   end
 
+  // INDUCTION HELPERS
+  // The unit's entries against the shadow: validity, phase, pipeline place, line, and the
+  // same-line and stream links, each the youngest older live entry it must wait for
+  logic [DEPTH-1:0] at_pick;  // first pass in P0
+  logic [DEPTH-1:0] in_stage;  // first pass in P1 to P3
+  logic [DEPTH-1:0] entry_sane;
+  logic [DEPTH-1:0] line_sane;
+  logic [DEPTH-1:0] stream_sane;
+  logic [DEPTH-1:0][DEPTH-1:0] pair_sane;
+  logic unused_clear;
+  logic [3:0] stage_sane;
+
+  function automatic logic same_stream(input int e, input int f);
+    return live_q[e] && live_q[f] && ordered_q[e] && ordered_q[f] && source_q[e] == source_q[f];
+  endfunction
+
+  always_comb begin
+    unused_clear = 1'b1;
+    for (int e = DEPTH; e < TRACKER_MAX; e++) begin
+      if (u_dut.entry_q[e] != '0 || u_dut.ready_q[e]) unused_clear = 1'b0;
+    end
+    for (int k = 0; k < 4; k++) begin
+      stage_sane[k] = !u_dut.u_pick.stage_valid_q[k] || u_dut.u_pick.stage_req_q[k].kind == PASS_INIT
+          || (u_dut.u_pick.stage_req_q[k].kind inside {PASS_REQUEST, PASS_UNDO, PASS_PLACE}
+              && int'(u_dut.u_pick.stage_req_q[k].owner) < DEPTH);
+    end
+    for (int e = 0; e < DEPTH; e++) begin
+      at_pick[e] = u_dut.u_pick.stage_valid_q[0] && u_dut.u_pick.stage_req_q[0].kind == PASS_REQUEST
+          && u_dut.u_pick.stage_req_q[0].owner == DBUF_LINE_W'(e);
+      in_stage[e] = 1'b0;
+      for (int k = 1; k < 4; k++) begin
+        if (u_dut.u_pick.stage_valid_q[k] && u_dut.u_pick.stage_req_q[k].kind == PASS_REQUEST
+            && u_dut.u_pick.stage_req_q[k].owner == DBUF_LINE_W'(e)) begin
+          if (in_stage[e]) stage_sane = '0;  // one first pass of an entry at a time
+          in_stage[e] = 1'b1;
+        end
+      end
+    end
+    for (int e = 0; e < DEPTH; e++) begin
+      entry_sane[e] = u_dut.entry_q[e].valid == live_q[e]
+          && (!live_q[e] || ((u_dut.entry_q[e].phase == 2'd1) == (in_pass_q[e] || at_pick[e])
+                             && (u_dut.entry_q[e].phase == 2'd2) == passed_q[e]
+                             && u_dut.entry_q[e].phase != 2'd3))
+          && in_pass_q[e] == in_stage[e] && !(in_pass_q[e] && at_pick[e])
+          && (!at_pick[e] || live_q[e]) && (!in_pass_q[e] || live_q[e]) && !(in_pass_q[e] && passed_q[e])
+          && (!passed_q[e] || live_q[e]) && (!ordered_q[e] || live_q[e])
+          && (!u_dut.ready_q[e] || (live_q[e] && u_dut.entry_q[e].phase == 2'd0
+                                    && !u_dut.entry_q[e].line_pred_valid
+                                    && (!u_dut.entry_q[e].stream_pred_valid
+                                        || u_dut.entry_q[e].stream_pred_passed)))
+          && (!live_q[e] || (u_dut.info_q[e].addr[ADDR_W-1:LINE_OFFSET_W] == line_q[e]
+                             && u_dut.info_q[e].src_id == source_q[e]
+                             && u_dut.entry_q[e].ordered == ordered_q[e]
+                             && u_dut.entry_q[e].wait_victim == '0 && u_dut.entry_q[e].wait_evict == '0
+                             && !older_q[e][e]
+                             && (!u_dut.entry_q[e].line_pred_valid || u_dut.entry_q[e].phase == 2'd0)));
+      line_sane[e] = !live_q[e] || !u_dut.entry_q[e].line_pred_valid
+          || (int'(u_dut.entry_q[e].line_pred) < DEPTH
+              && live_q[u_dut.entry_q[e].line_pred[INDEX_W-1:0]]
+              && line_q[u_dut.entry_q[e].line_pred[INDEX_W-1:0]] == line_q[e]
+              && older_q[e][u_dut.entry_q[e].line_pred[INDEX_W-1:0]]);
+      stream_sane[e] = !live_q[e] || !u_dut.entry_q[e].stream_pred_valid
+          || (int'(u_dut.entry_q[e].stream_pred) < DEPTH && ordered_q[e]
+              && same_stream(e, int'(u_dut.entry_q[e].stream_pred[INDEX_W-1:0]))
+              && older_q[e][u_dut.entry_q[e].stream_pred[INDEX_W-1:0]]
+              && u_dut.entry_q[e].stream_pred_passed == passed_q[u_dut.entry_q[e].stream_pred[INDEX_W-1:0]]);
+    end
+    for (int e = 0; e < DEPTH; e++) begin
+      for (int f = 0; f < DEPTH; f++) begin
+        logic both;
+        logic [INDEX_W-1:0] line_pred;
+        logic [INDEX_W-1:0] stream_pred;
+        both = live_q[e] && live_q[f] && e != f;
+        line_pred = u_dut.entry_q[e].line_pred[INDEX_W-1:0];
+        stream_pred = u_dut.entry_q[e].stream_pred[INDEX_W-1:0];
+        pair_sane[e][f] = 1'b1;
+        // Only live entries are older than another. One of two live entries is the older, and
+        // age is transitive.
+        if (!live_q[f] && older_q[e][f]) pair_sane[e][f] = 1'b0;
+        if (both && older_q[e][f] == older_q[f][e]) pair_sane[e][f] = 1'b0;
+        for (int g = 0; g < DEPTH; g++) begin
+          if (both && live_q[g] && older_q[e][f] && older_q[f][g] && !older_q[e][g]) begin
+            pair_sane[e][f] = 1'b0;
+          end
+        end
+        // An entry with an older live entry on its line waits on the youngest of them
+        if (both && line_q[e] == line_q[f] && older_q[e][f]
+            && !(u_dut.entry_q[e].line_pred_valid
+                 && (int'(line_pred) == f || older_q[line_pred][f]))) begin
+          pair_sane[e][f] = 1'b0;
+        end
+        // The line tail is the youngest live entry on its line
+        if (both && line_q[e] == line_q[f] && older_q[f][e] && u_dut.entry_q[e].line_tail) begin
+          pair_sane[e][f] = 1'b0;
+        end
+        if (live_q[e] && !u_dut.entry_q[e].line_tail && !(|younger_on_line(e))) pair_sane[e][f] = 1'b0;
+        // The same for streams, where older entries that have passed need no wait
+        if (e != f && same_stream(e, f) && older_q[e][f] && !passed_q[f]
+            && !(u_dut.entry_q[e].stream_pred_valid
+                 && (int'(stream_pred) == f || older_q[stream_pred][f]))) begin
+          pair_sane[e][f] = 1'b0;
+        end
+        if (e != f && same_stream(e, f) && older_q[e][f] && !passed_q[f]
+            && u_dut.entry_q[e].phase != 2'd0) begin
+          pair_sane[e][f] = 1'b0;
+        end
+        if (e != f && same_stream(e, f) && older_q[f][e] && u_dut.entry_q[e].stream_tail) begin
+          pair_sane[e][f] = 1'b0;
+        end
+        if (live_q[e] && ordered_q[e] && !u_dut.entry_q[e].stream_tail && !passed_q[e]
+            && !(|younger_in_stream(e))) begin
+          pair_sane[e][f] = 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic logic [DEPTH-1:0] younger_on_line(input int e);
+    logic [DEPTH-1:0] found;
+    for (int f = 0; f < DEPTH; f++) begin
+      found[f] = f != e && live_q[f] && line_q[f] == line_q[e] && older_q[f][e];
+    end
+    return found;
+  endfunction
+
+  function automatic logic [DEPTH-1:0] younger_in_stream(input int e);
+    logic [DEPTH-1:0] found;
+    for (int f = 0; f < DEPTH; f++) found[f] = f != e && same_stream(e, f) && older_q[f][e];
+    return found;
+  endfunction
+
   // PROPERTIES
   logic [DEPTH-1:0] lowest_free;
 
@@ -312,7 +443,16 @@ module fv_pocq (
   end
 
   always_comb begin
+    h_start : assert (reset_done_q || !rst_n);
     if (reset_done_q && rst_n) begin
+`ifdef FV_INDUCTION
+      h_entries : assert (unused_clear && stage_sane == '1 && entry_sane == '1 && line_sane == '1 && stream_sane == '1);
+      h_pairs : assert (pair_sane == '1);
+      h_stages : assert (stage_valid_q == u_dut.u_pick.stage_valid_q[3:1]
+                         && stage_req_q[1] == u_dut.u_pick.stage_req_q[1]
+                         && stage_req_q[2] == u_dut.u_pick.stage_req_q[2]
+                         && stage_req_q[3] == u_dut.u_pick.stage_req_q[3]);
+`endif
 `ifdef FV_TRACKER
       // A DBID goes to one entry at a time, the lowest free one
       if (alloc_valid) begin

@@ -1,12 +1,12 @@
 [options]
-mode bmc
-depth 14
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang --unroll-limit=100000 -D SYNTHESIS -D FV_TRACKER -D FV_ORDER jun_pkg.sv jun_rr_arb.sv jun_pocq_pick.sv jun_pocq_held.sv jun_pocq.sv fv_pocq.sv --top fv_pocq
+read_slang --unroll-limit=100000 -D SYNTHESIS -D FV_TRACKER -D FV_ORDER -D FV_INDUCTION jun_pkg.sv jun_rr_arb.sv jun_pocq_pick.sv jun_pocq_held.sv jun_pocq.sv fv_pocq.sv --top fv_pocq
 prep -top fv_pocq
 
 [files]
