@@ -1421,9 +1421,10 @@ the harness. The same property is written again as concurrent SVA at the end of
 the unit, where the unit and top-level tests run it in the simulator.
 
 The harnesses set their size in the configuration struct they pass to the unit.
-``jun_pkg`` is read unchanged, so the port arrays keep their 64 slots. The units
-keep per-slot state only for the configured tracker entries and RNs, so the
-unused slots hold no state in the proofs.
+``jun_pkg`` is read unchanged, so the port arrays keep their 64 slots. ``jun_pocq``
+holds the entries past the configured depth at zero, and ``jun_rxreq_retry`` keeps
+credits and overflow counts only for the pairs of the configured RNs, so those
+slots stay clear, which the helper invariants below include.
 
 The tracker harness drives ``jun_pocq`` with 8 entries, 4 SF and SLC sets in 2
 banks and ``init_sets`` 1, so the init sweep is one pass and ends in cycle 5. The
@@ -1447,13 +1448,22 @@ keeps at most 11 retries pending and flits on the link, which keeps the unit's
 counts from wrapping. The harness clamps the fields by the rule of QoS
 reservations in the interface specification, on its own.
 
-The jobs that close by induction (``smtbmc`` with Bitwuzla, one step) carry helper
-invariants on the unit's internal state, named ``h_*`` in the harness and read by
-hierarchical name. Each is proved with the property, so none is assumed. They state
-that the grant queue holds only pairs of configured RNs and its pointers agree
-with its count, that the pending count of each class equals its retries in the
-queue and the overflow, that the per-pair credits add up to the class credits, and
-that the unit's class counts equal the shadow counts, one cycle late for a release.
+Every job closes a proof. The jobs that close by induction (``smtbmc`` with
+Bitwuzla, one step) carry helper invariants on the unit's internal state, named
+``h_*`` in the harness and read by hierarchical name. Each is proved with the
+property, so none is assumed.
+
+* In the retry and reservation jobs they state that the grant queue holds only
+  pairs of configured RNs and its pointers agree with its count, that the pending
+  count of each class equals its retries in the queue and the overflow, that the
+  per-pair credits add up to the class credits, and that the unit's class counts
+  equal the shadow counts, one cycle late for a release.
+* In the tracker job they state that each entry's valid bit and phase follow the
+  shadow and its first pass sits in the pipeline at most once, that an entry with
+  an older live entry on its line waits on the youngest of them and only the
+  youngest is the line tail, that the same holds for the older writes of a stream
+  that have not passed, that age is a strict order on the live entries, and that
+  the entries past the configured depth are clear.
 
 .. list-table::
    :header-rows: 1
@@ -1514,34 +1524,37 @@ that the unit's class counts equal the shadow counts, one cycle late for a relea
        hazard check, and the one past it is the older. A write of an ordered
        stream (Order 0b10 or 0b11 from one source) starts its first pass only
        after the passes of all older writes of the stream succeeded.
-     - bounded, depth 14
+     - prove, induction
      - ``a_entry_by_alloc``, ``a_entry_by_release``, ``a_line_serial``,
        ``a_stream_order``
 
-All jobs ran in ``make formal`` with ``JOBS=2`` and passed, in 4 minutes 0 seconds
-of wall time on a loaded machine (``common`` 25 s, ``rxreq_excl`` 91 s,
-``rxreq_retry`` 125 s, ``rxreq_retry_fair`` 13 s, ``rxreq_reserve`` 120 s,
-``pocq_tracker`` 78 s).
+All jobs ran in ``make formal`` with ``JOBS=2`` and passed, in 6 minutes 56 seconds
+of wall time and 6 minutes 20 seconds of processor time, on a machine loaded to
+about 75 runnable processes on 8 cores (``common`` 29 s, ``rxreq_excl`` 132 s,
+``rxreq_retry`` 112 s, ``rxreq_retry_fair`` 13 s, ``rxreq_reserve`` 143 s,
+``pocq_tracker`` 321 s). With one job per core the wall time is that of the longest
+job. ``pocq_tracker`` alone took 114 s on a lighter load.
 
-``pocq_tracker`` is the one bounded job. It sees allocations from cycle 5, so depth
-14 covers 9 cycles of tracker traffic. PDR on it ran 10 minutes without closing,
-after the entries past the configured depth were tied to zero. Induction would need
-invariants on the same-line chains and the stream links of every entry pair, which
-are not written.
+PDR on ``pocq_tracker`` ran 10 minutes without closing, and the retry and
+reservation jobs did not close by PDR in 7 to 15 minutes either. The induction
+jobs replaced them.
 
 ``reserve_kept`` in ``jun_rxreq`` counts grants where they are made and credit uses
 where the unit decides them, as the harness does, and both read the loaded
 reservation. The harness also counts the RN's own credits, from the PCrdGrants it
 receives, only to keep its requests legal.
 
-Each proof was run against a copy of its unit with one fault put in by hand, and
-the job failed. ``rxreq_reserve`` failed when a release gave back a reserved entry
-before a pool entry, and the same fault gave a counterexample within 18 cycles in
-a bounded run. Both retry jobs failed when a grant and a credit use in one cycle
-added a credit, and a bounded run of ``rxreq_retry`` gave a counterexample at cycle 4. In the unit
-test, ``reserve_kept`` fired when the clamp left out the fields above a class.
-Earlier, ``pocq_tracker`` failed ``a_alloc_fresh`` when the lowest free entry was
-computed with a wrong carry. The faults are not kept.
+Each induction job was run against a copy of its unit with one fault put in by
+hand, and the job failed. ``rxreq_reserve`` failed when a release gave back a
+reserved entry before a pool entry, and the same fault gave a counterexample within
+18 cycles in a bounded run. Both retry jobs failed when a grant and a credit use in
+one cycle added a credit, and a bounded run of ``rxreq_retry`` gave a
+counterexample at cycle 4. In the unit test, ``reserve_kept`` fired when the clamp
+left out the fields above a class.
+``pocq_tracker`` failed when an entry became ready with its line predecessor still
+live, and a bounded run gave a counterexample to the same-line serialization at
+cycle 12. Earlier, its bounded form failed ``a_alloc_fresh`` when the lowest free
+entry was computed with a wrong carry. The faults are not kept.
 
 ``jun_dbuf`` has no line allocator. Each buffer line belongs to a fixed owner (tracker
 entry *e* is line *e*, then the SF victim buffer entries and the eviction queue

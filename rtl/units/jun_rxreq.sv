@@ -613,7 +613,8 @@ module jun_rxreq #(
 
   reserve_kept :
   assert property (claimed_check <= (COUNT_W + 4)'(TRACKER_DEPTH))
-  else $error("jun_rxreq: classes hold or reserve %0d entries of %0d", claimed_check, TRACKER_DEPTH);
+  else
+    $error("jun_rxreq: classes hold or reserve %0d entries of %0d", claimed_check, TRACKER_DEPTH);
 
   // verilator lint_on SYNCASYNCNET
 `endif
