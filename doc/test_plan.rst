@@ -1151,23 +1151,25 @@ Random, reset and targets
      - Targets (I)
      - P
    * - ``bandwidth``
-     - Eight RNs each work over 64 lines of their own, all held in the SLC after a
-       warm-up, half of them dirty at a time. Sixteen workers per RN each write back
-       the RN's oldest dirty line with WriteBackFull, then take back the line written
-       back longest ago with MakeUnique and store the whole line. Eight requests are
-       in flight per RN (``+outstanding=N``), so the 64 together match the tracker.
-       With ``+outstanding=16`` the 128 requests oversubscribe it and retries run
-       all through the window.
-       SN at 40 cycles. Prints the RXDAT beats of WriteBackFull data in the 20,000
-       cycles from the first RXREQ flit (target 18,000), and fails if any request
-       other than WriteBackFull and MakeUnique arrives in that window. Also prints
-       the port counts and the busiest port, the answer time, the event counters
-       (idle picks, hazard stalls), the tracker's valid entries from its own valid
-       vector, the transactions live at the ports and those waiting on an older one
-       of their line, and the WriteBackFulls per SLC data bank. The figure does not
-       decide the result.
+     - Eight RNs each work over 64 lines of their own, half of them dirty at a time.
+       The warm-up writes back every line once, so the SLC holds all 512. Sixteen
+       workers per RN each write back the RN's oldest dirty line with WriteBackFull,
+       then take back the line written back longest ago with ReadUnique, which hits
+       the SLC and keeps its copy, and store the whole line. Eight requests are in
+       flight per RN (``+outstanding=N``), so the 64 together match the tracker. SN
+       at 40 cycles. Prints the RXDAT beats of WriteBackFull data in the 20,000
+       cycles from the first RXREQ flit, with the SLC hits and misses of the
+       WriteBackFull and ReadUnique passes in that window, counted on the pass
+       result in the design. Fails under 18,000 beats (0.9 a cycle), on any
+       WriteBackFull that misses the SLC after the warm-up, on a count of
+       WriteBackFull passes that differs from the WriteBackFulls completed, and on
+       any request other than WriteBackFull and ReadUnique in the window. Also
+       prints the port counts and the busiest port, the answer and read data times,
+       the event counters (idle picks, hazard stalls), the tracker's valid entries
+       from its own valid vector, the transactions live at the ports, the SLC data
+       request port and bank waits, and the accesses per SLC data bank.
      - Targets (I)
-     - P
+     - KF
 
 Review cases
 ------------
@@ -1207,7 +1209,7 @@ Review cases
      - P
    * - R9, R10
      - ``latency``, ``bandwidth``
-     - P. The bandwidth figure does not decide the result.
+     - P for ``latency``, KF for ``bandwidth`` (figure under 0.9)
    * - R11
      - ``retry_storm``
      - P

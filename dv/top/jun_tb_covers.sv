@@ -1,5 +1,7 @@
 // Cover properties on internal signals of the slice that directed tests must reach.
-module jun_tb_covers (
+module jun_tb_covers #(
+    parameter jun_pkg::jun_cfg_t CFG = jun_pkg::JUN_CFG_DEFAULT
+) (
     input logic clk,
     input logic rst_n
 );
@@ -47,6 +49,49 @@ module jun_tb_covers (
       tb_jun_hn.dut.u_pocq.entry_valid
   ) == tb_jun_hn.CFG.tracker_depth)
     hits["tracker_full_cycles"]++;
+
+  // PASS OUTCOME OF COPYBACKS AND READS
+  // SLC hit or miss of every request pass that is not replayed, as jun_pass decides it in P3
+
+  cover property (@(posedge clk) disable iff (!rst_n) tb_jun_hn.dut.u_pass.result_valid
+      && tb_jun_hn.dut.u_pass.kind == PASS_REQUEST
+      && tb_jun_hn.dut.u_pass.opcode inside {WRITE_BACK_FULL, READ_UNIQUE}) begin
+    string name;
+    name = $sampled(tb_jun_hn.dut.u_pass.opcode) == WRITE_BACK_FULL ? "write_back_full" : "read_unique";
+    if ($sampled(tb_jun_hn.dut.u_pass.slc_hit)) hits[{name, "_slc_hits"}]++;
+    else hits[{name, "_slc_misses"}]++;
+  end
+
+  // SLC DATA PATH
+  // Cycles the shared request port waits on a full bank queue, and what each bank head waits on
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_jun_hn.dut.slc_req_valid && !tb_jun_hn.dut.slc_req_ready)
+    hits["slc_port_blocked"]++;
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_jun_hn.dut.u_slc_data.store_req_valid && !tb_jun_hn.dut.u_slc_data.store_req_ready)
+    hits["slc_fetch_blocked"]++;
+
+  for (genvar bank = 0; bank < CFG.slc_data_banks; bank++) begin : gen_slc_bank
+    // a head write whose line has not arrived
+    cover property (@(posedge clk) disable iff (!rst_n)
+        tb_jun_hn.dut.u_slc_data.head_valid[bank] && tb_jun_hn.dut.u_slc_data.head[bank].write
+        && !tb_jun_hn.dut.u_slc_data.gen_bank[bank].busy_q
+        && !tb_jun_hn.dut.u_slc_data.gen_bank[bank].line_in_q)
+      hits["slc_write_line_waits"]++;
+
+    // a head read behind the bank's return register
+    cover property (@(posedge clk) disable iff (!rst_n)
+        tb_jun_hn.dut.u_slc_data.head_valid[bank] && !tb_jun_hn.dut.u_slc_data.head[bank].write
+        && !tb_jun_hn.dut.u_slc_data.gen_bank[bank].busy_q
+        && tb_jun_hn.dut.u_slc_data.return_reserved_q[bank])
+      hits["slc_read_return_waits"]++;
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+        !tb_jun_hn.dut.u_slc_data.head_valid[bank])
+      hits["slc_bank_empty"]++;
+  end
 
   class counts_of_dut extends tb_cover_counts;
     virtual function int count(string name);

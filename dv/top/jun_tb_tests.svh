@@ -1333,18 +1333,27 @@ class jun_tests;
 
   // WriteBackFull from 8 RNs hitting the SLC, 40-cycle memory. Each RN works like an L2
   // over 64 lines of its own, half of them held dirty. A worker writes back the RN's
-  // oldest dirty line, then takes back with MakeUnique the line written back longest
-  // ago and stores the whole line, so every line hits in the SLC once warm. Sixteen
-  // workers per RN keep up to 16 requests in flight (+outstanding=N). The figure is
-  // printed whatever it is, with the counts that show what limits it, and only the
-  // checks on the traffic decide the result.
+  // oldest dirty line, then takes back with ReadUnique the line written back longest ago
+  // and stores the whole line. A read hit leaves the SLC copy as it is, so every line
+  // stays in the SLC and every WriteBackFull hits once warm. Sixteen workers per RN keep
+  // up to 16 requests in flight (+outstanding=N).
+  //
+  // The run is warm once the warm-up has written back every line of the working set.
+  // From then on the pass outcome of every WriteBackFull is counted in the design, and
+  // the run fails on a miss, on a count that differs from the WriteBackFull requests the
+  // workers completed, and on a figure under the target.
   task automatic bandwidth();
     localparam int Lines = 64;
     localparam int Workers = 16;
+    localparam real Target = 0.9;
     logic [ADDR_W-1:0] dirty[8][$];
     logic [ADDR_W-1:0] written[8][$];  // written back, oldest first
     bit measured;
     int limit;
+    int write_backs;
+    int warm[2];
+    int passes;
+    real figure;
     env.settings.sn_fixed_latency = 1;
     env.settings.sn_latency_min = 40;
     env.settings.rn_delay_max = 0;
@@ -1375,12 +1384,15 @@ class jun_tests;
     env.drain();
     if (!$value$plusargs("outstanding=%d", limit)) limit = 8;
     for (int rn = 0; rn < 8; rn++) env.rns[rn].outstanding_limit = limit;
+    warm[0] = checks.cover_count("write_back_full_slc_hits");
+    warm[1] = checks.cover_count("write_back_full_slc_misses");
+    write_backs = 0;
 
     fork
       begin
         // Window opens with the first RXREQ flit
         wait (env.vif.mon.rxreq_flit_valid);
-        reach.measure_bandwidth(20000);
+        reach.measure_bandwidth(20000, figure);
         measured = 1;
       end
       begin
@@ -1392,6 +1404,7 @@ class jun_tests;
             logic [ADDR_W-1:0] victim;
             victim = dirty[node].pop_front();
             request(node, WRITE_BACK_FULL, victim);
+            write_backs++;
             written[node].push_back(victim);
             victim = written[node].pop_front();
             take_line(node, victim);
@@ -1402,17 +1415,35 @@ class jun_tests;
       end
     join
     for (int rn = 0; rn < 8; rn++) env.rns[rn].outstanding_limit = 0;
+
+    // WARM RUN CHECKS
+    passes = checks.cover_count("write_back_full_slc_hits") - warm[0]
+        + checks.cover_count("write_back_full_slc_misses") - warm[1];
+    $display("bandwidth: %0d WriteBackFull after the warm-up, %0d SLC misses", write_backs,
+             checks.cover_count("write_back_full_slc_misses") - warm[1]);
+    if (checks.cover_count("write_back_full_slc_misses") != warm[1])
+      env.error($sformatf("bandwidth: %0d WriteBackFull missed the SLC after the warm-up",
+                          checks.cover_count("write_back_full_slc_misses") - warm[1]));
+    else env.scoreboard.checks++;
+    if (passes != write_backs)
+      env.error($sformatf("bandwidth: %0d WriteBackFull passes seen for %0d WriteBackFull",
+                          passes, write_backs));
+    else env.scoreboard.checks++;
+    if (figure < Target)
+      env.error($sformatf("bandwidth: %0.3f beats a cycle, under the target of %0.1f", figure,
+                          Target));
+    else env.scoreboard.checks++;
   endtask
 
-  // MakeUnique, then a store of the whole line
+  // ReadUnique, then a store of the whole line
   task automatic take_line(int rn, logic [ADDR_W-1:0] addr);
     line_addr_t line;
     line = line_of(addr);
-    request(rn, MAKE_UNIQUE, addr);
+    request(rn, READ_UNIQUE, addr);
     if (env.rns[rn].line_state(line) inside {RN_UC, RN_UD}) begin
       env.rns[rn].state[line] = RN_UD;
       env.rns[rn].cache[line] = tb_random::line();
-    end else env.error($sformatf("RN%0d holds line %h in %s after MakeUnique", rn, line,
+    end else env.error($sformatf("RN%0d holds line %h in %s after ReadUnique", rn, line,
                                  env.rns[rn].line_state(line).name()));
   endtask
 

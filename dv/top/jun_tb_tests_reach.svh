@@ -70,12 +70,27 @@ class jun_reach_tests;
   // BANDWIDTH
 
   localparam string PORTS[6] = '{"RXREQ", "RXRSP", "RXDAT", "TXRSP", "TXDAT", "TXSNP"};
+  localparam string SLC_OUTCOMES[4] = '{
+      "write_back_full_slc_hits",
+      "write_back_full_slc_misses",
+      "read_unique_slc_hits",
+      "read_unique_slc_misses"
+  };
+  localparam string SLC_WAITS[5] = '{
+      "slc_port_blocked",
+      "slc_fetch_blocked",
+      "slc_write_line_waits",
+      "slc_read_return_waits",
+      "slc_bank_empty"
+  };
 
   // Counts RXDAT beats of CopyBack data over a window, with what each resource did in
-  // it. A request's response time runs from its RXREQ flit to the first TXRSP or TXDAT
-  // flit for it, a RetryAck excluded. Only WriteBackFull and MakeUnique may arrive in
-  // the window, so every CopyBack beat counted is WriteBackFull data.
-  task automatic measure_bandwidth(int window);
+  // it. A request's response time runs from its RXREQ flit to the first TXRSP flit for
+  // it (a RetryAck excluded), or to the first TXDAT flit for a read. Only WriteBackFull
+  // and ReadUnique may arrive in the window, so every CopyBack beat counted is
+  // WriteBackFull data. SLC hits and misses are the pass outcomes in the design between
+  // the window's ends.
+  task automatic measure_bandwidth(int window, output real figure);
     int copy_back_beats;
     int other_requests;
     longint live_sum;
@@ -83,6 +98,9 @@ class jun_reach_tests;
     longint same_line_sum;
     int port_flits[string];
     int bank_lines[4];
+    int bank_reads[4];
+    int slc_outcomes[string];
+    int slc_waits[string];
     string busiest_port;
     int busiest_bank;
     int tracker_start[2];
@@ -93,13 +111,15 @@ class jun_reach_tests;
     int responses;
     longint response_sum;
     int response_max;
+    int reads;
+    longint read_sum;
+    int read_max;
     int beats;
     int requests;
     int retries;
     int rxdat_waits;
     int rxreq_waits;
     int empty;
-    real figure;
     string limit;
 
     mesh_start["beats"] = env.mesh.rxdat_beats;
@@ -110,6 +130,9 @@ class jun_reach_tests;
     mesh_start["rxdat_waits"] = env.mesh.rxdat_credit_waits;
     mesh_start["empty"] = env.mesh.rxdat_empty;
     mesh_start["held"] = env.mesh.rxdat_credits_held;
+    foreach (SLC_OUTCOMES[index])
+      slc_outcomes[SLC_OUTCOMES[index]] = tests.checks.cover_count(SLC_OUTCOMES[index]);
+    foreach (SLC_WAITS[index]) slc_waits[SLC_WAITS[index]] = tests.checks.cover_count(SLC_WAITS[index]);
     clear_events();
     tracker_start[0] = tests.checks.cover_count("tracker_entry_cycles");
     tracker_start[1] = tests.checks.cover_count("tracker_full_cycles");
@@ -117,12 +140,16 @@ class jun_reach_tests;
     responses = 0;
     response_sum = 0;
     response_max = 0;
+    reads = 0;
+    read_sum = 0;
+    read_max = 0;
     copy_back_beats = 0;
     other_requests = 0;
     live_sum = 0;
     live_max = 0;
     same_line_sum = 0;
     bank_lines = '{default: 0};
+    bank_reads = '{default: 0};
     foreach (PORTS[index]) port_flits[PORTS[index]] = 0;
     for (int cycle = 0; cycle < window; cycle++) begin
       int key;
@@ -147,7 +174,9 @@ class jun_reach_tests;
       if (env.vif.mon.rxreq_flit_valid) begin
         if (env.vif.mon.rxreq_flit.opcode == WRITE_BACK_FULL)
           bank_lines[env.vif.mon.rxreq_flit.addr[LINE_OFFSET_W+:2]]++;
-        else if (env.vif.mon.rxreq_flit.opcode != MAKE_UNIQUE) other_requests++;
+        else if (env.vif.mon.rxreq_flit.opcode == READ_UNIQUE)
+          bank_reads[env.vif.mon.rxreq_flit.addr[LINE_OFFSET_W+:2]]++;
+        else other_requests++;
       end
       if (env.vif.mon.rxreq_flit_valid)
         arrival[{env.vif.mon.rxreq_flit.src_id, env.vif.mon.rxreq_flit.txn_id}] = cycle;
@@ -161,19 +190,36 @@ class jun_reach_tests;
           arrival.delete(key);
         end
       end
+      if (env.vif.mon.txdat_flit_valid) begin
+        key = {env.vif.mon.txdat_flit.tgt_id, env.vif.mon.txdat_flit.txn_id};
+        if (arrival.exists(key)) begin
+          reads++;
+          read_sum += cycle - arrival[key];
+          if (cycle - arrival[key] > read_max) read_max = cycle - arrival[key];
+          arrival.delete(key);
+        end
+      end
     end
     read_events(events);
+    foreach (SLC_OUTCOMES[index])
+      slc_outcomes[SLC_OUTCOMES[index]] = tests.checks.cover_count(SLC_OUTCOMES[index])
+          - slc_outcomes[SLC_OUTCOMES[index]];
+    foreach (SLC_WAITS[index])
+      slc_waits[SLC_WAITS[index]] = tests.checks.cover_count(SLC_WAITS[index])
+          - slc_waits[SLC_WAITS[index]];
 
     beats = copy_back_beats;
     if (other_requests != 0)
       env.error($sformatf(
-                "bandwidth: %0d requests other than WriteBackFull and MakeUnique in the window",
+                "bandwidth: %0d requests other than WriteBackFull and ReadUnique in the window",
                 other_requests
                 ));
     busiest_port = "RXREQ";
     foreach (port_flits[port]) if (port_flits[port] > port_flits[busiest_port]) busiest_port = port;
     busiest_bank = 0;
-    foreach (bank_lines[bank]) if (bank_lines[bank] > bank_lines[busiest_bank]) busiest_bank = bank;
+    foreach (bank_lines[bank])
+      if (bank_lines[bank] + bank_reads[bank] > bank_lines[busiest_bank] + bank_reads[busiest_bank])
+        busiest_bank = bank;
     requests = env.mesh.rxreq_flits - mesh_start["requests"];
     retries = env.mesh.retry_acks - mesh_start["retries"];
     rxdat_waits = env.mesh.rxdat_credit_waits - mesh_start["rxdat_waits"];
@@ -182,9 +228,13 @@ class jun_reach_tests;
     figure = real'(beats) / window;
 
     // RXDAT waits on its credits when the write buffer holds back room, and on the
-    // RNs otherwise. The RNs wait on retries when the tracker is full, or on slow
-    // answers when responses take long with the pick stage often idle or stalled.
+    // RNs otherwise. Entries hold the tracker until their SLC access is done, so a
+    // request port held on a full bank queue comes ahead of the retries it causes. The
+    // RNs wait on retries when the tracker is full, or on slow answers when responses
+    // take long with the pick stage often idle or stalled.
     if (rxdat_waits > window / 10) limit = "RXDAT credits held back by the write buffer";
+    else if (slc_waits["slc_port_blocked"] > window / 10)
+      limit = "SLC data banks, whose full queues hold the shared request port";
     else if (env.mesh.txrsp_flits - mesh_start["txrsp"] > window * 9 / 10)
       limit = $sformatf("TXRSP, of whose flits %0d are RetryAck and PCrdGrant", 2 * retries);
     else if (retries > window / 100) limit = "tracker entries (RetryAck)";
@@ -198,17 +248,31 @@ class jun_reach_tests;
     $display(
         "bandwidth: %0d RXDAT beats of WriteBackFull data in 20,000 cycles, %0d RXDAT beats in all",
         beats, env.mesh.rxdat_beats - mesh_start["beats"]);
-    $display("bandwidth: %0.3f beats a cycle, target 0.9, limited by %s", figure, limit);
+    $display(
+        "bandwidth: %0.3f beats a cycle, target 0.9, %0d WriteBackFull SLC hits and %0d misses, limited by %s",
+        figure, slc_outcomes["write_back_full_slc_hits"], slc_outcomes["write_back_full_slc_misses"],
+        limit);
+    $display("bandwidth: %0d ReadUnique SLC hits and %0d misses",
+             slc_outcomes["read_unique_slc_hits"], slc_outcomes["read_unique_slc_misses"]);
     $display(
         "bandwidth: ports %0d RXREQ flits, %0d TXRSP flits, %0d retries, %0.1f requests in flight",
         requests, env.mesh.txrsp_flits - mesh_start["txrsp"], retries,
         real'(in_flight_sum) / window);
     $display("bandwidth: response time %0.1f cycles on average, %0d at most, over %0d requests",
              responses ? real'(response_sum) / responses : 0.0, response_max, responses);
+    $display("bandwidth: read data %0.1f cycles after the request on average, %0d at most, over %0d reads",
+             reads ? real'(read_sum) / reads : 0.0, read_max, reads);
     $display(
         "bandwidth: RXDAT %0d cycles waiting on a credit, %0d with nothing queued, %0.1f credits held",
         rxdat_waits, empty, real'(env.mesh.rxdat_credits_held - mesh_start["held"]) / window);
     $display("bandwidth: RXREQ %0d cycles waiting on a credit", rxreq_waits);
+    $display(
+        "bandwidth: SLC data request port blocked %0d cycles, dbuf line fetch blocked %0d cycles",
+        slc_waits["slc_port_blocked"], slc_waits["slc_fetch_blocked"]);
+    $display(
+        "bandwidth: SLC data bank heads over all banks, %0d cycles a write waits for its line, %0d a read for the return register, %0d queues empty",
+        slc_waits["slc_write_line_waits"], slc_waits["slc_read_return_waits"],
+        slc_waits["slc_bank_empty"]);
     $display(
         "bandwidth: events %0d cycles, %0d passes, %0d idle picks, %0d hazard stalls, %0d replays, %0d requests",
         events["cycles"], events["passes"], events["pick_idle"], events["hazard_stalls"],
@@ -225,9 +289,10 @@ class jun_reach_tests;
         port_flits["RXRSP"], port_flits["RXDAT"], port_flits["TXRSP"], port_flits["TXDAT"],
         port_flits["TXSNP"]);
     $display(
-        "bandwidth: busiest SLC data bank %0d with %0.3f line writes a cycle, of at most 0.5 (banks %0d %0d %0d %0d)",
-        busiest_bank, real'(bank_lines[busiest_bank]) / window, bank_lines[0], bank_lines[1],
-        bank_lines[2], bank_lines[3]);
+        "bandwidth: busiest SLC data bank %0d with %0.3f accesses a cycle, of at most 0.5 (writes %0d %0d %0d %0d, reads %0d %0d %0d %0d)",
+        busiest_bank, real'(bank_lines[busiest_bank] + bank_reads[busiest_bank]) / window,
+        bank_lines[0], bank_lines[1], bank_lines[2], bank_lines[3], bank_reads[0], bank_reads[1],
+        bank_reads[2], bank_reads[3]);
   endtask
 
   // RESET

@@ -182,7 +182,9 @@ module tb_jun_hn;
   );
 
   jun_tb_ram_backdoor u_ram_backdoor ();
-  jun_tb_covers u_covers (
+  jun_tb_covers #(
+      .CFG(CFG)
+  ) u_covers (
       .clk  (clk),
       .rst_n(bus.rst_n)
   );
