@@ -954,62 +954,267 @@ The owner of a line keeps it until the SLC write of that line completes
 (``done_valid``), so a line is never cleared or reallocated while its fetch is
 queued or in flight.
 
-Write bandwidth
----------------
+Write-back bandwidth
+--------------------
 
-The sustained target is 0.9 RXDAT beats a cycle of full-line WriteBackFull,
-which is 0.45 line writes a cycle. Each line costs two RXDAT beat writes in
-dbuf, one line read out of dbuf and one SLC data bank write. The table gives
-the load on each resource with lines spread evenly over the banks, and with
-every line falling on the same ``line[0]`` or the same SLC data bank.
+The target is 0.9 RXDAT beats a cycle of full-line WriteBackFull that hits the SLC,
+from 8 RNs, with a 40-cycle memory. We budget it for the mix of the bandwidth run,
+in which each RN behaves like an L2 that writes back a dirty line and takes back
+another with ReadUnique. ReadUnique hits the SLC and leaves the copy as it is, so
+the next WriteBackFull of that line hits again. At the target the slice moves 0.45
+lines a cycle in each direction, and every line costs:
+
+* two passes, one for each request, each a hit on a dirty SLC copy that needs no
+  second pass;
+* a WriteBackFull request flit, two RXDAT beats, CompDBIDResp on TXRSP, two dbuf
+  beat writes, one line fetch out of dbuf and one SLC data bank write;
+* a ReadUnique request flit, one SLC data bank read, two fill beats into dbuf, two
+  TXDAT beat reads out of dbuf, two TXDAT beats of CompData and a CompAck on
+  RXRSP.
+
+Nothing is read from or written to memory, and no snoop is sent, because each RN
+takes back only lines that it wrote back itself.
+
+Budget
+~~~~~~
+
+The table gives each resource's capacity, its load at the target with lines spread
+evenly over the banks, and what the bandwidth run measured on seed 1 with the
+current RTL, at 0.717 beats a cycle. Measured rates are per cycle over the
+20,000-cycle window.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 18 16 16 16
+   :widths: 26 14 14 24 22
 
    * - Resource
      - Capacity a cycle
-     - Even load
-     - Worst load
+     - Load at 0.9
+     - Measured at 0.717
      - Queue
-   * - dbuf bank write port
+   * - RXREQ link
+     - 1 flit
+     - 0.9
+     - 0.865, of which 0.149 are requests that got RetryAck
+     - 8-flit receive buffer
+   * - RXDAT link
      - 1 beat
-     - 0.225
+     - 0.9
+     - 0.717
+     - 8-flit receive buffer
+   * - RXRSP link (CompAck)
+     - 1 flit
      - 0.45
-     - 8 entries, link ready drops above 4
-   * - dbuf bank read port
+     - 0.356
+     - 8-flit receive buffer
+   * - TXRSP link
+     - 1 flit
+     - 0.45
+     - 0.656 with RetryAck and PCrdGrant
+     - none, entries wait at the arbiter
+   * - TXDAT link and reader
      - 1 beat
-     - 0.225
-     - 0.45
-     - none, readers wait at the port
-   * - SLC fetch request
+     - 0.9
+     - 0.712
+     - 4-beat FIFO
+   * - Pick stage
+     - 1 pass
+     - 0.9
+     - 0.716, 766 cycles held by hazards
+     - ready entries in the tracker
+   * - SF bank (16), read and write
+     - 1 access
+     - 0.056 each
+     - 0.045
+     - none
+   * - SLC tag bank (8 in each copy)
+     - 1 access
+     - 0.11 reads and 0.11 writes
+     - 0.09 each
+     - held write slot
+   * - SLC data request port
+     - 1 request
+     - 0.9
+     - 0.716, held 5,675 cycles by a full bank queue
+     - one held grant
+   * - SLC data bank (4)
+     - RAM 0.5 access, 0.24 with this mix (below)
+     - 0.1125 reads and 0.1125 writes
+     - 0.11 reads and 0.107 writes
+     - 4 requests, one line register, one return register
+   * - Fill port into dbuf
+     - 1 beat
+     - 0.9
+     - 0.71
+     - the bank's return register
+   * - dbuf line fetch for SLC writes
      - 1 line
-     - 0.45 to 0.9
-     - 0.45 to 0.9
-     - one held pick, two in flight
-   * - SLC data bank
-     - 0.25 line
-     - 0.11
      - 0.45
-     - 4 requests, one line register
+     - 0.36, refused 2,374 cycles
+     - one held pick, two in flight
+   * - dbuf bank write port (4)
+     - 1 beat
+     - 0.45 (0.225 RXDAT, 0.225 fill)
+     - 0.36
+     - 8 entries, link ready drops above 4
+   * - dbuf bank read port (4)
+     - 1 beat
+     - 0.45 (0.225 TXDAT, 0.225 fetch)
+     - 0.36
+     - none, readers wait at the port
+   * - Tracker
+     - 64 entries
+     - 0.9 allocations, at most 71 cycles each
+     - 54.9 entries valid on average
+     - RetryAck when full
+   * - Release arbiter
+     - 1 entry
+     - 0.9
+     - 0.716
+     - waiting entries stay valid
 
-A WriteBackFull beat to a cleared line keeps no byte, so it takes no read
-slot, and the read port load is the SLC fetch alone. On an idle slice the
-fetch of a line is offered while the write of its beat 1 still waits in its
-bank, so the held pick is taken a cycle later. If every line paid that cycle,
-the fetcher would run at 0.9 at the target, so it is the resource closest to
-its limit. Under load the SLC write usually waits in its bank FIFO long enough
-for both beats to be written, and the bandwidth run sustains 0.5 lines a cycle.
+Fill beats and WriteBackFull beats go to lines that were cleared at allocation, so
+they keep no byte and take no read slot in their dbuf bank. The SF and tag loads are
+small, and the hazard filter held the pick in under 4% of the cycles.
 
-An SLC data bank fetches the line of its next write only once the head has
-written and left, so it writes one line every four cycles. The even load of
-0.11 is under half of that, and a bank saturates only when it receives more
-than about half of the lines. Consecutive lines fall in different banks.
+SLC data bank
+~~~~~~~~~~~~~
 
-In the bandwidth run each WriteBackFull follows a MakeUnique of the same line,
-which invalidates the SLC copy, so the write misses and allocates a way. An
-allocation that evicts a dirty line adds an SLC read, two fill beats, two
-SN TXDAT reads and an SN write, which this budget does not count.
+A bank's RAM takes one access every other cycle, but the bank serves its queue
+more slowly than that, because of two registers:
+
+* A read that issues in cycle *t* returns its line to the bank's single return
+  register at *t* + 3. Beat 0 goes to the fill port at *t* + 3 and beat 1 at *t* + 4
+  at the earliest, and the next read can issue at *t* + 5. A read waits longer when
+  the fill port serves another bank.
+* A write fetches its line only when it reaches the head of the queue. The fetch is
+  taken in that cycle *h* at the earliest, both beats arrive at *h* + 2, the line
+  register is loaded at *h* + 3 and the write issues then. The next head is seen at
+  *h* + 4.
+
+The spacing of two accesses in one bank is therefore:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - First access, then second
+     - Cycles between issues
+     - RAM alone
+   * - read, then read
+     - 5
+     - 2
+   * - read, then write
+     - 4
+     - 2
+   * - write, then write
+     - 4
+     - 2
+   * - write, then read
+     - 2
+     - 2
+
+With reads and writes evenly mixed in random order this averages 3.75 cycles an
+access, 0.27 accesses a cycle, against a load of 0.225 at the target. In the run a
+bank head waited for its line in 25% of the cycles and for the return register in
+19%, and the measured service was about 4.2 cycles an access (0.24 a cycle). At the
+target a bank would be busy about 94% of the time, so its four-entry queue is often
+full.
+
+A full queue holds the shared request port, because ``jun_wflow`` keeps the granted
+requester until the bank takes it. Requests for the other three banks then wait too,
+in 28% of the cycles of the run. The port itself is loaded to 0.9 at the target,
+one read or write request in almost every cycle.
+
+dbuf and TXDAT
+~~~~~~~~~~~~~~
+
+Each dbuf bank grants one reader a cycle, in round robin over TXDAT, SN TXDAT and
+the SLC line reader, and the line reader needs both banks of its line's
+``line[0]`` in the same cycle. ``jun_tx`` reads one beat a request, so its reader
+runs at one beat a cycle at most, exactly the rate of the TXDAT link. A cycle in
+which a bank refuses the TXDAT reader is therefore a cycle lost on the link. At the
+target the SLC line fetch takes 0.45 line reads a cycle, each holding two of the
+four banks, so it meets the TXDAT reader's bank in about a quarter of the cycles and
+wins half of those meetings. TXDAT then carries little more than 0.85 beats a cycle
+(see the measurements below). Giving TXDAT priority in the bank arbiters only moves
+the loss to the line fetch and so to the SLC writes.
+
+Tracker
+~~~~~~~
+
+An entry is released after its SLC access has completed and, for ReadUnique, after
+CompAck. The RNs keep 64 requests in flight, as many as the tracker has entries,
+and an entry lives longer than its transaction is open at the RN. At 0.9 allocations
+a cycle the entries must leave within 71 cycles on average. In the run the SLC
+request port and bank waits made ReadUnique return data 83.5 cycles after its
+request on average, the tracker held 54.9 entries, and requests were retried. A
+class with retries pending retries new requests too, so 10 to 14 cycles of a full
+tracker cost about 3,000 retries in the window.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+``make bandwidth`` (seed 1) and the same run on seeds 2 and 3, with the RTL as
+described above:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 15 25 15 35
+
+   * - Seed
+     - Beats a cycle
+     - WriteBackFull SLC hits, misses
+     - Retries
+     - Request port held, fetch refused (cycles)
+   * - 1
+     - 0.717
+     - 7,173, 0
+     - 2,973
+     - 5,675, 2,374
+   * - 2
+     - 0.709
+     - 7,103, 0
+     - 3,027
+     - 5,827, 2,214
+   * - 3
+     - 0.713
+     - 7,143, 0
+     - 3,010
+     - 5,758, 2,328
+
+Every WriteBackFull in the window hit the SLC, and the figure is short of the target.
+The limit is the SLC data path. The bank service time and the request port held by a
+full bank queue delay every SLC access, entries stay in the tracker until it is
+nearly full, and the retries that follow throttle the RNs.
+
+On a copy of the RTL with 16-entry bank queues, so that the port is almost never
+held, the run gives 0.847 on seed 1. The TXDAT reader is then refused by dbuf in 15%
+of the cycles, CompData waits 56 cycles on average for the TXDAT pick, and the banks
+are busy in 88% of the cycles. With TXDAT also given priority at the dbuf banks the
+figure falls to 0.764, because the SLC line fetch is refused instead.
+
+Changes needed for the target
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+None of these is built yet.
+
+* The SLC request arbiter in ``jun_wflow`` grants only requesters whose bank queue
+  has room, from a registered room flag per bank, so that one full bank no longer
+  holds the port.
+* Each SLC data bank fetches the line of the oldest unfetched write in its queue into
+  a second line register, so that a write at the head finds its line loaded.
+* Each SLC data bank gets a second return register, so that a read can issue while
+  the previous one is still going out through the fill port.
+* ``jun_tx`` reads CompData as whole lines, like the SLC line reader, into a six-beat
+  FIFO, so that its reader can run ahead of the link and absorb refused cycles.
+
+With these, a bank access takes 2 to 3 cycles and a bank is busy about 60% of the
+time at the target. The links, the pick stage, the SLC request port, the fill port
+and the release arbiter still run at 0.9 of their capacity, each with a queue or a
+held register in front of it. Of these the fill port has the least buffering in front of
+it, the banks' return registers, and it can be made to write a whole line into its two
+dbuf banks in one cycle, as the line fetch reads them, if the run shows it waiting.
 
 Index functions and identifiers
 ===============================
