@@ -102,8 +102,7 @@ First review
      - high
      - The budget counts 0.9 passes a cycle. dbuf has four 1R1W banks, the SF 16
        banks and each tag copy 8.
-     - top-level ``bandwidth`` (passing; the figure is printed and does not decide the
-       result)
+     - top-level ``bandwidth`` (known failing, 0.717 beats a cycle on seed 1)
    * - R11
      - Round-robin that skips a class whose entries are held passes 64 grants before a
        retried request of that class gets a credit.
@@ -209,23 +208,26 @@ reviewed from the specification and the microarchitecture alone.
      - medium
      - None in the RTL yet. The budget gives the fetcher 0.45 to 0.9 and names
        it as the resource closest to its limit.
-     - top-level ``bandwidth`` (passing, 1.000 beats a cycle on seeds 1 to 3,
-       RXREQ the limit)
+     - top-level ``bandwidth`` (known failing, 0.709 to 0.717 beats a cycle on
+       seeds 1 to 3, the SLC data banks the limit)
    * - B2
      - An SLC data bank fetches its next line only after the head has left, so it
        writes one line every three to four cycles, not one every two.
      - low
      - The budget gives 0.25 a bank. No second line register is added, because
        the even load is under half of that.
-     - top-level ``bandwidth`` (busiest data bank 0.128 line writes a cycle)
+     - top-level ``bandwidth`` (known failing; with reads and writes mixed a bank
+       serves about 0.24 accesses a cycle, against 0.225 at the target)
    * - B3
      - In the bandwidth run MakeUnique invalidates the SLC copy, so every
        WriteBackFull misses and allocates, and an allocation that evicts a dirty
        line costs reads and an SN write that the budget leaves out.
      - medium
-     - The budget states the miss and what an eviction adds. Whether the victim
-       choice takes an invalid way before pLRU is not settled in this change.
-     - top-level ``bandwidth`` (passing); no run counts evictions
+     - The run takes lines back with ReadUnique, which hits the SLC and keeps its
+       copy, and fails on any WriteBackFull that misses after the warm-up, counted
+       on the pass result in the design.
+     - top-level ``bandwidth`` (known failing on its figure, with every WriteBackFull
+       a hit on seeds 1 to 3)
    * - B4
      - Two link writers filling one dbuf bank at full rate overflow its 8-entry
        queue when a beat is offered three cycles after its pop.
