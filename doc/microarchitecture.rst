@@ -1188,11 +1188,37 @@ The limit is the SLC data path. The bank service time and the request port held 
 full bank queue delay every SLC access, entries stay in the tracker until it is
 nearly full, and the retries that follow throttle the RNs.
 
-On a copy of the RTL with 16-entry bank queues, so that the port is almost never
-held, the run gives 0.847 on seed 1. The TXDAT reader is then refused by dbuf in 15%
-of the cycles, CompData waits 56 cycles on average for the TXDAT pick, and the banks
-are busy in 88% of the cycles. With TXDAT also given priority at the dbuf banks the
-figure falls to 0.764, because the SLC line fetch is refused instead.
+We also ran the test on copies of the RTL, each changed as the table says. None of
+these changes is in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - Copy
+     - Seed 1
+     - What limits it
+   * - 16-entry SLC data bank queues, with or without the early read issue below
+     - 0.847
+     - TXDAT reader refused by dbuf in 15% of the cycles, CompData waits 56 cycles
+       for the TXDAT pick
+   * - 16-entry queues, the early read issue and TXDAT given priority at the dbuf
+       banks
+     - 0.764
+     - SLC line fetch refused in 7,152 cycles
+   * - 16-entry queues, TXDAT reading whole lines into a FIFO of four lines
+     - 0.905
+     - SLC data bank queues hold requests in 98% of the cycles
+   * - As above, with a read issuing in the cycle its bank's return register frees
+     - 0.948
+     - SLC data banks, 530 retries
+   * - 4-entry queues, TXDAT whole lines and the early read issue
+     - 0.784
+     - request port held 4,326 cycles
+
+The copy with all three changes gives 0.948, 0.945 and 0.946 on seeds 1 to 3 and
+passes, every WriteBackFull a hit. Each change is needed, and the banks are still
+the tightest resource once they are made.
 
 Changes needed for the target
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1201,20 +1227,26 @@ None of these is built yet.
 
 * The SLC request arbiter in ``jun_wflow`` grants only requesters whose bank queue
   has room, from a registered room flag per bank, so that one full bank no longer
-  holds the port.
-* Each SLC data bank fetches the line of the oldest unfetched write in its queue into
-  a second line register, so that a write at the head finds its line loaded.
+  holds the port. Deeper bank queues (16 entries, about 1,000 more register bits
+  over the four banks) do nearly the same, as the copies show.
+* ``jun_tx`` reads CompData as whole lines, like the SLC line reader, into a FIFO of
+  whole lines, so that its reader can run ahead of the link and absorb refused
+  cycles.
 * Each SLC data bank gets a second return register, so that a read can issue while
-  the previous one is still going out through the fill port.
-* ``jun_tx`` reads CompData as whole lines, like the SLC line reader, into a six-beat
-  FIFO, so that its reader can run ahead of the link and absorb refused cycles.
+  the previous one is still going out through the fill port. The early issue of the
+  copies saves one cycle of the five, but it puts the fill port's ready on the RAM
+  enable, which we do not want at 2.5 ns.
+* Each SLC data bank fetches the line of the oldest unfetched write in its queue into
+  a second line register, so that a write at the head finds its line loaded. This
+  gives the banks the margin that the copies lack.
 
-With these, a bank access takes 2 to 3 cycles and a bank is busy about 60% of the
-time at the target. The links, the pick stage, the SLC request port, the fill port
-and the release arbiter still run at 0.9 of their capacity, each with a queue or a
-held register in front of it. Of these the fill port has the least buffering in front of
-it, the banks' return registers, and it can be made to write a whole line into its two
-dbuf banks in one cycle, as the line fetch reads them, if the run shows it waiting.
+With these we expect a bank access to take 2 to 3 cycles, so that a bank is busy
+about 60% of the time at the target. The links, the pick stage, the SLC request
+port, the fill port and the release arbiter still run at 0.9 of their capacity,
+each with a queue or a held register in front of it. Of these the fill port has the
+least buffering, the banks' return registers. It can be made to write a whole line
+into its two dbuf banks in one cycle, as the line fetch reads them, if the run shows
+it waiting.
 
 Index functions and identifiers
 ===============================
