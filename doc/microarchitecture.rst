@@ -1140,6 +1140,26 @@ wins half of those meetings. TXDAT then carries little more than 0.85 beats a cy
 (see the measurements below). Giving TXDAT priority in the bank arbiters only moves
 the loss to the line fetch and so to the SLC writes.
 
+Accesses that meet
+~~~~~~~~~~~~~~~~~~
+
+The mix brings these accesses together in one cycle or on one line:
+
+* A fill beat of a ReadUnique and the line fetch of a WriteBackFull in one dbuf bank
+  use the bank's write and read ports, so both go in that cycle. The fill beat also
+  meets RXDAT beats in the bank's write queue, which takes up to three pushes a
+  cycle and writes one. A reader is held only by a write to its own line, and the
+  two entries own different lines.
+* An SLC data bank never reads and writes in one cycle. Its queue issues in order,
+  one access every other cycle at most, so a read queued behind a write of the same
+  line returns that write's data.
+* A WriteBackFull of a line whose ReadUnique entry is still sending CompData waits
+  in the tracker behind that entry, its line predecessor, which leaves only after
+  both CompData beats have gone out and CompAck has come. The SLC copy is therefore
+  read before it is overwritten. The run rarely meets this case, because an RN
+  writes a line back about 32 of its own write-backs after taking it, and it
+  measured 0.00 transactions on average waiting on an older one of their line.
+
 Tracker
 ~~~~~~~
 
