@@ -7,6 +7,7 @@ module jun_dbuf
     parameter type beat_t = dbuf_beat_t,
     parameter int unsigned WRITER_LATENCY = 2,  // cycles from a link pop to the writer port
     parameter bit SLC_LINE_READ = 1'b0,  // the SLC reader takes both beats of a line a request
+    parameter bit TXDAT_LINE_READ = 1'b0,  // the TXDAT reader takes both beats of a line a request
     localparam int unsigned ErrorSlots = 8,
     localparam int unsigned CheckWidth = secded_check_width(WORD_W + 1)
 ) (
@@ -40,7 +41,8 @@ module jun_dbuf
     input  logic  [DBUF_LINE_W-1:0] txdat_req_line,
     input  logic                    txdat_req_beat,
     output logic                    txdat_rsp_valid,
-    output beat_t                   txdat_rsp,
+    output beat_t                   txdat_rsp,        // beat 0 of a line read
+    output beat_t                   txdat_rsp_upper,  // beat 1 of a line read
 
     input  logic                    sn_txdat_req_valid,
     output logic                    sn_txdat_req_ready,
@@ -80,8 +82,10 @@ module jun_dbuf
   localparam int unsigned OccupancyWidth = $clog2(QueueDepth + 3 * Writers + 1);
   localparam int unsigned ReaderWidth = $clog2(Readers);
   localparam int unsigned BankWidth = $clog2(Banks);
+  localparam int unsigned Pairs = Banks / BEATS_PER_LINE;
+  localparam int unsigned TxdatReader = 0;
   localparam int unsigned SlcReader = 2;
-  localparam logic [Readers-1:0] LineReader = {SLC_LINE_READ, 2'b00};
+  localparam logic [Readers-1:0] LineReader = {SLC_LINE_READ, 1'b0, TXDAT_LINE_READ};
 
   function automatic logic line_exists(input int unsigned line);
     return (line < CFG.tracker_depth) ||
@@ -194,8 +198,8 @@ module jun_dbuf
   end
 
   // READER TARGETS
-  // A reader asks a bank only when it can be admitted there. The SLC line reader asks both banks
-  // of its line and is taken only in a cycle that both grant it.
+  // A reader asks a bank only when it can be admitted there. A line reader asks both banks of its
+  // line.
   logic [Readers-1:0][  Banks-1:0] target;
   logic [  Banks-1:0][Readers-1:0] pending;
   logic [  Banks-1:0]              merge_waiting;
@@ -235,25 +239,55 @@ module jun_dbuf
 
   logic      [  Banks-1:0]                     read_valid;
   logic      [Readers-1:0]                     taken;
+  logic      [  Pairs-1:0][       Readers-1:0] pair_request;
+  logic      [  Pairs-1:0][       Readers-1:0] pair_grant;
+  logic      [  Pairs-1:0][   ReaderWidth-1:0] pair_grant_index;
+  logic      [  Pairs-1:0]                     pair_grant_valid;
 
-  // A reader is taken when every bank it targets grants it.
+  // PAIR ARBITERS
+  // The banks holding the two beats of a line share one arbiter, which gives one reader both of
+  // its banks or nothing. With a round robin per bank, two line readers of one pair could each
+  // hold one bank forever.
   always_comb begin
-    for (int reader = 0; reader < Readers; reader++) begin
-      taken[reader] = req_valid[reader];
-      for (int bank = 0; bank < Banks; bank++) begin
-        if (target[reader][bank] && !bank_grant[bank][reader]) begin
-          taken[reader] = 1'b0;
-        end
+    for (int pair = 0; pair < Pairs; pair++) begin
+      for (int reader = 0; reader < Readers; reader++) begin
+        pair_request[pair][reader] = !blocked[reader] &&
+            (target[reader][pair] || target[reader][pair+Pairs]);
       end
     end
+  end
+
+  for (genvar pair = 0; pair < Pairs; pair++) begin : gen_pair
+    jun_rr_arb #(
+        .N(Readers)
+    ) u_reader_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (pair_request[pair]),
+        .advance    (pair_grant_valid[pair]),
+        .grant      (pair_grant[pair]),
+        .grant_index(pair_grant_index[pair]),
+        .grant_valid(pair_grant_valid[pair])
+    );
+  end
+
+  // A reader is taken when its pair grants it, and then every bank it targets reads for it.
+  always_comb begin
+    taken = '0;
+    for (int pair = 0; pair < Pairs; pair++) begin
+      taken = taken | pair_grant[pair];
+    end
     for (int bank = 0; bank < Banks; bank++) begin
-      read_valid[bank] = (bank_grant[bank] & taken) != '0;
+      for (int reader = 0; reader < Readers; reader++) begin
+        bank_grant[bank][reader] = pair_grant[bank%Pairs][reader] && target[reader][bank];
+      end
+      bank_grant_index[bank] = pair_grant_index[bank%Pairs];
+      read_valid[bank] = bank_grant[bank] != '0;
     end
   end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
     logic [Writers-1:0] push_valid;
-    logic [Readers-1:0] request;
     logic [DBUF_LINE_W-1:0] read_line;
     logic [BE_W-1:0] read_present;
 
@@ -264,28 +298,12 @@ module jun_dbuf
       read_line    = '0;
       read_present = '0;
       for (int reader = 0; reader < Readers; reader++) begin
-        request[reader] = target[reader][bank] && !blocked[reader];
         if (bank_grant[bank][reader]) begin
           read_line    = req_line[reader];
           read_present = lookup_present[reader][bank/2];
         end
       end
     end
-
-    jun_rr_arb #(
-        .N(Readers)
-    ) u_reader_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .request    (request),
-        .advance    (read_valid[bank]),
-        .grant      (bank_grant[bank]),
-        .grant_index(bank_grant_index[bank]),
-        // A grant is read from the one-hot vector.
-        // verilator lint_off PINCONNECTEMPTY
-        .grant_valid()
-        // verilator lint_on PINCONNECTEMPTY
-    );
 
     jun_dbuf_bank #(
         .ROWS       (BankRows),
@@ -441,7 +459,8 @@ module jun_dbuf
     end
   end
 
-  assign slc_rsp_upper = rsp_upper[SlcReader];
+  assign slc_rsp_upper   = rsp_upper[SlcReader];
+  assign txdat_rsp_upper = rsp_upper[TxdatReader];
 
   // ERROR REPORTS
   jun_dbuf_errors #(
@@ -520,6 +539,25 @@ module jun_dbuf
     assert property (req_valid[reader] && req_ready[reader] |-> ##2 rsp_valid[reader])
     else $error("jun_dbuf: reader %0d got no result two cycles after its request", reader);
   end
+
+  for (genvar pair = 0; pair < Pairs; pair++) begin : gen_pair_check
+    pair_one_reader :
+    assert property ($onehot0(pair_grant[pair]))
+    else $error("jun_dbuf: bank pair %0d granted readers %b", pair, pair_grant[pair]);
+
+    for (genvar reader = 0; reader < Readers; reader++) begin : gen_pair_reader
+      if (LineReader[reader]) begin : gen_line_grant
+        pair_grants_line :
+        assert property (pair_grant[pair][reader] |-> bank_grant[pair][reader] &&
+                         bank_grant[pair+Pairs][reader])
+        else $error("jun_dbuf: line reader %0d given one bank of pair %0d", reader, pair);
+      end
+    end
+  end
+
+  reader_one_pair :
+  assert property ((pair_grant[0] & pair_grant[Pairs-1]) == '0 || Pairs == 1)
+  else $error("jun_dbuf: one reader granted by both bank pairs");
 
   if (WRITER_LATENCY < 1 || WRITER_LATENCY > 3) begin : gen_latency_check
     $error("jun_dbuf: the writer ready has no margin for a latency of %0d", WRITER_LATENCY);

@@ -361,12 +361,12 @@ module jun_hn
   logic txdat_read_valid;
   logic txdat_read_ready;
   logic [DBUF_LINE_W-1:0] txdat_read_line;
-  logic txdat_read_beat;
-  // TXDAT takes its beat a fixed two cycles after the request.
+  // TXDAT takes its line a fixed two cycles after the request.
   // verilator lint_off UNUSEDSIGNAL
   logic txdat_read_rsp_valid;
   // verilator lint_on UNUSEDSIGNAL
   dbuf_beat_t txdat_read_data;
+  dbuf_beat_t txdat_read_data_upper;
   logic sn_read_valid;
   logic sn_read_ready;
   logic [DBUF_LINE_W-1:0] sn_read_line;
@@ -1060,8 +1060,9 @@ module jun_hn
 
   // DATA BUFFER
   jun_dbuf #(
-      .CFG          (CFG),
-      .SLC_LINE_READ(1'b1)
+      .CFG            (CFG),
+      .SLC_LINE_READ  (1'b1),
+      .TXDAT_LINE_READ(1'b1)
   ) u_dbuf (
       .clk               (clk),
       .rst_n             (sync_rst_n),
@@ -1084,9 +1085,10 @@ module jun_hn
       .txdat_req_valid   (txdat_read_valid),
       .txdat_req_ready   (txdat_read_ready),
       .txdat_req_line    (txdat_read_line),
-      .txdat_req_beat    (txdat_read_beat),
+      .txdat_req_beat    (1'b0),
       .txdat_rsp_valid   (txdat_read_rsp_valid),
       .txdat_rsp         (txdat_read_data),
+      .txdat_rsp_upper   (txdat_read_data_upper),
       .sn_txdat_req_valid(sn_read_valid),
       .sn_txdat_req_ready(sn_read_ready),
       .sn_txdat_req_line (sn_read_line),
@@ -1301,8 +1303,8 @@ module jun_hn
       .dbuf_read_valid    (txdat_read_valid),
       .dbuf_read_ready    (txdat_read_ready),
       .dbuf_read_line     (txdat_read_line),
-      .dbuf_read_beat     (txdat_read_beat),
       .dbuf_read_data     (txdat_read_data),
+      .dbuf_read_data_upper(txdat_read_data_upper),
       .snp_valid          (snp_valid),
       .snp_ready          (snp_ready),
       .snp_flit           (snp_flit)

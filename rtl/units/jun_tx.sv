@@ -51,8 +51,8 @@ module jun_tx #(
     output logic                                           dbuf_read_valid,
     input  logic                                           dbuf_read_ready,
     output logic                [jun_pkg::DBUF_LINE_W-1:0] dbuf_read_line,
-    output logic                                           dbuf_read_beat,
-    input  jun_pkg::dbuf_beat_t                            dbuf_read_data,
+    input  jun_pkg::dbuf_beat_t                            dbuf_read_data,        // beat 0
+    input  jun_pkg::dbuf_beat_t                            dbuf_read_data_upper,  // beat 1
 
     // Snoops from jun_snp
     input  logic      snp_valid,
@@ -62,8 +62,8 @@ module jun_tx #(
   import jun_pkg::*;
 
   localparam int unsigned LINK_CREDITS = 15;
-  localparam int unsigned DAT_FIFO_DEPTH = DBUF_READ_LATENCY + 2;
-  localparam int unsigned DAT_COUNT_W = $clog2(DAT_FIFO_DEPTH + 1);
+  localparam int unsigned LINE_FIFO_DEPTH = DBUF_READ_LATENCY + 2;
+  localparam int unsigned LINE_COUNT_W = $clog2(LINE_FIFO_DEPTH + 1);
   localparam logic [NODE_ID_W-1:0] HN_NODE_ID = NODE_ID_W'(CFG.hn_node_id);
 
   // Entries beyond the configured tracker never request
@@ -175,33 +175,33 @@ module jun_tx #(
   );
 
   // TXDAT READER
-  // The picked entry reads beat 0 and then beat 1. A new entry is picked in the cycle its
-  // predecessor reads beat 1, so reads can go out back to back.
+  // The picked entry reads its whole line in one request, and the next entry is picked in the
+  // cycle the read is taken. Lines wait in a FIFO, so the reader runs ahead of the link and a
+  // refused read costs no link cycle.
   typedef struct packed {
     logic [ENTRY_W-1:0]   entry;
-    logic                 beat;
     logic [QOS_W-1:0]     qos;
     logic [NODE_ID_W-1:0] tgt_id;
     logic [TXN_ID_W-1:0]  txn_id;
     resp_e                resp;
     resp_err_e            resp_err;
-  } beat_header_t;
+  } line_header_t;
 
   logic reader_valid;
-  beat_header_t reader;
+  line_header_t reader;
   logic read_fire;
   logic reader_frees;
   logic [$clog2(DBUF_READ_LATENCY+1)-1:0] reads_in_flight;
-  logic [DAT_COUNT_W-1:0] dat_fifo_count;
-  logic dat_space;
+  logic [LINE_COUNT_W-1:0] line_fifo_count;
+  logic line_space;
 
-  // A read is issued only when its beat will find room in the output FIFO
-  assign dat_space = DAT_COUNT_W'(reads_in_flight) + dat_fifo_count < DAT_COUNT_W'(DAT_FIFO_DEPTH);
-  assign dbuf_read_valid = reader_valid && dat_space;
+  // A read is issued only when its line will find room in the line FIFO
+  assign line_space = LINE_COUNT_W'(reads_in_flight) + line_fifo_count <
+      LINE_COUNT_W'(LINE_FIFO_DEPTH);
+  assign dbuf_read_valid = reader_valid && line_space;
   assign dbuf_read_line = DBUF_LINE_W'(reader.entry);
-  assign dbuf_read_beat = reader.beat;
   assign read_fire = dbuf_read_valid && dbuf_read_ready;
-  assign reader_frees = !reader_valid || (read_fire && reader.beat);
+  assign reader_frees = !reader_valid || read_fire;
   assign dat_pick = dat_entry_valid && reader_frees;
   assign dat_grant_valid = dat_pick;
   assign dat_grant_entry = dat_entry;
@@ -214,7 +214,7 @@ module jun_tx #(
     end
   end
 
-  beat_header_t picked;
+  line_header_t picked;
 
   always_comb begin
     logic [$bits(resp_e)-1:0] resp;
@@ -234,7 +234,6 @@ module jun_tx #(
     picked.resp = resp_e'(resp);
     picked.resp_err = resp_err_e'(resp_err);
     picked.entry = dat_entry;
-    picked.beat = 1'b0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -242,14 +241,12 @@ module jun_tx #(
       reader <= '0;
     end else if (dat_pick) begin
       reader <= picked;
-    end else if (read_fire) begin
-      reader.beat <= 1'b1;
     end
   end
 
   // READ LATENCY PIPE
   logic         pipe_valid [DBUF_READ_LATENCY];
-  beat_header_t pipe_header[DBUF_READ_LATENCY];
+  line_header_t pipe_header[DBUF_READ_LATENCY];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,58 +273,100 @@ module jun_tx #(
     end
   end
 
-  // COMPDATA BUILD
-  logic         beat_valid;
-  beat_header_t beat_header;
-  dat_flit_t    beat_flit;
+  // LINE FIFO
+  typedef struct packed {
+    logic [WORDS_PER_BEAT-1:0]     poison;
+    logic [BE_W-1:0]               parity;
+    logic [TAG_GRANULES*TAG_W-1:0] tag;
+    logic [DATA_W-1:0]             data;
+  } beat_payload_t;
 
-  assign beat_valid  = pipe_valid[DBUF_READ_LATENCY-1];
-  assign beat_header = pipe_header[DBUF_READ_LATENCY-1];
+  typedef struct packed {
+    line_header_t  header;
+    beat_payload_t lower;
+    beat_payload_t upper;
+  } line_t;
+
+  logic  line_valid;
+  line_t line_in;
+  logic  line_fifo_ready;
+  logic  line_out_valid;
+  line_t line_out;
+  logic  line_pop;
+
+  assign line_valid = pipe_valid[DBUF_READ_LATENCY-1];
 
   always_comb begin
-    beat_flit = '0;
-    beat_flit.qos = beat_header.qos;
-    beat_flit.tgt_id = beat_header.tgt_id;
-    beat_flit.src_id = HN_NODE_ID;
-    beat_flit.txn_id = beat_header.txn_id;
-    beat_flit.home_nid = HN_NODE_ID;
-    beat_flit.opcode = COMP_DATA;
-    beat_flit.resp_err = beat_header.resp_err;
-    beat_flit.resp = beat_header.resp;
-    beat_flit.dbid = DBID_W'(beat_header.entry);
-    beat_flit.beat = beat_header.beat;
-    beat_flit.byte_enable = '1;
-    beat_flit.poison = dbuf_read_data.poison;
-    beat_flit.parity = dbuf_read_data.parity;
-    beat_flit.tag = dbuf_read_data.tag;
-    beat_flit.data = dbuf_read_data.data;
+    line_in.header       = pipe_header[DBUF_READ_LATENCY-1];
+    line_in.lower.poison = dbuf_read_data.poison;
+    line_in.lower.parity = dbuf_read_data.parity;
+    line_in.lower.tag    = dbuf_read_data.tag;
+    line_in.lower.data   = dbuf_read_data.data;
+    line_in.upper.poison = dbuf_read_data_upper.poison;
+    line_in.upper.parity = dbuf_read_data_upper.parity;
+    line_in.upper.tag    = dbuf_read_data_upper.tag;
+    line_in.upper.data   = dbuf_read_data_upper.data;
   end
 
   // The dbuf reports the bytes present, which CompData does not carry
-  logic [BE_W-1:0] unused_byte_enable;
-  assign unused_byte_enable = dbuf_read_data.byte_enable;
-
-  // TXDAT OUTPUT FIFO AND LINK
-  logic      dat_send_valid;
-  logic      dat_send_ready;
-  dat_flit_t dat_send_flit;
-  logic      dat_fifo_ready;
+  logic [2*BE_W-1:0] unused_byte_enable;
+  assign unused_byte_enable = {dbuf_read_data.byte_enable, dbuf_read_data_upper.byte_enable};
 
   jun_fifo #(
-      .T    (dat_flit_t),
-      .DEPTH(DAT_FIFO_DEPTH)
-  ) u_dat_fifo (
+      .T    (line_t),
+      .DEPTH(LINE_FIFO_DEPTH)
+  ) u_line_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (beat_valid),
-      .in_ready (dat_fifo_ready),
-      .in_data  (beat_flit),
-      .out_valid(dat_send_valid),
-      .out_ready(dat_send_ready),
-      .out_data (dat_send_flit),
-      .count    (dat_fifo_count)
+      .in_valid (line_valid),
+      .in_ready (line_fifo_ready),
+      .in_data  (line_in),
+      .out_valid(line_out_valid),
+      .out_ready(line_pop),
+      .out_data (line_out),
+      .count    (line_fifo_count)
   );
 
+  // COMPDATA BUILD
+  // The FIFO head sends beat 0 and then beat 1, and leaves with beat 1.
+  logic          dat_send_valid;
+  logic          dat_send_ready;
+  dat_flit_t     dat_send_flit;
+  logic          send_upper_q;
+  beat_payload_t send_payload;
+
+  assign dat_send_valid = line_out_valid;
+  assign line_pop = dat_send_valid && dat_send_ready && send_upper_q;
+  assign send_payload = send_upper_q ? line_out.upper : line_out.lower;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_upper_q <= 1'b0;
+    end else if (dat_send_valid && dat_send_ready) begin
+      send_upper_q <= !send_upper_q;
+    end
+  end
+
+  always_comb begin
+    dat_send_flit = '0;
+    dat_send_flit.qos = line_out.header.qos;
+    dat_send_flit.tgt_id = line_out.header.tgt_id;
+    dat_send_flit.src_id = HN_NODE_ID;
+    dat_send_flit.txn_id = line_out.header.txn_id;
+    dat_send_flit.home_nid = HN_NODE_ID;
+    dat_send_flit.opcode = COMP_DATA;
+    dat_send_flit.resp_err = line_out.header.resp_err;
+    dat_send_flit.resp = line_out.header.resp;
+    dat_send_flit.dbid = DBID_W'(line_out.header.entry);
+    dat_send_flit.beat = send_upper_q;
+    dat_send_flit.byte_enable = '1;
+    dat_send_flit.poison = send_payload.poison;
+    dat_send_flit.parity = send_payload.parity;
+    dat_send_flit.tag = send_payload.tag;
+    dat_send_flit.data = send_payload.data;
+  end
+
+  // TXDAT LINK
   jun_link_tx #(
       .FLIT_T     (dat_flit_t),
       .MAX_CREDITS(LINK_CREDITS)
@@ -391,7 +430,7 @@ module jun_tx #(
 
   dbuf_read_held :
   assert property (dbuf_read_valid && !dbuf_read_ready |=> dbuf_read_valid && $stable(
-      {dbuf_read_line, dbuf_read_beat}
+      dbuf_read_line
   ))
   else $error("jun_tx: dbuf read request changed before it was taken");
 
@@ -399,20 +438,29 @@ module jun_tx #(
   assert property (((rsp_request | dat_request) & ~ENTRY_MASK) == '0)
   else $error("jun_tx: request from an entry beyond the tracker depth");
 
-  dat_fifo_never_full :
-  assert property (beat_valid |-> dat_fifo_ready)
-  else $error("jun_tx: CompData beat returned with no room in the output FIFO");
+  line_fifo_never_full :
+  assert property (line_valid |-> line_fifo_ready)
+  else $error("jun_tx: CompData line returned with no room in the line FIFO");
+
+  lines_within_fifo :
+  assert property (32'(reads_in_flight) + 32'(line_fifo_count) <= LINE_FIFO_DEPTH)
+  else $error("jun_tx: %0d lines read and held for a FIFO of %0d", reads_in_flight + line_fifo_count,
+              LINE_FIFO_DEPTH);
+
+  // Every line taken by dbuf reaches the FIFO, and the FIFO head leaves only with its beat 1.
+  line_read_arrives :
+  assert property (read_fire |-> ##DBUF_READ_LATENCY line_valid)
+  else $error("jun_tx: line read for entry %0d never reached the line FIFO", reader.entry);
+
+  beat_one_follows :
+  assert property (dat_send_valid && dat_send_ready && !send_upper_q |=>
+                   dat_send_valid && send_upper_q && !$past(line_pop))
+  else $error("jun_tx: beat 0 of entry %0d not followed by its beat 1", $past(dat_send_flit.dbid));
 
   dat_request_dropped :
   assert property (dat_grant_valid |=> !dat_request[$past(dat_grant_entry)])
   else $error("jun_tx: entry %0d still requests CompData after its grant", $past(dat_grant_entry));
 
-  beat_one_follows :
-  assert property (read_fire && !reader.beat |=> reader_valid && reader.beat
-                   && reader.entry == $past(
-      reader.entry
-  ))
-  else $error("jun_tx: beat 0 of entry %0d not followed by its beat 1", $past(reader.entry));
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -92,6 +92,10 @@ module tb_dbuf #(
       .txdat_req_beat    (req_beat[0]),
       .txdat_rsp_valid   (rsp_valid[0]),
       .txdat_rsp         (rsp[0]),
+      // Reader 0 reads single beats here.
+      // verilator lint_off PINCONNECTEMPTY
+      .txdat_rsp_upper   (),
+      // verilator lint_on PINCONNECTEMPTY
       .sn_txdat_req_valid(req_valid[1]),
       .sn_txdat_req_ready(req_ready[1]),
       .sn_txdat_req_line (req_line[1]),
