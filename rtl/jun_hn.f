@@ -40,6 +40,7 @@ rtl/units/jun_wflow_snoop_req.sv
 rtl/units/jun_wflow.sv
 rtl/units/jun_slc_scrub.sv
 rtl/units/jun_slc_data_fetch.sv
+rtl/units/jun_slc_data_return.sv
 rtl/units/jun_slc_data.sv
 rtl/units/jun_dbuf_bank.sv
 rtl/units/jun_dbuf_merge.sv

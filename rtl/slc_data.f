@@ -7,4 +7,5 @@ rtl/common/jun_secded_dec.sv
 rtl/common/jun_ram_sp.sv
 rtl/units/jun_slc_scrub.sv
 rtl/units/jun_slc_data_fetch.sv
+rtl/units/jun_slc_data_return.sv
 rtl/units/jun_slc_data.sv

@@ -81,11 +81,11 @@ module jun_tb_covers #(
         && !tb_jun_hn.dut.u_slc_data.gen_bank[bank].line_in_q)
       hits["slc_write_line_waits"]++;
 
-    // a head read behind the bank's return register
+    // a head read behind both of the bank's return registers
     cover property (@(posedge clk) disable iff (!rst_n)
         tb_jun_hn.dut.u_slc_data.head_valid[bank] && !tb_jun_hn.dut.u_slc_data.head[bank].write
         && !tb_jun_hn.dut.u_slc_data.gen_bank[bank].busy_q
-        && tb_jun_hn.dut.u_slc_data.return_reserved_q[bank])
+        && !tb_jun_hn.dut.u_slc_data.return_room[bank])
       hits["slc_read_return_waits"]++;
 
     cover property (@(posedge clk) disable iff (!rst_n)

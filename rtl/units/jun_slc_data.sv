@@ -165,13 +165,14 @@ module jun_slc_data
   );
 
   // READ RETURN
-  logic    [        Banks-1:0]                    return_valid_q;
-  logic    [        Banks-1:0]                    return_reserved_q;
-  logic    [        Banks-1:0]                    return_beat_q;
-  logic    [        Banks-1:0]                    return_uncorrectable_q;
-  logic    [        Banks-1:0][LineCodeWidth-1:0] return_code_q;
-  access_t                                        return_access_q        [Banks];
-  logic    [        Banks-1:0]                    send_release;
+  // Each bank holds two returned lines, so a read can issue while the line before it drains
+  // through the fill port.
+  logic    [        Banks-1:0]                    return_valid;
+  logic    [        Banks-1:0]                    return_room;
+  logic    [        Banks-1:0]                    return_beat;
+  logic    [        Banks-1:0]                    return_uncorrectable;
+  logic    [        Banks-1:0][LineCodeWidth-1:0] return_code;
+  access_t                                        return_access        [Banks];
 
   logic    [    BankWidth-1:0]                    send_grant_index;
   logic                                           send_grant_valid;
@@ -187,7 +188,7 @@ module jun_slc_data
   ) u_send_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (return_valid_q),
+      .request    (return_valid),
       .advance    (!send_hold_q && send_grant_valid),
       // The index alone selects the bank.
       // verilator lint_off PINCONNECTEMPTY
@@ -198,9 +199,9 @@ module jun_slc_data
   );
 
   assign send_bank = send_hold_q ? send_bank_q : send_grant_index;
-  assign send_beat = return_beat_q[send_bank];
-  assign send_code = send_beat ? return_code_q[send_bank][BeatCodeWidth+:BeatCodeWidth] :
-      return_code_q[send_bank][0+:BeatCodeWidth];
+  assign send_beat = return_beat[send_bank];
+  assign send_code = send_beat ? return_code[send_bank][BeatCodeWidth+:BeatCodeWidth] :
+      return_code[send_bank][0+:BeatCodeWidth];
   assign send_take = fill_valid && fill_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -243,7 +244,7 @@ module jun_slc_data
 
   always_comb begin
     fill              = '0;
-    fill.line         = return_access_q[send_bank].line;
+    fill.line         = return_access[send_bank].line;
     fill.beat         = send_beat;
     fill.source       = DBUF_SRC_FILL;
     fill.check_parity = 1'b0;
@@ -346,7 +347,7 @@ module jun_slc_data
     assign bank_read_data[bank] = ram_read_data;
 
     assign issue_read = head_valid[bank] && !head[bank].write && !busy_q && !init_active_q &&
-        !return_reserved_q[bank] && !scrub_held;
+        return_room[bank] && !scrub_held;
     assign issue_write = head_valid[bank] && head[bank].write && !busy_q && !init_active_q &&
         line_in_q && !scrub_held;
     assign head_pop[bank] = issue_read || issue_write;
@@ -390,40 +391,25 @@ module jun_slc_data
     end
 
     // Read return
-    assign send_release[bank] = send_take && send_beat && (send_bank == BankWidth'(bank));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        return_reserved_q[bank] <= 1'b0;
-        return_valid_q[bank] <= 1'b0;
-        return_beat_q[bank] <= 1'b0;
-        return_uncorrectable_q[bank] <= 1'b0;
-      end else begin
-        if (issue_read) begin
-          return_reserved_q[bank] <= 1'b1;
-        end else if (send_release[bank]) begin
-          return_reserved_q[bank] <= 1'b0;
-        end
-        if (read_pending_q[1]) begin
-          return_valid_q[bank] <= 1'b1;
-          return_beat_q[bank] <= 1'b0;
-          return_uncorrectable_q[bank] <= 1'b0;
-        end else if (send_take && (send_bank == BankWidth'(bank))) begin
-          return_valid_q[bank] <= !send_beat;
-          return_beat_q[bank] <= 1'b1;
-          return_uncorrectable_q[bank] <= return_uncorrectable_q[bank] || (fill.poison != '0);
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (issue_read) begin
-        return_access_q[bank] <= head[bank];
-      end
-      if (read_pending_q[1]) begin
-        return_code_q[bank] <= ram_read_data;
-      end
-    end
+    jun_slc_data_return #(
+        .access_t(access_t),
+        .CODE_W  (LineCodeWidth)
+    ) u_return (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .room              (return_room[bank]),
+        .issue             (issue_read),
+        .issue_access      (head[bank]),
+        .arrive            (read_pending_q[1]),
+        .arrive_code       (ram_read_data),
+        .head_valid        (return_valid[bank]),
+        .head_beat         (return_beat[bank]),
+        .head_code         (return_code[bank]),
+        .head_access       (return_access[bank]),
+        .head_uncorrectable(return_uncorrectable[bank]),
+        .send              (send_take && (send_bank == BankWidth'(bank))),
+        .send_poisoned     (fill.poison != '0)
+    );
 
     // Write completion
     always_ff @(posedge clk or negedge rst_n) begin
@@ -496,7 +482,7 @@ module jun_slc_data
   always_ff @(posedge clk) begin
     read_done_line_q <= {read_done_line_q[0], fill.line};
     read_done_uncorrectable_q <= {
-      read_done_uncorrectable_q[0], return_uncorrectable_q[send_bank] || (fill.poison != '0)
+      read_done_uncorrectable_q[0], return_uncorrectable[send_bank] || (fill.poison != '0)
     };
   end
 
@@ -551,9 +537,9 @@ module jun_slc_data
   always_ff @(posedge clk) begin
     if (read_report) begin
       error_type     <= (uncorrectable_words != '0) ? ERR_SLC_DATA_UE : ERR_SLC_DATA_CE;
-      error_set      <= return_access_q[send_bank].set;
-      error_way      <= return_access_q[send_bank].way;
-      error_line     <= return_access_q[send_bank].line;
+      error_set      <= return_access[send_bank].set;
+      error_way      <= return_access[send_bank].way;
+      error_line     <= return_access[send_bank].line;
       error_beat     <= send_beat;
       error_words    <= report_words;
       error_syndrome <= report_syndrome;
