@@ -7,20 +7,20 @@ module jun_slc_data_return #(
     input logic rst_n,
 
     // Bank side
-    output logic              room,          // a read may issue
-    input  logic              issue,
-    input  access_t           issue_access,
-    input  logic              arrive,        // RAM data of the oldest read in flight
-    input  logic [CODE_W-1:0] arrive_code,
+    output logic                 room,          // a read may issue
+    input  logic                 issue,
+    input  access_t              issue_access,
+    input  logic                 arrive,        // RAM data of the oldest read in flight
+    input  logic    [CODE_W-1:0] arrive_code,
 
     // Fill side
-    output logic              head_valid,
-    output logic              head_beat,
-    output logic [CODE_W-1:0] head_code,
-    output access_t           head_access,
-    output logic              head_uncorrectable,
-    input  logic              send,               // head beat taken
-    input  logic              send_poisoned
+    output logic                 head_valid,
+    output logic                 head_beat,
+    output logic    [CODE_W-1:0] head_code,
+    output access_t              head_access,
+    output logic                 head_uncorrectable,
+    input  logic                 send,                // head beat taken
+    input  logic                 send_poisoned
 );
 
   localparam int unsigned Slots = 2;
@@ -30,7 +30,7 @@ module jun_slc_data_return #(
   logic    [Slots-1:0]             beat_q;
   logic    [Slots-1:0]             uncorrectable_q;
   logic    [Slots-1:0][CODE_W-1:0] code_q;
-  access_t                         access_q         [Slots];
+  access_t                         access_q                                        [Slots];
   logic                            issue_slot_q;
   logic                            arrive_slot_q;
   logic                            head_slot_q;
@@ -108,9 +108,7 @@ module jun_slc_data_return #(
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  issue_needs_room :
+  default disable iff (!rst_n); issue_needs_room :
   assert property (issue |-> room)
   else $error("jun_slc_data_return: read issued with both return registers reserved");
 
@@ -130,8 +128,11 @@ module jun_slc_data_return #(
 
   // Issue, arrival and release each go round the slots in turn, so the pointers stay in order.
   pointers_in_order :
-  assert property ((issue_slot_q != head_slot_q) == ($countones(reserved_q) == 1) &&
-                   (arrive_slot_q == (head_slot_q ^ ($countones(valid_q) == 1))))
+  assert property ((issue_slot_q != head_slot_q) == ($countones(
+      reserved_q
+  ) == 1) && (arrive_slot_q == (head_slot_q ^ ($countones(
+      valid_q
+  ) == 1))))
   else $error("jun_slc_data_return: slot pointers out of step with the registers");
   // verilator lint_on SYNCASYNCNET
 `endif

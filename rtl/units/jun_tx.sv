@@ -51,8 +51,8 @@ module jun_tx #(
     output logic                                           dbuf_read_valid,
     input  logic                                           dbuf_read_ready,
     output logic                [jun_pkg::DBUF_LINE_W-1:0] dbuf_read_line,
-    input  jun_pkg::dbuf_beat_t                            dbuf_read_data,        // beat 0
-    input  jun_pkg::dbuf_beat_t                            dbuf_read_data_upper,  // beat 1
+    input  jun_pkg::dbuf_beat_t                            dbuf_read_data,       // beat 0
+    input  jun_pkg::dbuf_beat_t                            dbuf_read_data_upper, // beat 1
 
     // Snoops from jun_snp
     input  logic      snp_valid,
@@ -444,8 +444,12 @@ module jun_tx #(
 
   lines_within_fifo :
   assert property (32'(reads_in_flight) + 32'(line_fifo_count) <= LINE_FIFO_DEPTH)
-  else $error("jun_tx: %0d lines read and held for a FIFO of %0d", reads_in_flight + line_fifo_count,
-              LINE_FIFO_DEPTH);
+  else
+    $error(
+        "jun_tx: %0d lines read and held for a FIFO of %0d",
+        reads_in_flight + line_fifo_count,
+        LINE_FIFO_DEPTH
+    );
 
   // Every line taken by dbuf reaches the FIFO, and the FIFO head leaves only with its beat 1.
   line_read_arrives :
@@ -454,7 +458,9 @@ module jun_tx #(
 
   beat_one_follows :
   assert property (dat_send_valid && dat_send_ready && !send_upper_q |=>
-                   dat_send_valid && send_upper_q && !$past(line_pop))
+                   dat_send_valid && send_upper_q && !$past(
+      line_pop
+  ))
   else $error("jun_tx: beat 0 of entry %0d not followed by its beat 1", $past(dat_send_flit.dbid));
 
   dat_request_dropped :
