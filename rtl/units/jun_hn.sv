@@ -313,6 +313,7 @@ module jun_hn
   logic [SLC_SET_W-1:0] flow_slc_req_set;
   logic [SLC_WAY_W-1:0] flow_slc_req_way;
   logic [DBUF_LINE_W-1:0] flow_slc_req_line;
+  logic [CFG.slc_data_banks-1:0] slc_bank_room;
   logic [SlcDoneSlots-1:0] slc_done_valid;
   logic [SlcDoneSlots-1:0] flow_slc_done_valid;
   logic [SlcDoneSlots-1:0] owner_store_done;
@@ -872,6 +873,7 @@ module jun_hn
       .place_pass             (place_pass),
       .slc_req_valid          (flow_slc_req_valid),
       .slc_req_ready          (flow_slc_req_ready),
+      .slc_bank_room          (slc_bank_room),
       .slc_req_write          (flow_slc_req_write),
       .slc_req_set            (flow_slc_req_set),
       .slc_req_way            (flow_slc_req_way),
@@ -1005,6 +1007,7 @@ module jun_hn
       .req_set           (slc_req_set),
       .req_way           (slc_req_way),
       .req_line          (slc_req_line),
+      .bank_room         (slc_bank_room),
       .fill_valid        (slc_fill_valid),
       .fill_ready        (slc_fill_ready),
       .fill              (slc_fill),

@@ -5,7 +5,8 @@ module jun_slc_data
     parameter jun_cfg_t CFG = JUN_CFG_DEFAULT,
     parameter type write_t = dbuf_write_t,
     parameter type beat_t = dbuf_beat_t,
-    localparam int unsigned DoneSlots = CFG.slc_data_banks + 1,
+    localparam int unsigned Banks = CFG.slc_data_banks,
+    localparam int unsigned DoneSlots = Banks + 1,
     localparam int unsigned CheckWidth = secded_check_width(WORD_W + 1)
 ) (
     input logic clk,
@@ -20,6 +21,7 @@ module jun_slc_data
     input  logic [  SLC_SET_W-1:0] req_set,
     input  logic [  SLC_WAY_W-1:0] req_way,
     input  logic [DBUF_LINE_W-1:0] req_line,
+    output logic [      Banks-1:0] bank_room,  // the bank's queue takes a request now
 
     // Read data into the data buffer
     output logic   fill_valid,
@@ -54,7 +56,6 @@ module jun_slc_data
     output logic init_done
 );
 
-  localparam int unsigned Banks = CFG.slc_data_banks;
   localparam int unsigned BankWidth = (Banks > 1) ? $clog2(Banks) : 1;
   localparam int unsigned Rows = CFG.slc_sets * CFG.slc_ways / Banks;
   localparam int unsigned RowAddressWidth = (Rows > 1) ? $clog2(Rows) : 1;
@@ -127,6 +128,10 @@ module jun_slc_data
 
   assign request   = '{write: req_write, set: req_set, way: req_way, line: req_line};
   assign req_ready = init_done && queue_in_ready[bank_of(req_set[BankWidth-1:0])];
+
+  // The queue's ready is its count register against the depth, and that register already holds
+  // the last cycle's push and pop, so a bank with room takes every request granted to it.
+  assign bank_room = init_done ? queue_in_ready : '0;
 
   // WRITE DATA FETCH
   logic [        Banks-1:0]                  head_write;

@@ -132,6 +132,7 @@ module jun_wflow
     // SLC data array
     output logic                                     slc_req_valid,
     input  logic                                     slc_req_ready,
+    input  logic [CFG.slc_data_banks-1:0]            slc_bank_room,
     output logic                                     slc_req_write,
     output logic [   SLC_SET_W-1:0]                  slc_req_set,
     output logic [   SLC_WAY_W-1:0]                  slc_req_way,
@@ -600,6 +601,7 @@ module jun_wflow
       .victim_way      (victim_way),
       .slc_req_valid   (slc_req_valid),
       .slc_req_ready   (slc_req_ready),
+      .slc_bank_room   (slc_bank_room),
       .slc_req_write   (slc_req_write),
       .slc_req_set     (slc_req_set),
       .slc_req_way     (slc_req_way),

@@ -29,24 +29,27 @@ module jun_wflow_down
     output sn_req_t                                          sn_req,
 
     // SLC data requests
-    input  logic [   Requesters-1:0]                slc_wants,
-    output logic [   Requesters-1:0]                slc_grant,
-    output logic                                    slc_take,
-    input  logic [  TRACKER_MAX-1:0]                entry_slc_write,
-    input  logic [  TRACKER_MAX-1:0][SLC_SET_W-1:0] entry_slc_set,
-    input  logic [  TRACKER_MAX-1:0][SLC_WAY_W-1:0] entry_slc_way,
-    input  logic [SF_VICTIM_MAX-1:0]                victim_slc_merge,
-    input  logic [SF_VICTIM_MAX-1:0][SLC_SET_W-1:0] victim_set,
-    input  logic [SF_VICTIM_MAX-1:0][SLC_WAY_W-1:0] victim_way,
-    output logic                                    slc_req_valid,
-    input  logic                                    slc_req_ready,
-    output logic                                    slc_req_write,
-    output logic [    SLC_SET_W-1:0]                slc_req_set,
-    output logic [    SLC_WAY_W-1:0]                slc_req_way,
-    output logic [  DBUF_LINE_W-1:0]                slc_req_line
+    input  logic [        Requesters-1:0]                slc_wants,
+    output logic [        Requesters-1:0]                slc_grant,
+    output logic                                         slc_take,
+    input  logic [       TRACKER_MAX-1:0]                entry_slc_write,
+    input  logic [       TRACKER_MAX-1:0][SLC_SET_W-1:0] entry_slc_set,
+    input  logic [       TRACKER_MAX-1:0][SLC_WAY_W-1:0] entry_slc_way,
+    input  logic [     SF_VICTIM_MAX-1:0]                victim_slc_merge,
+    input  logic [     SF_VICTIM_MAX-1:0][SLC_SET_W-1:0] victim_set,
+    input  logic [     SF_VICTIM_MAX-1:0][SLC_WAY_W-1:0] victim_way,
+    output logic                                         slc_req_valid,
+    input  logic                                         slc_req_ready,
+    input  logic [CFG.slc_data_banks-1:0]                slc_bank_room,
+    output logic                                         slc_req_write,
+    output logic [         SLC_SET_W-1:0]                slc_req_set,
+    output logic [         SLC_WAY_W-1:0]                slc_req_way,
+    output logic [       DBUF_LINE_W-1:0]                slc_req_line
 );
 
   localparam int unsigned RequesterWidth = $clog2(Requesters);
+  localparam int unsigned SlcBanks = CFG.slc_data_banks;
+  localparam int unsigned SlcBankWidth = (SlcBanks > 1) ? $clog2(SlcBanks) : 1;
   localparam logic [NODE_ID_W-1:0] HnNodeId = NODE_ID_W'(CFG.hn_node_id);
   localparam logic [SIZE_W-1:0] LineSize = SIZE_W'(LINE_OFFSET_W);
 
@@ -94,12 +97,33 @@ module jun_wflow_down
       .grant_valid(sn_grant_valid)
   );
 
+  // SLC BANK ROOM
+  // A new SLC grant goes only to a requester whose data bank has room, so that one full bank
+  // queue does not hold the port from the others. A held grant keeps its request, because the
+  // eviction reads in front of the port can still fill a bank after the grant.
+  logic [Requesters-1:0] slc_room_wants;
+
+  function automatic logic [SlcBankWidth-1:0] slc_bank_of(input logic [SlcBankWidth-1:0] set_low);
+    return (SlcBanks > 1) ? set_low : '0;
+  endfunction
+
+  always_comb begin
+    for (int e = 0; e < TRACKER_MAX; e++) begin
+      slc_room_wants[e] = slc_wants[e] &&
+          slc_bank_room[slc_bank_of(entry_slc_set[e][SlcBankWidth-1:0])];
+    end
+    for (int k = 0; k < SF_VICTIM_MAX; k++) begin
+      slc_room_wants[TRACKER_MAX+k] = slc_wants[TRACKER_MAX+k] &&
+          slc_bank_room[slc_bank_of(victim_set[k][SlcBankWidth-1:0])];
+    end
+  end
+
   jun_rr_arb #(
       .N(Requesters)
   ) u_slc_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (slc_hold_q ? (slc_wants & slc_held_q) : slc_wants),
+      .request    (slc_hold_q ? (slc_wants & slc_held_q) : slc_room_wants),
       .advance    (slc_take),
       .grant      (slc_grant),
       .grant_index(slc_grant_index),
@@ -190,6 +214,18 @@ module jun_wflow_down
       {slc_req_write, slc_req_set, slc_req_way, slc_req_line}
   ))
   else $error("jun_wflow_down: SLC request changed before it was taken");
+
+  a_slc_grant_has_room :
+  assert property (slc_req_valid && !slc_hold_q |-> slc_bank_room[slc_bank_of(
+      slc_req_set[SlcBankWidth-1:0]
+  )])
+  else
+    $error(
+        "jun_wflow_down: SLC request granted to full bank %0d",
+        slc_bank_of(
+            slc_req_set[SlcBankWidth-1:0]
+        )
+    );
   // verilator lint_on SYNCASYNCNET
 `endif
 

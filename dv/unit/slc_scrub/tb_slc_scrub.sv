@@ -60,6 +60,10 @@ module tb_slc_scrub;
       .req_set           (req_set),
       .req_way           (req_way),
       .req_line          (DBUF_LINE_W'(5)),
+      // Requests here wait on req_ready alone.
+      // verilator lint_off PINCONNECTEMPTY
+      .bank_room         (),
+      // verilator lint_on PINCONNECTEMPTY
       .fill_valid        (fill_valid),
       .fill_ready        (1'b1),
       .fill              (fill),
