@@ -1113,6 +1113,19 @@ class jun_tests;
 
   // RANDOM
 
+  // A CMO opcode not yet sent is chosen one time in four, so that the mix check below holds on
+  // every seed, including the opcodes offered only from the rarer line states.
+  function req_opcode_e pick_from(req_opcode_e choices[$]);
+    req_opcode_e unsent[$];
+    foreach (choices[index]) begin
+      if ((op_info(choices[index]).cmo != CMO_NONE || choices[index] == MAKE_INVALID) &&
+          !env.scoreboard.opcodes_seen.exists(int'(choices[index])))
+        unsent.push_back(choices[index]);
+    end
+    if (unsent.size() != 0 && tb_random::chance(25)) return unsent[$urandom%unsent.size()];
+    return choices[$urandom%choices.size()];
+  endfunction
+
   function req_opcode_e pick_opcode(rn_state_e current);
     case (current)
       RN_I: begin
@@ -1140,7 +1153,7 @@ class jun_tests;
             WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP,
             WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP
         };
-        return choices[$urandom%choices.size()];
+        return pick_from(choices);
       end
       RN_SC: begin
         req_opcode_e choices[$] = '{
@@ -1158,7 +1171,7 @@ class jun_tests;
             WRITE_BACK_FULL_CLEAN_INV,
             WRITE_BACK_FULL_CLEAN_SH_PER_SEP
         };
-        return choices[$urandom%choices.size()];
+        return pick_from(choices);
       end
       RN_UC: begin
         req_opcode_e choices[$] = '{
@@ -1175,7 +1188,7 @@ class jun_tests;
             WRITE_CLEAN_FULL_CLEAN_SH,
             WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP
         };
-        return choices[$urandom%choices.size()];
+        return pick_from(choices);
       end
       RN_UD: begin
         req_opcode_e choices[$] = '{
@@ -1188,7 +1201,7 @@ class jun_tests;
             WRITE_CLEAN_FULL_CLEAN_SH,
             WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP
         };
-        return choices[$urandom%choices.size()];
+        return pick_from(choices);
       end
       RN_UCE: return tb_random::chance(50) ? EVICT : CLEAN_SHARED;
       RN_UDP: return WRITE_BACK_PTL;
