@@ -1348,8 +1348,8 @@ class jun_tests;
   // over 64 lines of its own, half of them held dirty. A worker writes back the RN's
   // oldest dirty line, then takes back with ReadUnique the line written back longest ago
   // and stores the whole line. A read hit leaves the SLC copy as it is, so every line
-  // stays in the SLC and every WriteBackFull hits once warm. Sixteen workers per RN keep
-  // up to 16 requests in flight (+outstanding=N).
+  // stays in the SLC and every WriteBackFull hits once warm. Sixteen workers per RN share
+  // the RN's limit of 8 requests in flight (+outstanding=N sets it).
   //
   // The run is warm once the warm-up has written back every line of the working set.
   // From then on the pass outcome of every WriteBackFull is counted in the design, and
