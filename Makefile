@@ -53,7 +53,7 @@ per_seed = $(foreach test,$(TESTS),$(foreach seed,$(SEEDS),$(1)/$(test)/seed$(se
 # target.
 TOP_PASSING ?= write_unique_full_miss latency evict_or_evict_comp flow_dataless \
   cancel_after_snoop write_back_race cancel_allocating_miss flow_reads \
-  copy_back_resp_i_miss ordered_stream_set_fill retry_storm parity_rxdat \
+  copy_back_resp_i_miss ordered_stream_set_fill retry_storm bandwidth parity_rxdat \
   silent_sn_after_dbid random_carried reset_first_cycle reset_carried_traffic \
   evict_snoop_race read_unique_copy_back dmt_late_comp_ack copy_back_snoop_race \
   shared_line_flows flow_copy_back persist_cancel_dirty_owner persist_cancel_dirty_slc \
@@ -78,7 +78,6 @@ TOP_PASSING += recovery_sn_choices
 TOP_PASSING += random_sf_pressure
 TOP_KNOWN_FAIL ?=
 TOP_KNOWN_FAIL += random_tracker_set_pressure recovery_sf_pressure
-TOP_KNOWN_FAIL += bandwidth
 TOP_PASSING += back_invalidation_rn_timeout
 TOP_PASSING += register_fields
 TOP_PASSING += ce_counters

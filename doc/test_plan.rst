@@ -1169,7 +1169,7 @@ Random, reset and targets
        from its own valid vector, the transactions live at the ports, the SLC data
        request port and bank waits, and the accesses per SLC data bank.
      - Targets (I)
-     - KF
+     - P
 
 Review cases
 ------------
@@ -1209,7 +1209,7 @@ Review cases
      - P
    * - R9, R10
      - ``latency``, ``bandwidth``
-     - P for ``latency``, KF for ``bandwidth`` (figure under 0.9)
+     - P
    * - R11
      - ``retry_storm``
      - P
