@@ -102,7 +102,7 @@ First review
      - high
      - The budget counts 0.9 passes a cycle. dbuf has four 1R1W banks, the SF 16
        banks and each tag copy 8.
-     - top-level ``bandwidth`` (known failing, 0.717 beats a cycle on seed 1)
+     - top-level ``bandwidth`` (passing, 0.979 beats a cycle on seed 1)
    * - R11
      - Round-robin that skips a class whose entries are held passes 64 grants before a
        retried request of that class gets a credit.
@@ -208,16 +208,16 @@ reviewed from the specification and the microarchitecture alone.
      - medium
      - None in the RTL yet. The budget gives the fetcher 0.45 to 0.9 and names
        it as the resource closest to its limit.
-     - top-level ``bandwidth`` (known failing, 0.709 to 0.717 beats a cycle on
-       seeds 1 to 3, the SLC data banks the limit)
+     - top-level ``bandwidth`` (passing, 0.977 to 0.982 beats a cycle on seeds 1
+       to 3, the fetch refused in 1,649 to 1,685 cycles)
    * - B2
      - An SLC data bank fetches its next line only after the head has left, so it
        writes one line every three to four cycles, not one every two.
      - low
      - The budget gives 0.25 a bank. No second line register is added, because
        the even load is under half of that.
-     - top-level ``bandwidth`` (known failing; with reads and writes mixed a bank
-       serves about 0.24 accesses a cycle, against 0.225 at the target)
+     - top-level ``bandwidth`` (passing; a head write waits for its line in 30% of
+       the bank cycles, see the bandwidth review, F8)
    * - B3
      - In the bandwidth run MakeUnique invalidates the SLC copy, so every
        WriteBackFull misses and allocates, and an allocation that evicts a dirty
@@ -226,8 +226,7 @@ reviewed from the specification and the microarchitecture alone.
      - The run takes lines back with ReadUnique, which hits the SLC and keeps its
        copy, and fails on any WriteBackFull that misses after the warm-up, counted
        on the pass result in the design.
-     - top-level ``bandwidth`` (known failing on its figure, with every WriteBackFull
-       a hit on seeds 1 to 3)
+     - top-level ``bandwidth`` (passing, every WriteBackFull a hit on seeds 1 to 3)
    * - B4
      - Two link writers filling one dbuf bank at full rate overflow its 8-entry
        queue when a beat is offered three cycles after its pop.
@@ -245,3 +244,104 @@ reviewed from the specification and the microarchitecture alone.
      - None in this change. The line reader runs in every top-level test.
      - top-level ``bandwidth``, ``flow_writes``, ``random`` and ``random_small``
        (passing); no unit test
+
+Bandwidth review
+================
+
+The write-back bandwidth budget and the four changes it proposed (the room flag at
+the SLC request port, whole-line TXDAT reads, a second return register per SLC data
+bank and a write-line prefetch) were reviewed from the specification and the
+microarchitecture alone, with a cycle model of the SLC data path. We built the first
+three. Figures are ``bandwidth`` beats a cycle on seed 1 unless given for seeds 1
+to 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - Whole-line TXDAT reads put a second line reader on the dbuf bank pairs. With
+       a round robin per bank, each bank of a pair can grant a different line
+       reader in every cycle, so neither is taken and the entries hang.
+     - high
+     - The two banks of a pair share one arbiter, which grants one reader both banks
+       of its line, or the one bank of a beat read, or nothing. Assertions: one
+       grant per pair, a line reader given both banks, no reader granted by both
+       pairs.
+     - top-level ``bandwidth`` on seeds 1 to 3 and the regression list below
+       (passing). The dbuf unit tests run the pair arbiter with the SLC line reader
+       only, so two line readers on one pair run only at the top level.
+   * - F2
+     - A room flag registered from the current count shows room for a bank with
+       three of four entries in the cycle after it takes the fourth, so the bank is
+       granted twice and the request is lost or holds the port again.
+     - high
+     - The flag is the bank queue's ready, its count register against the depth.
+       That register already holds the previous cycle's push and pop. Assertion: a
+       new grant names a bank with room.
+     - top-level ``bandwidth`` (request port held 0 cycles on seeds 1 to 3), the
+       assertion in every top-level run
+   * - F3
+     - The room flag, the second return register or the prefetch alone, or 16-entry
+       bank queues alone, fall short of 0.9.
+     - medium
+     - Built whole-line TXDAT reads (0.728), then the second return register
+       (0.851), then the room flag (0.979).
+     - top-level ``bandwidth``, 0.979, 0.982 and 0.977 on seeds 1 to 3 (passing)
+   * - F4
+     - The prefetching fetcher holds a refused prefetch while another bank's head
+       write waits unfetched.
+     - low
+     - None needed. The prefetch was not built, and the fetcher fetches head writes
+       only.
+     - not applicable
+   * - F5
+     - The budget text called every change of the RTL copies needed, put the TXDAT
+       bound at little more than 0.85 and had the RNs keep 64 requests in flight
+       against 8 RNs of 16 workers.
+     - low
+     - Corrected in the microarchitecture, Write-back bandwidth: 0.905 without the
+       early read issue, a TXDAT bound of 0.875 to 0.89, and an RN limit of 8
+       requests in flight.
+     - not applicable (text)
+   * - F6
+     - The fill port is the one server still loaded to the target with little
+       buffering, only the banks' return registers in front of it.
+     - low
+     - None. It carried 0.99 beats a cycle. A whole-line fill write is the next
+       step if it limits.
+     - top-level ``bandwidth``
+   * - F7
+     - The tracker budget of 71 cycles an entry depends on the RN turnaround, which
+       the documents do not state.
+     - low
+     - None. As built the tracker held 59.6 entries on average and was never full.
+     - top-level ``bandwidth``
+   * - F8
+     - The write-line prefetch was proposed for margin and is not built. A head
+       write still waits for its fetch.
+     - low
+     - None. Heads waited for their line in 30% of the bank cycles, and the target
+       is met.
+     - top-level ``bandwidth``
+   * - F9
+     - The room flag drops a requester whose bank is full from the arbiter's
+       request, so the round-robin pointer and its fairness assertion no longer
+       bound its wait. ReadUnique data came up to 380 cycles after the request,
+       against 145 with the whole-line reads alone.
+     - low
+     - None. A bound on the wait needs an age rule at the port.
+     - top-level ``bandwidth``, ``random`` and ``random_small`` (passing)
+   * - C1 to C4
+     - A fill beat and a write fetch in one dbuf bank, a data bank read and write in
+       one cycle, a WriteBackFull while its line's CompData drains, and a full queue
+       behind the room flag.
+     - none
+     - No fault. Each was worked through cycle by cycle, and none needs the SLC
+       request port to make progress.
+     - top-level ``bandwidth``

@@ -684,6 +684,11 @@ jun_wflow, jun_slc_tag and jun_slc_data
      - wflow, slc_tag to slc_data
      - set, way and dbuf line
      - Valid/ready. Eviction reads from slc_tag win the top mux.
+   * - ``bank_room``
+     - slc_data to wflow
+     - one bit a data bank
+     - The bank's queue takes a request in this cycle. wflow makes a new grant
+       only to a requester whose bank has room, and a held grant waits.
    * - ``done_valid``, ``done_line``, ``done_write``, ``done_uncorrectable``
      - slc_data to wflow, slc_tag
      - one slot per bank and one for reads
@@ -727,12 +732,12 @@ jun_tx, jun_sn and jun_dbuf
      - Direction
      - Type
      - Timing
-   * - ``dbuf_read_valid``, ``_ready``, ``_line``, ``_beat``,
-       ``dbuf_read_data``
+   * - ``dbuf_read_valid``, ``_ready``, ``_line``, ``dbuf_read_data``,
+       ``dbuf_read_data_upper``
      - tx and dbuf
      - ``dbuf_beat_t``
-     - Data two cycles after the request is taken. tx relies on the fixed
-       latency (``DBUF_READ_LATENCY``).
+     - Both beats of the line two cycles after the request is taken. tx relies
+       on the fixed latency (``DBUF_READ_LATENCY``).
    * - ``dbuf_read_*``, ``dbuf_read_rsp_valid``
      - sn and dbuf
      - ``dbuf_beat_t``
@@ -888,10 +893,13 @@ eviction-queue entries.
      - SLC line reads (source FILL), with backpressure
 
 Readers are TXDAT (jun_tx), SN TXDAT (jun_sn) and SLC writes (jun_slc_data).
-TXDAT and SN TXDAT read one beat a request. The SLC reader reads a whole line,
-and because the two beats of a line sit in different banks, both are read in
-the same cycle. Each bank grants one reader per cycle in round robin, and the
-SLC reader is taken only when both of its banks grant it.
+TXDAT and the SLC reader read a whole line a request, and because the two beats
+of a line sit in different banks, both are read in the same cycle. SN TXDAT
+reads one beat a request. The two banks that hold the beats of one line
+(``line[0]``) form a pair with one round-robin arbiter, which grants one reader
+a cycle both of its banks, or the one bank of a beat read. A round robin per
+bank would let two line readers each hold one bank of the pair in every cycle,
+so that neither was taken.
 
 Merge and visibility:
 
@@ -931,9 +939,17 @@ share the read port:
 
 At most one access a cycle reads the row, so each bank still sends at most one
 SECDED report a cycle. ``jun_dbuf`` builds the SLC reader as a line reader
-when ``SLC_LINE_READ`` is set, as ``jun_hn`` does. With it clear the SLC
-reader reads one beat a request like the other two. The dbuf unit testbench
-is run both ways (unit tests ``dbuf`` and ``dbuf_line``).
+when ``SLC_LINE_READ`` is set and the TXDAT reader when ``TXDAT_LINE_READ`` is
+set, and ``jun_hn`` sets both. With a parameter clear that reader reads one
+beat a request. The dbuf unit testbench is run with the SLC reader both ways
+(unit tests ``dbuf`` and ``dbuf_line``) and always with single-beat TXDAT
+reads, so the TXDAT line reader runs only at the top level.
+
+``jun_tx`` picks one CompData entry at a time and reads its whole line. The
+next entry is picked in the cycle the read is taken, and the returned lines wait
+in a four-line FIFO. The FIFO head sends beat 0 and then beat 1 to the TXDAT
+link. A read is issued only when its line will find room in the FIFO, counting
+the reads in flight.
 
 ``jun_slc_data`` keeps one four-deep request FIFO per bank and serves it in
 order, so a read queued behind a write to the same line sees that write.
@@ -945,9 +961,10 @@ order, so a read queued behind a write to the same line sees that write.
 * Both beats arrive together two cycles after the request is taken, are
   encoded and held in the bank's line register. The bank writes in the next
   cycle it is free.
-* A read issues when the bank is idle and its return register is free. The
-  words are checked, corrected and sent to the fill port as beat 0 then
-  beat 1.
+* A read issues when the bank is idle and one of its two return registers
+  (``jun_slc_data_return``) is free. Lines go out of the return registers in
+  issue order. The words are checked, corrected and sent to the fill port as
+  beat 0 then beat 1, and the register is free after beat 1.
 * A bank takes one access every other cycle.
 
 The owner of a line keeps it until the SLC write of that line completes
@@ -968,8 +985,8 @@ lines a cycle in each direction, and every line costs:
   second pass;
 * a WriteBackFull request flit, two RXDAT beats, CompDBIDResp on TXRSP, two dbuf
   beat writes, one line fetch out of dbuf and one SLC data bank write;
-* a ReadUnique request flit, one SLC data bank read, two fill beats into dbuf, two
-  TXDAT beat reads out of dbuf, two TXDAT beats of CompData and a CompAck on
+* a ReadUnique request flit, one SLC data bank read, two fill beats into dbuf, one
+  TXDAT line read out of dbuf, two TXDAT beats of CompData and a CompAck on
   RXRSP.
 
 Nothing is read from or written to memory, and no snoop is sent, because each RN
@@ -979,98 +996,116 @@ Budget
 ~~~~~~
 
 The table gives each resource's capacity, its load at the target with lines spread
-evenly over the banks, and what the bandwidth run measured on seed 1 with the
-current RTL, at 0.717 beats a cycle. Measured rates are per cycle over the
-20,000-cycle window.
+evenly over the banks, and what the bandwidth run measured on seed 1, first with the
+RTL before the changes described below (0.717 beats a cycle) and then as built
+(0.979). Measured rates are per cycle over the 20,000-cycle window. The SF and tag
+figures are the passes spread over their banks.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 14 14 24 22
+   :widths: 20 11 13 20 18 18
 
    * - Resource
      - Capacity a cycle
      - Load at 0.9
-     - Measured at 0.717
-     - Queue
+     - Measured at 0.717, before
+     - Measured at 0.979, as built
+     - Queue, as built
    * - RXREQ link
      - 1 flit
      - 0.9
      - 0.865, of which 0.149 are requests that got RetryAck
+     - 0.990, 213 RetryAcks
      - 8-flit receive buffer
    * - RXDAT link
      - 1 beat
      - 0.9
      - 0.717
+     - 0.979
      - 8-flit receive buffer
    * - RXRSP link (CompAck)
      - 1 flit
      - 0.45
      - 0.356
+     - 0.488
      - 8-flit receive buffer
    * - TXRSP link
      - 1 flit
      - 0.45
      - 0.656 with RetryAck and PCrdGrant
+     - 0.511
      - none, entries wait at the arbiter
    * - TXDAT link and reader
      - 1 beat
      - 0.9
      - 0.712
-     - 4-beat FIFO
+     - 0.976
+     - 4-line FIFO
    * - Pick stage
      - 1 pass
      - 0.9
      - 0.716, 766 cycles held by hazards
+     - 0.979, 304 cycles held by hazards
      - ready entries in the tracker
    * - SF bank (16), read and write
      - 1 access
      - 0.056 each
      - 0.045
+     - 0.061
      - none
    * - SLC tag bank (8 in each copy)
      - 1 access
      - 0.11 reads and 0.11 writes
      - 0.09 each
+     - 0.122 each
      - held write slot
    * - SLC data request port
      - 1 request
      - 0.9
      - 0.716, held 5,675 cycles by a full bank queue
-     - one held grant
+     - 0.979, never held by a full bank queue
+     - one held grant, new grants only to banks with room
    * - SLC data bank (4)
-     - RAM 0.5 access, 0.24 with this mix (below)
+     - RAM 0.5 access, 0.33 with this mix (below)
      - 0.1125 reads and 0.1125 writes
      - 0.11 reads and 0.107 writes
-     - 4 requests, one line register, one return register
+     - 0.124 reads and 0.124 writes
+     - 4 requests, one line register, two return registers
    * - Fill port into dbuf
      - 1 beat
      - 0.9
      - 0.71
-     - the bank's return register
+     - 0.99
+     - the banks' return registers
    * - dbuf line fetch for SLC writes
      - 1 line
      - 0.45
      - 0.36, refused 2,374 cycles
+     - 0.495, refused 1,685 cycles
      - one held pick, two in flight
    * - dbuf bank write port (4)
      - 1 beat
      - 0.45 (0.225 RXDAT, 0.225 fill)
      - 0.36
+     - 0.49
      - 8 entries, link ready drops above 4
    * - dbuf bank read port (4)
      - 1 beat
      - 0.45 (0.225 TXDAT, 0.225 fetch)
      - 0.36
-     - none, readers wait at the port
+     - 0.49
+     - none, readers wait at their bank pair
    * - Tracker
      - 64 entries
      - 0.9 allocations, at most 71 cycles each
      - 54.9 entries valid on average
+     - 59.6 entries valid on average, never full
      - RetryAck when full
    * - Release arbiter
      - 1 entry
      - 0.9
      - 0.716
+     - 0.979
      - waiting entries stay valid
 
 Fill beats and WriteBackFull beats go to lines that were cleared at allocation, so
@@ -1081,12 +1116,13 @@ SLC data bank
 ~~~~~~~~~~~~~
 
 A bank's RAM takes one access every other cycle, but the bank serves its queue
-more slowly than that, because of two registers:
+more slowly than that:
 
-* A read that issues in cycle *t* returns its line to the bank's single return
-  register at *t* + 3. Beat 0 goes to the fill port at *t* + 3 and beat 1 at *t* + 4
-  at the earliest, and the next read can issue at *t* + 5. A read waits longer when
-  the fill port serves another bank.
+* A read that issues in cycle *t* returns its line to one of the bank's two return
+  registers at *t* + 3. Beat 0 goes to the fill port at *t* + 3 and beat 1 at
+  *t* + 4 at the earliest. A second read can issue at *t* + 2 into the other
+  register, and a third once the first register is free after its beat 1. A read
+  waits longer when the fill port serves another bank.
 * A write fetches its line only when it reaches the head of the queue. The fetch is
   taken in that cycle *h* at the earliest, both beats arrive at *h* + 2, the line
   register is loaded at *h* + 3 and the write issues then. The next head is seen at
@@ -1096,49 +1132,61 @@ The spacing of two accesses in one bank is therefore:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 40 20 20 20
 
    * - First access, then second
      - Cycles between issues
+     - With one return register
      - RAM alone
    * - read, then read
+     - 2
      - 5
      - 2
    * - read, then write
      - 4
+     - 4
      - 2
    * - write, then write
+     - 4
      - 4
      - 2
    * - write, then read
      - 2
      - 2
+     - 2
 
-With reads and writes evenly mixed in random order this averages 3.75 cycles an
-access, 0.27 accesses a cycle, against a load of 0.225 at the target. In the run a
-bank head waited for its line in 25% of the cycles and for the return register in
-19%, and the measured service was about 4.2 cycles an access (0.24 a cycle). At the
-target a bank would be busy about 94% of the time, so its four-entry queue is often
-full.
+With reads and writes evenly mixed in random order this averages 3 cycles an
+access, 0.33 accesses a cycle, against a load of 0.225 at the target (3.75 cycles
+and 0.27 with one return register). In the run as built the busiest bank served
+0.248 accesses a cycle. A bank head waited for its line in 30% of the bank cycles
+and for a return register in 15%, so the write fetch at the head is now the larger
+wait.
 
-A full queue holds the shared request port, because ``jun_wflow`` keeps the granted
-requester until the bank takes it. Requests for the other three banks then wait too,
-in 28% of the cycles of the run. The port itself is loaded to 0.9 at the target,
-one read or write request in almost every cycle.
+The bank queues take requests from one shared request port, loaded to 0.9 at the
+target. ``jun_wflow_down`` offers a new grant only to a requester whose bank has
+room, so a full bank queue no longer holds the port for the other three banks. The
+room flag (``bank_room``) is the queue's ready, its count register against the
+depth. That register already holds the previous cycle's push and pop, so a bank that
+takes its fourth request shows no room in the next cycle and is never granted
+twice for one slot. A granted request waits only when an eviction read, which goes
+ahead of the flows at the port, has filled the bank after the grant.
 
 dbuf and TXDAT
 ~~~~~~~~~~~~~~
 
-Each dbuf bank grants one reader a cycle, in round robin over TXDAT, SN TXDAT and
-the SLC line reader, and the line reader needs both banks of its line's
-``line[0]`` in the same cycle. ``jun_tx`` reads one beat a request, so its reader
-runs at one beat a cycle at most, exactly the rate of the TXDAT link. A cycle in
-which a bank refuses the TXDAT reader is therefore a cycle lost on the link. At the
-target the SLC line fetch takes 0.45 line reads a cycle, each holding two of the
-four banks, so it meets the TXDAT reader's bank in about a quarter of the cycles and
-wins half of those meetings. TXDAT then carries little more than 0.85 beats a cycle
-(see the measurements below). Giving TXDAT priority in the bank arbiters only moves
-the loss to the line fetch and so to the SLC writes.
+``jun_tx`` used to read one beat a request, so its reader ran at one beat a cycle at
+most, exactly the rate of the TXDAT link, and a cycle in which dbuf refused it was a
+cycle lost on the link. At the target the SLC line fetch takes 0.45 line reads a
+cycle, each holding two of the four banks, so it meets the TXDAT reader's bank in
+about 0.225 to 0.25 of the cycles and wins half of those meetings. That caps TXDAT
+at about 0.875 to 0.89 beats a cycle, under the target whatever the SLC side does.
+Giving TXDAT priority only moves the loss to the line fetch and so to the SLC
+writes.
+
+``jun_tx`` now reads whole lines into a four-line FIFO. It needs 0.45 line reads a
+cycle, each from one bank pair, and a refused read costs no link cycle while the
+FIFO holds a line. With two line readers, dbuf arbitrates each bank pair as one, as
+described under Data path.
 
 Accesses that meet
 ~~~~~~~~~~~~~~~~~~
@@ -1150,66 +1198,77 @@ The mix brings these accesses together in one cycle or on one line:
   meets RXDAT beats in the bank's write queue, which takes up to three pushes a
   cycle and writes one. A reader is held only by a write to its own line, and the
   two entries own different lines.
+* The TXDAT line read and the SLC line fetch of one bank pair meet at the pair's
+  arbiter, which grants one of them both banks. The other waits a cycle.
 * An SLC data bank never reads and writes in one cycle. Its queue issues in order,
   one access every other cycle at most, so a read queued behind a write of the same
-  line returns that write's data.
+  line returns that write's data. Two reads in the return registers leave in issue
+  order.
 * A WriteBackFull of a line whose ReadUnique entry is still sending CompData waits
   in the tracker behind that entry, its line predecessor, which leaves only after
   both CompData beats have gone out and CompAck has come. The SLC copy is therefore
-  read before it is overwritten. The run rarely meets this case, because an RN
-  writes a line back about 32 of its own write-backs after taking it, and it
-  measured 0.00 transactions on average waiting on an older one of their line.
+  read before it is overwritten. A CompData line waiting in the TXDAT FIFO changes
+  nothing, because the RN sends CompAck only after both beats. The run rarely meets
+  this case, because an RN writes a line back about 32 of its own write-backs after
+  taking it, and it measured 0.00 transactions on average waiting on an older one of
+  their line.
 
 Tracker
 ~~~~~~~
 
 An entry is released after its SLC access has completed and, for ReadUnique, after
-CompAck. The RNs keep 64 requests in flight, as many as the tracker has entries,
-and an entry lives longer than its transaction is open at the RN. At 0.9 allocations
-a cycle the entries must leave within 71 cycles on average. In the run the SLC
-request port and bank waits made ReadUnique return data 83.5 cycles after its
-request on average, the tracker held 54.9 entries, and requests were retried. A
-class with retries pending retries new requests too, so 10 to 14 cycles of a full
-tracker cost about 3,000 retries in the window.
+CompAck. Each RN of the run has 16 workers but a limit of 8 requests in flight
+(``+outstanding``), so the 8 RNs keep 64 requests in flight, as many as the tracker
+has entries, and an entry lives longer than its transaction is open at the RN. At
+0.9 allocations a cycle the entries must leave within 71 cycles on average. Before
+the changes the SLC request port and bank waits made ReadUnique return data 83.5
+cycles after its request on average, the tracker held 54.9 entries, and a class with
+retries pending retries new requests too, so 10 to 14 cycles of a full tracker cost
+about 3,000 retries in the window. As built, ReadUnique data came 48.9 cycles after
+the request on average, the tracker was never full, and 213 requests were retried.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-``make bandwidth`` (seed 1) and the same run on seeds 2 and 3, with the RTL as
-described above:
+``make bandwidth`` (seed 1) and the same run on seeds 2 and 3:
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 15 25 15 35
+   :widths: 10 14 14 24 12 26
 
    * - Seed
-     - Beats a cycle
-     - WriteBackFull SLC hits, misses
-     - Retries
-     - Request port held, fetch refused (cycles)
+     - Before
+     - As built
+     - WriteBackFull SLC hits, misses, as built
+     - Retries, as built
+     - Request port held, fetch refused (cycles), as built
    * - 1
      - 0.717
-     - 7,173, 0
-     - 2,973
-     - 5,675, 2,374
+     - 0.979
+     - 9,813, 0
+     - 213
+     - 0, 1,685
    * - 2
      - 0.709
-     - 7,103, 0
-     - 3,027
-     - 5,827, 2,214
+     - 0.982
+     - 9,839, 0
+     - 180
+     - 0, 1,675
    * - 3
      - 0.713
-     - 7,143, 0
-     - 3,010
-     - 5,758, 2,328
+     - 0.977
+     - 9,793, 0
+     - 230
+     - 0, 1,649
 
-Every WriteBackFull in the window hit the SLC, and the figure is short of the target.
-The limit is the SLC data path. The bank service time and the request port held by a
-full bank queue delay every SLC access, entries stay in the tracker until it is
-nearly full, and the retries that follow throttle the RNs.
+Every WriteBackFull in the window hit the SLC on every seed, before and as built.
+Before the changes the limit was the SLC data path. The bank service time and the
+request port held by a full bank queue delayed every SLC access, entries stayed in
+the tracker until it was nearly full, and the retries that followed throttled the
+RNs. As built, the run reports the tracker as its limit, with the RXREQ link at 0.99.
 
-We also ran the test on copies of the RTL, each changed as the table says. None of
-these changes is in the design.
+Before building the changes we ran the test on copies of the RTL, each changed as
+the table says:
 
 .. list-table::
    :header-rows: 1
@@ -1236,37 +1295,41 @@ these changes is in the design.
      - 0.784
      - request port held 4,326 cycles
 
-The copy with all three changes gives 0.948, 0.945 and 0.946 on seeds 1 to 3 and
-passes, every WriteBackFull a hit. Each change is needed, and the banks are still
-the tightest resource once they are made.
+The 16-entry queues with whole-line TXDAT reads reached 0.905 without the early read
+issue, so of the copies' three changes only the whole-line reads were needed with
+deep queues. The early read issue added margin, at the cost of a path from the fill
+port's ready to the RAM enable.
 
-Changes needed for the target
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Changes built
+~~~~~~~~~~~~~
 
-None of these is built yet.
+The budget arithmetic and a cycle model give this: the whole-line TXDAT reads are
+needed, and on the SLC side any one change alone falls short, while the room flag
+with either a second return register or a write-line prefetch reaches the target,
+and so do the last two together. We built three changes, in this order, and
+measured on seed 1 after each:
 
-* The SLC request arbiter in ``jun_wflow`` grants only requesters whose bank queue
-  has room, from a registered room flag per bank, so that one full bank no longer
-  holds the port. Deeper bank queues (16 entries, about 1,000 more register bits
-  over the four banks) do nearly the same, as the copies show.
-* ``jun_tx`` reads CompData as whole lines, like the SLC line reader, into a FIFO of
-  whole lines, so that its reader can run ahead of the link and absorb refused
-  cycles.
-* Each SLC data bank gets a second return register, so that a read can issue while
-  the previous one is still going out through the fill port. The early issue of the
-  copies saves one cycle of the five, but it puts the fill port's ready on the RAM
-  enable, which we do not want at 2.5 ns.
-* Each SLC data bank fetches the line of the oldest unfetched write in its queue into
-  a second line register, so that a write at the head finds its line loaded. This
-  gives the banks the margin that the copies lack.
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
 
-With these we expect a bank access to take 2 to 3 cycles, so that a bank is busy
-about 60% of the time at the target. The links, the pick stage, the SLC request
-port, the fill port and the release arbiter still run at 0.9 of their capacity,
-each with a queue or a held register in front of it. Of these the fill port has the
-least buffering, the banks' return registers. It can be made to write a whole line
-into its two dbuf banks in one cycle, as the line fetch reads them, if the run shows
-it waiting.
+   * - Change
+     - Seed 1
+   * - TXDAT reads whole lines into a four-line FIFO, and dbuf arbitrates each bank
+       pair as one
+     - 0.728
+   * - Each SLC data bank returns reads into two line registers
+     - 0.851
+   * - The SLC request arbiter grants only requesters whose bank has room
+     - 0.979
+
+A write-line prefetch into a second line register per bank, so that a write at the
+head finds its line loaded, was not built. It would remove the largest remaining
+bank wait, the head write waiting for its fetch.
+
+The fill port now runs at 0.99 beats a cycle, with only the banks' return registers
+in front of it. It can be made to write a whole line into its two dbuf banks in one
+cycle, as the line fetch reads them, if it becomes the limit.
 
 Index functions and identifiers
 ===============================
@@ -1433,7 +1496,7 @@ register. Counts are register bits from the flat synthesis netlist.
 Storage read one entry at a time stays in registers in these places: the link
 receive buffers (``jun_link_rx`` in ``jun_snp`` and ``jun_sn``, 8 flits of 346 to
 348 bits, and in ``jun_rxreq``), the dbuf bank write queues, the RAS report
-queues, the SN TXDAT output queue and the TXDAT FIFO of ``jun_tx`` (1,292 bits).
+queues, the SN TXDAT output queue and the TXDAT line FIFO of ``jun_tx`` (2,520 bits).
 Each holds under 4,096 bits, so the wrapper keeps it in flops by its rule. A
 1R1W register-file macro would have to be tiled several times over the flit width
 and would give read data one cycle after the address, which adds a cycle to every
