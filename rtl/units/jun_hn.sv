@@ -313,6 +313,7 @@ module jun_hn
   logic [SLC_SET_W-1:0] flow_slc_req_set;
   logic [SLC_WAY_W-1:0] flow_slc_req_way;
   logic [DBUF_LINE_W-1:0] flow_slc_req_line;
+  logic [CFG.slc_data_banks-1:0] slc_bank_room;
   logic [SlcDoneSlots-1:0] slc_done_valid;
   logic [SlcDoneSlots-1:0] flow_slc_done_valid;
   logic [SlcDoneSlots-1:0] owner_store_done;
@@ -361,12 +362,12 @@ module jun_hn
   logic txdat_read_valid;
   logic txdat_read_ready;
   logic [DBUF_LINE_W-1:0] txdat_read_line;
-  logic txdat_read_beat;
-  // TXDAT takes its beat a fixed two cycles after the request.
+  // TXDAT takes its line a fixed two cycles after the request.
   // verilator lint_off UNUSEDSIGNAL
   logic txdat_read_rsp_valid;
   // verilator lint_on UNUSEDSIGNAL
   dbuf_beat_t txdat_read_data;
+  dbuf_beat_t txdat_read_data_upper;
   logic sn_read_valid;
   logic sn_read_ready;
   logic [DBUF_LINE_W-1:0] sn_read_line;
@@ -872,6 +873,7 @@ module jun_hn
       .place_pass             (place_pass),
       .slc_req_valid          (flow_slc_req_valid),
       .slc_req_ready          (flow_slc_req_ready),
+      .slc_bank_room          (slc_bank_room),
       .slc_req_write          (flow_slc_req_write),
       .slc_req_set            (flow_slc_req_set),
       .slc_req_way            (flow_slc_req_way),
@@ -1005,6 +1007,7 @@ module jun_hn
       .req_set           (slc_req_set),
       .req_way           (slc_req_way),
       .req_line          (slc_req_line),
+      .bank_room         (slc_bank_room),
       .fill_valid        (slc_fill_valid),
       .fill_ready        (slc_fill_ready),
       .fill              (slc_fill),
@@ -1060,8 +1063,9 @@ module jun_hn
 
   // DATA BUFFER
   jun_dbuf #(
-      .CFG          (CFG),
-      .SLC_LINE_READ(1'b1)
+      .CFG            (CFG),
+      .SLC_LINE_READ  (1'b1),
+      .TXDAT_LINE_READ(1'b1)
   ) u_dbuf (
       .clk               (clk),
       .rst_n             (sync_rst_n),
@@ -1084,9 +1088,10 @@ module jun_hn
       .txdat_req_valid   (txdat_read_valid),
       .txdat_req_ready   (txdat_read_ready),
       .txdat_req_line    (txdat_read_line),
-      .txdat_req_beat    (txdat_read_beat),
+      .txdat_req_beat    (1'b0),
       .txdat_rsp_valid   (txdat_read_rsp_valid),
       .txdat_rsp         (txdat_read_data),
+      .txdat_rsp_upper   (txdat_read_data_upper),
       .sn_txdat_req_valid(sn_read_valid),
       .sn_txdat_req_ready(sn_read_ready),
       .sn_txdat_req_line (sn_read_line),
@@ -1301,8 +1306,8 @@ module jun_hn
       .dbuf_read_valid    (txdat_read_valid),
       .dbuf_read_ready    (txdat_read_ready),
       .dbuf_read_line     (txdat_read_line),
-      .dbuf_read_beat     (txdat_read_beat),
       .dbuf_read_data     (txdat_read_data),
+      .dbuf_read_data_upper(txdat_read_data_upper),
       .snp_valid          (snp_valid),
       .snp_ready          (snp_ready),
       .snp_flit           (snp_flit)
