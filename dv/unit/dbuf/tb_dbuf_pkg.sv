@@ -523,9 +523,15 @@ package tb_dbuf_pkg;
       // Flips planted since the last edge are seen by the reads taken at this one.
       for (int index = 0; index < record.flip_count; index++) model.flip(record.flips[index]);
 
-      // Writes of two edges ago become visible. A line marked poisoned reads so at once.
+      // Writes of two edges ago become visible. A line marked poisoned reads so at once. The
+      // merge takes the poison policy of the edge after the write, read only once the write is
+      // off the queue, because the order in which call arguments are evaluated is not defined.
       delayed.push_back(record);
-      if (delayed.size() > 2) apply_writes(delayed.pop_front(), delayed[0].parity_poison);
+      if (delayed.size() > 2) begin
+        cycle_record_t oldest;
+        oldest = delayed.pop_front();
+        apply_writes(oldest, delayed[0].parity_poison);
+      end
 
       for (int line = 0; line < LINES; line++) begin
         if (record.full[line] != model.full(line)) begin
