@@ -1454,8 +1454,9 @@ of its waits. A poisoned line behaves as follows.
 * A CMO leaves it in place and writes nothing downstream for it, and the CMO's
   completion carries the ``POISON`` RespErr, because the data did not reach
   memory.
-* A partial write merges into it and leaves it poisoned. A full-line write,
-  MakeUnique or MakeInvalid ends the poisoned state.
+* A partial write merges into it and leaves it poisoned in every word, even a
+  word whose eight bytes the write replaces. A full-line write, MakeUnique or
+  MakeInvalid ends the poisoned state.
 
 If no way can take the failed line, the line is dropped and its record has
 severity uncontained. Each failure writes a record. Bit 8 of the

@@ -631,6 +631,11 @@ jun_wflow and jun_sn
      - line
      - Same cycle as ``sn_abort_valid``, for a read that waited on the SN and
        got no data SnNotice.
+   * - ``dbuf_merge_poison_valid``, ``_line``
+     - wflow to dbuf
+     - line
+     - The cycle after the pass result of a merge into a poisoned SLC copy
+       (``slc_merge_poisoned``).
    * - ``retry_valid``, ``_owner``, ``_resp_err``, ``_aborted``
      - sn
      - owner
@@ -912,6 +917,10 @@ Merge and visibility:
   poisoned only when ``sn_error_poison`` is set.
 * Readers get the bytes present, poison and parity rebuilt from the corrected
   data.
+* A line can be marked to read as poisoned in every word until it is cleared.
+  The wflow marks it through two ports, for a read whose SN wait was aborted and
+  for a merge into a poisoned SLC copy, so that the merged line goes back into
+  the copy poisoned in every word.
 
 Each bank has one RAM read and one RAM write a cycle, and its write queue
 issues its head every cycle it holds one. The queue head and the readers

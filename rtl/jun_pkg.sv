@@ -911,6 +911,7 @@ package jun_pkg;
     logic                   zero_fill;         // zero line written into the buffer line first
     logic                   slc_read_now;
     logic                   slc_poisoned;      // an SLC read after the snoop returns DERR
+    logic                   slc_merge_poisoned;  // merge into a poisoned copy, stored poisoned
     logic [SLC_SET_W-1:0]   slc_set;
     logic [SLC_WAY_W-1:0]   slc_way;
     // SN request sent at once

@@ -30,9 +30,11 @@ module jun_dbuf
     input logic [    EVICT_MAX-1:0] evict_clear,       // one bit an eviction queue line
 
     // Error policy and made-up data
-    input logic                   parity_poison,      // a byte with bad parity poisons its word
-    input logic                   poison_line_valid,  // the line reads as poisoned until cleared
+    input logic                   parity_poison,       // a byte with bad parity poisons its word
+    input logic                   poison_line_valid,   // the line reads as poisoned until cleared
     input logic [DBUF_LINE_W-1:0] poison_line,
+    input logic                   merge_poison_valid,  // and a second line, the same way
+    input logic [DBUF_LINE_W-1:0] merge_poison_line,
 
     // Readers
     input  logic                    txdat_req_valid,
@@ -142,32 +144,34 @@ module jun_dbuf
       .WRITERS(Writers),
       .READERS(Readers)
   ) u_merge (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .write_valid      (write_valid),
-      .write_beat       (write_beat),
-      .line_clear_valid (line_clear_valid),
-      .line_clear_line  (line_clear_line),
-      .victim_clear     (victim_clear),
-      .evict_clear      (evict_clear),
-      .parity_poison    (parity_poison),
-      .poison_line_valid(poison_line_valid),
-      .poison_line      (poison_line),
-      .in_valid         (in_valid_q),
-      .in_write         (in_write_q),
-      .parity_bad_words (parity_bad_words),
-      .push_valid       (push_valid_q),
-      .push_bank        (push_bank_q),
-      .push_line        (push_line_q),
-      .push_take        (push_take_q),
-      .push_keep        (push_keep_q),
-      .push_data        (push_data_q),
-      .lookup_line      (req_line),
-      .lookup_present   (lookup_present),
-      .lookup_poison    (lookup_poison),
-      .lookup_marked    (lookup_marked),
-      .full             (full),
-      .poisoned         (poisoned)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .write_valid       (write_valid),
+      .write_beat        (write_beat),
+      .line_clear_valid  (line_clear_valid),
+      .line_clear_line   (line_clear_line),
+      .victim_clear      (victim_clear),
+      .evict_clear       (evict_clear),
+      .parity_poison     (parity_poison),
+      .poison_line_valid (poison_line_valid),
+      .poison_line       (poison_line),
+      .merge_poison_valid(merge_poison_valid),
+      .merge_poison_line (merge_poison_line),
+      .in_valid          (in_valid_q),
+      .in_write          (in_write_q),
+      .parity_bad_words  (parity_bad_words),
+      .push_valid        (push_valid_q),
+      .push_bank         (push_bank_q),
+      .push_line         (push_line_q),
+      .push_take         (push_take_q),
+      .push_keep         (push_keep_q),
+      .push_data         (push_data_q),
+      .lookup_line       (req_line),
+      .lookup_present    (lookup_present),
+      .lookup_poison     (lookup_poison),
+      .lookup_marked     (lookup_marked),
+      .full              (full),
+      .poisoned          (poisoned)
   );
 
   // READER SOURCE POISON

@@ -23,6 +23,8 @@ module jun_dbuf_merge
     input logic                   parity_poison,
     input logic                   poison_line_valid,
     input logic [DBUF_LINE_W-1:0] poison_line,
+    input logic                   merge_poison_valid,
+    input logic [DBUF_LINE_W-1:0] merge_poison_line,
 
     // Merge stage, for the error reports and the writer backpressure
     output logic   [WRITERS-1:0]                     in_valid,
@@ -279,13 +281,16 @@ module jun_dbuf_merge
   assign push_valid = push_valid_q;
 
   // MARKED LINES
-  // A line whose SN read was aborted reads as poisoned in every word, whatever beats it holds.
+  // A line whose SN read was aborted, or that merges into a poisoned SLC copy, reads as poisoned in
+  // every word, whatever beats it holds.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       marked_q <= '0;
     end else begin
       for (int line = 0; line < Lines; line++) begin
         if (poison_line_valid && (poison_line == DBUF_LINE_W'(line))) begin
+          marked_q[line] <= 1'b1;
+        end else if (merge_poison_valid && (merge_poison_line == DBUF_LINE_W'(line))) begin
           marked_q[line] <= 1'b1;
         end else if (clear_q[line]) begin
           marked_q[line] <= 1'b0;
@@ -298,8 +303,9 @@ module jun_dbuf_merge
   always_comb begin
     for (int reader = 0; reader < READERS; reader++) begin
       lookup_present[reader] = '0;
-      lookup_poison[reader]  = '0;
-      lookup_marked[reader]  = poison_line_valid && (poison_line == lookup_line[reader]);
+      lookup_poison[reader] = '0;
+      lookup_marked[reader]  = (poison_line_valid && (poison_line == lookup_line[reader])) ||
+          (merge_poison_valid && (merge_poison_line == lookup_line[reader]));
       if (lookup_line[reader] < DBUF_LINE_W'(Lines)) begin
         lookup_marked[reader] = lookup_marked[reader] || marked_q[lookup_line[reader]];
         for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin

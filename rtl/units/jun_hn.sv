@@ -467,6 +467,8 @@ module jun_hn
   logic [DBUF_LINES_MAX-1:0] dbuf_poisoned;
   logic abort_poison_valid;
   logic [DBUF_LINE_W-1:0] abort_poison_line;
+  logic merge_poison_valid;
+  logic [DBUF_LINE_W-1:0] merge_poison_line;
   logic [TRACKER_MAX-1:0][RN_WAIT_KINDS-1:0] rn_wait_start;
   logic [TRACKER_MAX-1:0][RN_WAIT_KINDS-1:0] rn_wait_stop;
   logic sn_event_dbid_notice;
@@ -851,6 +853,8 @@ module jun_hn
       .sn_persist_notice      (sn_done_persist_notice),
       .dbuf_poison_valid      (abort_poison_valid),
       .dbuf_poison_line       (abort_poison_line),
+      .dbuf_merge_poison_valid(merge_poison_valid),
+      .dbuf_merge_poison_line (merge_poison_line),
       .rn_wait_start          (rn_wait_start),
       .rn_wait_stop           (rn_wait_stop),
       .snoop_req_valid        (snoop_req_valid),
@@ -1081,6 +1085,8 @@ module jun_hn
       .parity_poison     (parity_poison),
       .poison_line_valid (abort_poison_valid),
       .poison_line       (abort_poison_line),
+      .merge_poison_valid(merge_poison_valid),
+      .merge_poison_line (merge_poison_line),
       .txdat_req_valid   (txdat_read_valid),
       .txdat_req_ready   (txdat_read_ready),
       .txdat_req_line    (txdat_read_line),

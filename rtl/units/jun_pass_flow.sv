@@ -396,6 +396,9 @@ module jun_pass_flow
         tag_action      = TAG_KEEP;
       end
     endcase
+
+    // A merge into a poisoned copy leaves every word of it poisoned, whatever bytes it brings.
+    flow.slc_merge_poisoned = slc_poisoned && (flow.place == PLACE_SLC_MERGE);
   end
 
 `ifndef SYNTHESIS

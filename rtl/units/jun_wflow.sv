@@ -107,6 +107,8 @@ module jun_wflow
     input  logic                                           sn_persist_notice,
     output logic                                           dbuf_poison_valid,
     output logic         [                DBUF_LINE_W-1:0] dbuf_poison_line,
+    output logic                                           dbuf_merge_poison_valid,
+    output logic         [                DBUF_LINE_W-1:0] dbuf_merge_poison_line,
     output logic         [TRACKER_MAX-1:0][RN_WAIT_KINDS-1:0] rn_wait_start,
     output logic         [TRACKER_MAX-1:0][RN_WAIT_KINDS-1:0] rn_wait_stop,
 
@@ -271,6 +273,12 @@ module jun_wflow
       end
     end
   end
+
+  // MERGES INTO POISONED COPIES
+  // The buffer line of a merge into a poisoned SLC copy reads as poisoned in every word from the
+  // cycle after the pass result, so the merged line goes back into the copy poisoned in every word.
+  assign dbuf_merge_poison_valid = result_valid_q && result_q.slc_merge_poisoned;
+  assign dbuf_merge_poison_line  = result_q.owner;
 
   // SLC COMPLETIONS
   logic [ Requesters-1:0] slc_done_hit;

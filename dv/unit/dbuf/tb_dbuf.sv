@@ -46,6 +46,8 @@ module tb_dbuf #(
   logic parity_poison = 1'b1;
   logic poison_line_valid = 1'b0;
   logic [DBUF_LINE_W-1:0] poison_line = '0;
+  logic merge_poison_valid = 1'b0;
+  logic [DBUF_LINE_W-1:0] merge_poison_line = '0;
 
   logic [READERS-1:0] req_valid = '0;
   logic [READERS-1:0] req_ready;
@@ -86,6 +88,8 @@ module tb_dbuf #(
       .parity_poison     (parity_poison),
       .poison_line_valid (poison_line_valid),
       .poison_line       (poison_line),
+      .merge_poison_valid(merge_poison_valid),
+      .merge_poison_line (merge_poison_line),
       .txdat_req_valid   (req_valid[0]),
       .txdat_req_ready   (req_ready[0]),
       .txdat_req_line    (req_line[0]),
@@ -139,7 +143,7 @@ module tb_dbuf #(
   int writer_stalls = 0;
   int sweep_index = 0;
   int sweep_tail = 0;
-  int lines_marked = 0;
+  int lines_marked[2] = '{default: 0};
   bit [DBUF_LINE_W-1:0] clear_history[2] = '{default: '1};  // lines cleared at the last two edges
   longint last_write[LINES][2];  // edge of the last write of each line and beat
   int line_reads_near[2] = '{default: 0};  // line reads taken soon after a write of a beat
@@ -288,6 +292,8 @@ module tb_dbuf #(
     record.parity_poison = parity_poison;
     record.poison_valid = poison_line_valid;
     record.poison_line = poison_line;
+    record.merge_poison_valid = merge_poison_valid;
+    record.merge_poison_line = merge_poison_line;
     for (int reader = 0; reader < READERS; reader++) begin
       record.read_taken[reader] = req_valid[reader] && req_ready[reader];
       record.read_line[reader] = req_line[reader];
@@ -389,17 +395,23 @@ module tb_dbuf #(
         second_beat[port] = !second_beat[port];
       end
     end
-    // A tracker line is marked poisoned now and then, as for an aborted read. A line with a clear
-    // still in flight is left alone, because the buffer then lets the mark win over the clear.
+    // Tracker lines are marked poisoned now and then on both ports, as for an aborted read and a
+    // merge into a poisoned SLC copy. A line with a clear still in flight is left alone, because
+    // the buffer then lets the mark win over the clear.
     clear_history[1] = clear_history[0];
     clear_history[0] = line_clear_valid ? line_clear_line : '1;
-    begin
+    for (int port = 0; port < 2; port++) begin
       automatic int line = $urandom_range(CFG.tracker_depth - 1, 0);
       automatic bit mark = !quiet && rst_n && mode != MODE_RESET && chance(2) &&
           clear_history[0] != DBUF_LINE_W'(line) && clear_history[1] != DBUF_LINE_W'(line);
-      poison_line_valid <= mark;
-      poison_line <= DBUF_LINE_W'(line);
-      if (mark) lines_marked++;
+      if (port == 0) begin
+        poison_line_valid <= mark;
+        poison_line <= DBUF_LINE_W'(line);
+      end else begin
+        merge_poison_valid <= mark;
+        merge_poison_line <= DBUF_LINE_W'(line);
+      end
+      if (mark) lines_marked[port]++;
     end
     if (cycle % PHASE_CYCLES == 1) parity_poison <= chance(70);
     line_clear_valid <= !quiet && chance(profile.clear_percent);
@@ -506,7 +518,8 @@ module tb_dbuf #(
                       writer_stalls
                       ));
     end
-    if (lines_marked == 0) scoreboard.fail("no line was marked poisoned");
+    if (lines_marked[0] == 0 || lines_marked[1] == 0)
+      scoreboard.fail($sformatf("lines marked poisoned: %0d and %0d", lines_marked[0], lines_marked[1]));
     if (SLC_LINE_READ) begin
       $display(
           "line reads: %0d and %0d taken within %0d cycles of a write of beat 0 and beat 1, %0d and %0d cycles waiting",

@@ -57,6 +57,8 @@ package tb_dbuf_pkg;
     bit                      parity_poison;
     bit                      poison_valid;
     int                      poison_line;
+    bit                      merge_poison_valid;
+    int                      merge_poison_line;
     bit [READERS-1:0]        read_taken;
     int                      read_line[READERS];
     bit                      read_beat[READERS];
@@ -559,6 +561,7 @@ package tb_dbuf_pkg;
       end
       checks++;
       if (record.poison_valid) model.marked[record.poison_line] = 1'b1;
+      if (record.merge_poison_valid) model.marked[record.merge_poison_line] = 1'b1;
 
       for (int reader = 0; reader < READERS; reader++) begin
         if (record.read_taken[reader]) begin
