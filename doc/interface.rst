@@ -1415,13 +1415,20 @@ Poison
 
 Poison is kept per 64-bit word from the port where it enters to all the
 places the word goes: the write buffer, the SLC (the poison bit sits under the word's
-SECDED code), memory, and read data. A poisoned word stays poisoned until a
-write replaces all eight of its bytes.
+SECDED code), memory, and read data. A poisoned word in the SLC or in memory
+stays poisoned until a write replaces all eight of its bytes.
 
 * After a merge, a word is poisoned if any source that supplied one of its
   final bytes was poisoned in that word. Bytes that a source supplies but that
   a higher-precedence source overwrites do not count, so the result does not
   depend on arrival order.
+* For example, the requester's data supplies bytes 0 to 3 of a word, poisoned SN
+  data then fills bytes 4 to 7, and dirty snoop data replaces bytes 4 to 7 last.
+  The word is not poisoned, just as when the snoop data comes before the SN
+  data. One poison bit per word cannot tell these two orders apart, so the write
+  buffer keeps the poison of each byte's source until the line leaves it. The
+  dbuf unit test checks merges against a byte-level model and fails unless such
+  a merge occurs.
 * Write data or snoop data that an RN sends with RespErr DERR or NDERR is
   treated as poisoned in every word of the beat that has an enabled byte.
 * A poison bit on a word with no enabled byte is ignored and not logged, in the

@@ -917,6 +917,10 @@ Merge and visibility:
   poisoned only when ``sn_error_poison`` is set.
 * Readers get the bytes present, poison and parity rebuilt from the corrected
   data.
+* Source poison is kept per byte beside the byte's rank, and a word reads as
+  poisoned when one of its present bytes came poisoned. A poison bit per word
+  would make the result depend on arrival order, as the example under Poison in
+  the specification shows, so the 5,120 byte bits stay.
 * A line can be marked to read as poisoned in every word until it is cleared.
   The wflow marks it through two ports, for a read whose SN wait was aborted and
   for a merge into a poisoned SLC copy, so that the merged line goes back into

@@ -1364,7 +1364,10 @@ built in Verilator as well.
    * - ``dbuf``
      - Random traffic on the data buffer against a byte-level reference model,
        with backdoor single and double flips (S5). The SLC reader reads one beat
-       a request (``SLC_LINE_READ`` clear).
+       a request (``SLC_LINE_READ`` clear). Both mark ports are driven. The model
+       also keeps poison per word beside the byte rule, and the run fails unless
+       some merge gives the two different words (Poison, the example of a
+       poisoned byte overwritten by a later source).
    * - ``dbuf_line``
      - ``dbuf`` with ``SLC_LINE_READ`` set, as ``jun_hn`` builds it. Each SLC read
        takes line and beat 0 and must return both beats together two cycles later,

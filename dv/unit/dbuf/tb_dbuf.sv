@@ -520,6 +520,10 @@ module tb_dbuf #(
     end
     if (lines_marked[0] == 0 || lines_marked[1] == 0)
       scoreboard.fail($sformatf("lines marked poisoned: %0d and %0d", lines_marked[0], lines_marked[1]));
+    $display("%0d merges where per-word poison would differ from the byte rule",
+             scoreboard.model.word_rule_misses);
+    if (scoreboard.model.word_rule_misses == 0)
+      scoreboard.fail("no merge reached a case where per-word poison differs from the byte rule");
     if (SLC_LINE_READ) begin
       $display(
           "line reads: %0d and %0d taken within %0d cycles of a write of beat 0 and beat 1, %0d and %0d cycles waiting",

@@ -167,6 +167,12 @@ package tb_dbuf_pkg;
     bit marked[LINES];  // reads as poisoned in every word until cleared
     bit [CODE_BITS-1:0] flips[LINES][WORDS];
 
+    // Poison kept per word instead, where a write that replaces every byte held in a word sets it
+    // from its own poison and any other write adds its poison. The merges where this differs from
+    // the byte rule are counted, because they are why the buffer keeps poison per byte.
+    bit word_rule_poison[LINES][WORDS];
+    int word_rule_misses;
+
     function new();
       reset();
       foreach (flips[line, word]) flips[line][word] = '0;
@@ -183,6 +189,7 @@ package tb_dbuf_pkg;
       end
       foreach (poison[line, word]) begin
         poison[line][word] = 1'b0;
+        word_rule_poison[line][word] = 1'b0;
         flips[line][word]  = '0;
       end
       foreach (marked[line]) marked[line] = 1'b0;
@@ -197,6 +204,7 @@ package tb_dbuf_pkg;
       end
       for (int word = 0; word < WORDS; word++) begin
         poison[line][word] = 1'b0;
+        word_rule_poison[line][word] = 1'b0;
       end
       marked[line] = 1'b0;
     endfunction
@@ -270,6 +278,7 @@ package tb_dbuf_pkg;
         int index = beat * WORDS_PER_BEAT + word;
         bit uncorrectable = flip_count(line, index) == 2;
         bit new_poison = beat_in.poison[word] || bad_words[word];
+        bit byte_rule = 1'b0;
         poison[line][index] = kept_words[word] && (poison[line][index] || uncorrectable);
         for (int lane = word * 8; lane < word * 8 + 8; lane++) begin
           int byte_index = beat * BE_W + lane;
@@ -281,6 +290,14 @@ package tb_dbuf_pkg;
           end else if (keep[lane] && uncorrectable) begin
             unknown[line][byte_index] = 1'b1;
           end
+          if (rank[line][byte_index] != RANK_EMPTY) byte_rule |= byte_poison[line][byte_index];
+        end
+
+        // Word rule
+        if (taken_words[word]) begin
+          word_rule_poison[line][index] = new_poison ||
+              (kept_words[word] && word_rule_poison[line][index]);
+          if (word_rule_poison[line][index] != byte_rule) word_rule_misses++;
         end
       end
 
