@@ -123,8 +123,7 @@ VERILATOR_RESULTS = $(call per_seed,$(BUILD)/verilator)
 # on the first seed from random initial state. TOP_VERILATOR_KNOWN_FAIL lists the
 # tests that fail in Verilator alone, each in the README's known issues. They run
 # and are reported, but do not decide the target.
-TOP_VERILATOR_KNOWN_FAIL ?= dbuf_bit_flip direct_data_faults victim_write_fail bandwidth \
-  poisoned_line_flows
+TOP_VERILATOR_KNOWN_FAIL ?= dbuf_bit_flip direct_data_faults bandwidth poisoned_line_flows
 TOP_VERILATOR_TESTS ?= $(filter-out $(TOP_VERILATOR_KNOWN_FAIL),$(TOP_PASSING))
 TOP_VERILATOR_SEEDS ?= $(firstword $(SEEDS))
 verilator_top_runs = $(foreach test,$(1),$(foreach seed,$(TOP_VERILATOR_SEEDS),$(BUILD)/verilator-top/$(test)/seed$(seed).result))
@@ -135,12 +134,11 @@ seed_of = $(patsubst seed%,%,$(*F))
 # Line and branch coverage of rtl/ comes from the unit tests and the top-level
 # tests below, each on seed 1, built with COVERAGE=1 under $(BUILD)/coverage.
 # The top-level list is every passing test but bandwidth and mode_sweep, which run
-# for minutes in the coverage build, and the three that fail there (README, known
-# issues). victim_write_fail fails only without coverage, so it stays. The unit
-# list holds the unit tests that add lines or branches to the top-level runs. The
-# dbuf unit test is left out because it fails in the coverage build.
+# for minutes in the coverage build, and the three that fail in Verilator (README,
+# known issues). The unit list holds the unit tests that add lines or branches to
+# the top-level runs.
 COVERAGE_TOP_TESTS ?= $(filter-out bandwidth mode_sweep dbuf_bit_flip direct_data_faults poisoned_line_flows,$(TOP_PASSING))
-COVERAGE_UNITS ?= rxreq pocq ram sn slc_scrub
+COVERAGE_UNITS ?= rxreq pocq ram sn slc_scrub dbuf
 COVERAGE_RESULTS = $(patsubst %,$(BUILD)/coverage/verilator-top/%/seed1.result,$(COVERAGE_TOP_TESTS)) \
   $(patsubst %,$(BUILD)/coverage/verilator/%/seed1.result,$(COVERAGE_UNITS))
 
