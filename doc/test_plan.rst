@@ -266,9 +266,11 @@ We built ``tb_jun_hn`` and the unit tests ``rxreq``, ``pocq``, ``ram``, ``sn`` a
 ``slc_scrub`` with ``COVERAGE=1`` through the Makefile's rules, ran every test of
 ``TOP_PASSING`` once on seed 1, and counted the passing runs with
 ``dv/coverage/summary.py``. A ``make coverage`` run on the same builds then gave the
-same figures. The ``dbuf`` unit test failed in the coverage build (a poisoned word
-read back without poison, README, known issues), so it is out of the list and the
-figures. ``bandwidth`` and ``mode_sweep`` were stopped after more than two minutes
+same figures. The ``dbuf`` unit test failed in the coverage build and is out of
+the figures. Its model read the poison policy in a call whose argument order is
+not defined, and the coverage build's order gave it the policy of the wrong edge.
+That is fixed, the test passes in the coverage build on seed 1 and it is back in
+``COVERAGE_UNITS``, but the coverage run has not been repeated. ``bandwidth`` and ``mode_sweep`` were stopped after more than two minutes
 each, so ``COVERAGE_TOP_TESTS`` leaves them out. ``dbuf_bit_flip`` and
 ``direct_data_faults`` fail in Verilator only (README, known issues) and are out of
 the figures. The other 72 top-level runs and the five unit runs passed:
@@ -363,8 +365,8 @@ set the bus idle drove ``psel`` and ``penable`` through the clocking block in th
 same step, and Verilator applied the two threads' drives out of order, which left
 ``penable`` without ``psel``. A thread now takes the bus a clock after another
 thread set it idle. The others pass without a change of ours. The ``dbuf`` unit
-test passes in the build without coverage on seeds 1 to 5 but not in the coverage
-build.
+test failed in the coverage build alone, from the argument order of a call in its
+model, and passes there since that call was split.
 
 Run time
 --------
@@ -1346,8 +1348,11 @@ Verilator alone. They run too and are reported, but do not decide the target.
 
 In its last run, with the list as it then stood, 72 tests passed. ``dbuf_bit_flip``
 and ``direct_data_faults`` failed as listed, ``bandwidth`` ran past the 600 s limit
-and ``victim_write_fail`` failed, and these two have joined the list since. Every
-other test of ``TOP_PASSING`` passes in both simulators on seed 1.
+and ``victim_write_fail`` failed, and these two have joined the list since.
+``victim_write_fail`` has left it again, as it passed in Verilator on seeds 1 to 3
+in a later run. It fails in the simulator too on seeds 4 and 6 (README, known
+issues), so its earlier failure was no Verilator fault. Every other test of
+``TOP_PASSING`` passes in both simulators on seed 1.
 
 Unit tests
 ==========
