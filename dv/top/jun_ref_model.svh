@@ -1535,6 +1535,8 @@ class jun_ref_model;
         ) && !state.slc_maybe) || (txn.regs.alloc.write_zero && allocatable(
             txn
         ))) begin
+      txn.alloc_if_miss = txn.regs.alloc.write_zero && allocatable(txn);
+      txn.allocates = !slc_valid(state) && txn.alloc_if_miss;
       state.slc = SLC_ST_DIRTY;
       state.slc_maybe = 0;
       state.slc_data = zero_line();
