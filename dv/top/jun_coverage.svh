@@ -154,7 +154,7 @@ class jun_coverage;
     if (txn.dwt) return CHOICE_DWT;
     if (txn.write_through) return CHOICE_WRITE_THROUGH;
     if (txn.info.cmo != CMO_NONE) return txn.cmo_to_memory ? CHOICE_CMO_MEMORY : CHOICE_CMO_HOME;
-    if (txn.allocates) return CHOICE_ALLOCATE;
+    if (txn.allocates || txn.copy_back_allocates) return CHOICE_ALLOCATE;
     if (txn.info.flow == FLOW_COPY_BACK && txn.copy_back_resp == RESP_I) return CHOICE_COMP_ALONE;
     if (txn.info.flow inside {FLOW_IMMEDIATE, FLOW_WRITE_ZERO} && txn.regs.mode.rsp_combined)
       return CHOICE_COMBINED;

@@ -152,6 +152,7 @@ class tb_txn;
   slc_model_state_e slc_at_pass;
   int copy_back_resp = -1;
   bit owner_at_pass;  // CopyBack requester was the named owner
+  bit copy_back_allocates;  // CopyBack pass that takes a way for its data
   int completions;  // Comp, CompDBIDResp or CompData seen
   tb_txn stream_pred;
   int stream_src = -1;
@@ -1618,6 +1619,12 @@ class jun_ref_model;
     end else begin
       void'(expect_rsp(txn, COMP_DBID_RESP, -1, RE_OK, 0, ev(EV_COMP_SENT, EV_DBID_SENT)));
     end
+
+    // The way is taken at the pass, and data with Resp I undoes it. Reported to the
+    // covers only, because place_copy_back fills the line by the Resp.
+    txn.copy_back_allocates = !comp_alone && !may_choose && !slc_valid(state) &&
+        txn.owner_at_pass && txn.info.full_line && !txn.cmo_to_memory &&
+        txn.regs.alloc.copy_back && allocatable(txn);
     if (txn.info.cmo != CMO_NONE) plan_write_cmo_responses(txn);
   endfunction
 
