@@ -150,6 +150,7 @@ class tb_txn;
   bit slc_hit_at_pass;
   bit slc_maybe_at_pass;
   slc_model_state_e slc_at_pass;
+  bit sample_at_finish;  // covers sampled once the design showed a hit or a fill
   int copy_back_resp = -1;
   bit owner_at_pass;  // CopyBack requester was the named owner
   bit copy_back_allocates;  // CopyBack pass that takes a way for its data
@@ -753,7 +754,11 @@ class jun_ref_model;
       place_when_ready(txn);
     end
     if (coverage != null) begin
-      coverage.sample_pass(txn, state);
+      // A read that would fill a copy that may be gone is sampled at its end, once the
+      // design's memory read, or its absence, shows whether it allocated
+      if (txn.info.flow == FLOW_READ && txn.slc_maybe_at_pass && txn.alloc_if_miss)
+        txn.sample_at_finish = 1;
+      else coverage.sample_pass(txn, state);
       if (txn.req.excl && txn.exokay && !txn.exclusive_pass)
         coverage.sample_exclusive(txn.req.opcode, EXCL_LOAD);
       else if (txn.req.excl && txn.req.opcode inside {CLEAN_UNIQUE, MAKE_READ_UNIQUE,
@@ -1739,6 +1744,7 @@ class jun_ref_model;
   function void finish(tb_txn txn);
     tb_line_state state;
     txn.finished = 1;
+    if (txn.sample_at_finish && coverage != null) coverage.sample_pass(txn, line_state(txn.line));
     // The SN's direct CompData may reach the requester after the notice releases the entry
     if (txn.completions > 1 || (txn.completions == 0 && !direct_read(txn)))
       fail($sformatf("%s: released after %0d completions", txn.describe(), txn.completions));
