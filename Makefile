@@ -89,6 +89,7 @@ TOP_PASSING += imprecise_set_flows
 TOP_PASSING += write_through_sf_states
 TOP_PASSING += dropped_copy_flows
 TOP_PASSING += poisoned_line_flows
+TOP_PASSING += sf_state_choices imprecise_set_choices
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(SEEDS))

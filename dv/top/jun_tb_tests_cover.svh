@@ -35,6 +35,8 @@ class jun_cover_tests;
       "write_through_sf_states": write_through_sf_states();
       "dropped_copy_flows": dropped_copy_flows();
       "poisoned_line_flows": poisoned_line_flows();
+      "sf_state_choices": sf_state_choices();
+      "imprecise_set_choices": imprecise_set_choices();
       default: found = 0;
     endcase
   endtask
@@ -634,5 +636,153 @@ class jun_cover_tests;
       env.drain();
     end
     check(next_flow == Flows, $sformatf("poisoned lines for %0d of %0d flows", next_flow, Flows));
+  endtask
+
+  // HOME CHOICES BY SF STATE
+
+  // CopyBack from an RN that still holds the line, sent a number of cycles after
+  // another RN's request on the line, so that the other request may pass first
+  task automatic copy_back_race(req_opcode_e copy_back, req_opcode_e other,
+                                logic [ADDR_W-1:0] addr, int gap);
+    if (copy_back == WRITE_EVICT_OR_EVICT) base.request(8, READ_SHARED, addr);
+    else base.make_dirty(8, addr);
+    env.drain();
+    fork
+      base.request(9, other, addr);
+      begin
+        repeat (gap) @(env.vif.cb);
+        // Sent only from a valid copy, which the other request's snoop may have taken
+        if (env.rns[8].line_state(line_of(addr)) != RN_I) base.request(8, copy_back, addr);
+      end
+    join
+    base.request(10, READ_ONCE, addr);
+  endtask
+
+  // Flows on lines that the SLC does not hold, under the Home choices that each SF
+  // state allows. Reads do not fill the SLC here, so every line is a miss.
+  task automatic sf_state_choices();
+    mode_t mode;
+    alloc_policy_t alloc;
+    alloc = ALLOC_RESET;
+    alloc.read_fill = 0;
+    alloc.write_no_snp = 1;
+    alloc.write_zero = 1;
+    env.apb_write(REG_ALLOC, 32'(alloc));
+
+    // Write Zero allocating with the SF empty, self, shared and owned
+    base.request(0, WRITE_UNIQUE_ZERO, line(300));
+    base.request(1, READ_SHARED, line(301));
+    env.rns[1].state.delete(line_of(line(301)));
+    base.request(1, WRITE_UNIQUE_ZERO, line(301));
+    base.request(2, READ_SHARED, line(302));
+    base.request(3, READ_SHARED, line(302));
+    base.request(0, WRITE_UNIQUE_ZERO, line(302));
+    base.make_dirty(2, line(303));
+    base.request(0, WRITE_UNIQUE_ZERO, line(303));
+
+    // Full-line writes allocating beside sharers and unsnooped, and a CopyBack
+    // allocating from the named owner
+    base.request(2, READ_SHARED, line(304));
+    base.request(3, READ_SHARED, line(304));
+    base.write_line(0, WRITE_UNIQUE_FULL, line(304));
+    base.write_line(0, WRITE_NO_SNP_FULL, line(305));
+    base.make_dirty(4, line(306));
+    base.request(4, WRITE_BACK_FULL, line(306));
+    env.drain();
+
+    // Separate responses to the only RN present
+    mode = MODE_RESET;
+    mode.rsp_combined = 0;
+    base.set_mode(mode);
+    alloc.write_zero = 0;
+    env.apb_write(REG_ALLOC, 32'(alloc));
+    base.request(5, READ_SHARED, line(307));
+    env.rns[5].state.delete(line_of(line(307)));
+    base.write_line(5, WRITE_UNIQUE_PTL, line(307), 0);
+    base.request(5, READ_SHARED, line(308));
+    env.rns[5].state.delete(line_of(line(308)));
+    base.request(5, WRITE_UNIQUE_ZERO, line(308));
+    env.drain();
+
+    // CMO at Home and to memory from the only RN present
+    base.set_mode(MODE_RESET);
+    base.request(6, READ_SHARED, line(309));
+    env.rns[6].state.delete(line_of(line(309)));
+    base.write_line(6, WRITE_UNIQUE_FULL_CLEAN_SH, line(309));
+    base.request(6, READ_SHARED, line(310));
+    env.rns[6].state.delete(line_of(line(310)));
+    base.write_line(6, WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP, line(310));
+    env.drain();
+
+    // Comp alone on a miss, and racing MakeInvalid and ReadUnique, whose passes leave
+    // the SF empty or owned by another RN
+    mode = MODE_RESET;
+    mode.cah_policy = CAH_ALWAYS_COMP;
+    base.set_mode(mode);
+    base.request(7, READ_SHARED, line(311));
+    base.request(7, WRITE_EVICT_OR_EVICT, line(311));
+    for (int gap = 0; gap < 4; gap++) begin
+      copy_back_race(WRITE_EVICT_OR_EVICT, MAKE_INVALID, line(312 + gap), gap);
+      copy_back_race(WRITE_EVICT_OR_EVICT, READ_UNIQUE, line(316 + gap), gap);
+      copy_back_race(WRITE_BACK_FULL_CLEAN_SH, READ_UNIQUE, line(320 + gap), gap);
+    end
+    env.drain();
+    base.set_mode(MODE_RESET);
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+    for (int index = 300; index < 312; index++) base.request(11, READ_ONCE, line(index));
+  endtask
+
+  // HOME CHOICES IN AN IMPRECISE SF SET
+
+  // Two bits of the line's SF way flip, and the model forgets the RNs that hold it
+  task automatic lose_sf_way(logic [ADDR_W-1:0] addr);
+    tb_line_state state;
+    env.drain();
+    check(env.ram_backdoor.flip_sf_way(line_of(addr), 2),
+          $sformatf("SF backdoor found no way for line %h", line_of(addr)));
+    env.model.mark_imprecise(env.model.sf_set_of(line_of(addr)));
+    state = env.model.line_state(line_of(addr));
+    state.presence = '0;
+    state.owner_valid = 0;
+  endtask
+
+  // Lines whose SF ways are lost, so that each pass finds the set imprecise. The RNs
+  // that still hold them send CopyBacks answered with Comp alone or carrying a CMO to
+  // Home or to memory. Misses in the set then run a CMO to memory and an allocating
+  // Write Zero.
+  task automatic imprecise_set_choices();
+    mode_t mode;
+    alloc_policy_t alloc;
+    alloc = ALLOC_RESET;
+    alloc.read_fill = 0;
+    alloc.write_zero = 1;
+    env.apb_write(REG_ALLOC, 32'(alloc));
+    mode = MODE_RESET;
+    mode.cah_policy = CAH_ALWAYS_COMP;
+    base.set_mode(mode);
+
+    // CopyBacks
+    base.request(0, READ_SHARED, sf_set_line(97, 0));
+    base.request(1, READ_SHARED, sf_set_line(97, 0));
+    lose_sf_way(sf_set_line(97, 0));
+    base.request(0, WRITE_EVICT_OR_EVICT, sf_set_line(97, 0));
+    base.make_dirty(2, sf_set_line(97, 1));
+    lose_sf_way(sf_set_line(97, 1));
+    base.request(2, WRITE_BACK_FULL_CLEAN_SH, sf_set_line(97, 1));
+    base.make_dirty(3, sf_set_line(97, 2));
+    lose_sf_way(sf_set_line(97, 2));
+    base.request(3, WRITE_BACK_FULL_CLEAN_SH_PER_SEP, sf_set_line(97, 2));
+    env.drain();
+    for (int way = 0; way < 3; way++)
+      base.expect_records(ERR_SF_UE, line_of(sf_set_line(97, way)), 1);
+
+    // Misses
+    base.request(4, CLEAN_SHARED_PERSIST_SEP, sf_set_line(97, 3));
+    base.write_line(4, WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP, sf_set_line(97, 4));
+    base.request(5, WRITE_UNIQUE_ZERO, sf_set_line(97, 5));
+    env.drain();
+    base.set_mode(MODE_RESET);
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+    for (int way = 0; way < 6; way++) base.request(6, READ_ONCE, sf_set_line(97, way));
   endtask
 endclass
