@@ -596,6 +596,12 @@ class jun_cover_tests;
       10: base.write_line(6, WRITE_UNIQUE_PTL, addr, 0);
       11: base.write_line(6, WRITE_UNIQUE_FULL_CLEAN_SH, addr);
       12: base.write_line(6, WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, addr);
+      13: begin
+        mode.cah_policy = CAH_ALWAYS_COMP;
+        base.set_mode(mode);
+        base.request(7, READ_SHARED, addr);
+        base.request(7, WRITE_EVICT_OR_EVICT, addr);
+      end
       default: ;
     endcase
   endtask
@@ -604,7 +610,7 @@ class jun_cover_tests;
   // victim_write_fail. Each flow then runs on one line that the model knows is
   // poisoned, a set at a time until every flow has had a line.
   task automatic poisoned_line_flows();
-    localparam int Flows = 13;
+    localparam int Flows = 14;
     int next_flow;
     next_flow = 0;
     for (int round = 0; round < 6 && next_flow < Flows; round++) begin
