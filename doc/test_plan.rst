@@ -184,12 +184,21 @@ exhausted, a DWT request, a WriteDataCancel sent downstream and the interrupt
 (``c_retry``, ``c_grant``, ``c_back_invalidation``, ``c_tx_stall``, ``c_dwt``,
 ``c_cancel_down``, ``c_irq``).
 
-The covergroup ``jun_coverage::cg_pass`` is sampled at the end of every pass. Its
+The covergroup ``jun_coverage::cg_pass`` is sampled once per pass, at its end. Its
 coverpoints are the flow, the SF class, the SLC state as the pass found it (with a
 bin for a clean copy that may have been dropped) and the Home choice (plain,
 combined responses, DWT, allocation, write-through, CMO at Home, CMO to memory, Comp
 alone). It crosses flow with each of the others, and flow and choice with the SF
-class and with the SLC state. Two smaller covergroups go with it. ``cg_exclusive``
+class and with the SLC state.
+
+The model reports the choices. Allocation is a read, write or Write Zero that
+allocates on a known SLC miss, or a CopyBack whose pass takes a way for the full
+line of the named owner, which the data's Resp later fills or undoes. A read that
+would fill a clean copy that may have been dropped is sampled when it finishes
+instead, because only the design's memory read, or its absence, shows whether it
+allocated.
+
+Two smaller covergroups go with ``cg_pass``. ``cg_exclusive``
 crosses the opcode of an exclusive access with its outcome (load, passing store,
 failing store), and ``cg_snoop`` crosses each snoop type with the data its answer
 carried and with its Resp. The crosses are plain, and the bins that no flow can
@@ -244,14 +253,27 @@ and the SECDED tables at elaboration are left out. Nothing else of the RTL is.
 A covergroup exclusion names the bins by a pattern over their Verilator names (for
 example ``x_flow_choice_sf.read_x_dwt_x_empty``). The script fails when a pattern
 names no bin or names a bin that was hit, so an exclusion cannot hide a reachable
-bin once a test reaches it. The bins excluded today are the flow and Home choice
-pairs that no legal flow reaches: combined responses outside the Immediate and
-Write Zero flows, DWT outside the Immediate flow, write-through outside the Immediate
-and Write Zero flows, a CMO choice on a read or a Write Zero, and Comp alone outside
-CopyBack. They take 216 of the 559 bins of ``cg_pass``. In ``cg_exclusive`` a load
-never passes or fails and a store is never a load (13 of 35 bins excluded), and in
-``cg_snoop`` the responses that the snoop response table of the flows specification
-does not accept are excluded (17 of 89).
+bin once a test reaches it. The bins of ``cg_pass`` excluded today are those that
+no legal flow reaches:
+
+* combined responses outside the Immediate and Write Zero flows, DWT outside the
+  Immediate flow, write-through outside the Immediate and Write Zero flows, a CMO
+  choice on a read or a Write Zero, and Comp alone outside CopyBack
+* dataless and CopyBack passes with the SF not read, and dataless allocation
+* DWT with the SF Owned or Imprecise or the SLC copy dirty or poisoned
+* allocation on an SLC hit, and a read fill with the SF Owned or Imprecise
+* CopyBack allocation with any SF class but Self, because only the named owner's
+  data allocates and the owner is then the only RN present
+
+One group is reachable but cannot be observed. A write, Write Zero or CopyBack
+that allocates over a clean copy that may have been dropped sends the same messages
+and leaves the same SLC state as one that hits the copy, so the model reports
+allocation on a known miss only, and these three bins are excluded with that reason.
+Together the exclusions take 263 of the 559 bins of ``cg_pass``.
+
+In ``cg_exclusive`` a load never passes or fails and a store is never a load (13 of
+35 bins excluded), and in ``cg_snoop`` the responses that the snoop response table
+of the flows specification does not accept are excluded (17 of 89).
 
 Some logic is in no figure, because Verilator gives it no point:
 
@@ -355,6 +377,37 @@ are allocation on CopyBack and Write Zero passes (never reported by the model),
 flows on poisoned lines (``poisoned_line_flows`` fails), Comp alone with an empty,
 imprecise or owned SF or an invalid or poisoned SLC line, and a few SF classes of
 the CMO, DWT and allocation choices, some of which ``recovery`` hits when it passes.
+
+The run before the cover-bin work (``make coverage``, 94 top-level runs and five unit
+runs, all passing) left 51 bins of ``cg_pass`` neither hit nor excluded. We sorted
+them as follows:
+
+* Allocation by CopyBack and Write Zero passes was reachable but never reported by
+  the model. The model now reports it (see Cover points), and ``write_zero_forms``,
+  ``copy_back_resp_i_miss``, the random tests and ``sf_state_choices`` hit those
+  bins.
+* A read fill over a clean copy that may have been dropped is now sampled when the
+  read finishes, and the dropped-copy, victim and pressure tests hit it.
+* Comp alone with the SF Empty, Owned or Imprecise or the SLC line invalid, CopyBacks
+  with a CMO with the SF Owned or Imprecise, and several SF classes of the
+  allocation, CMO and plain choices had no test. ``sf_state_choices`` and
+  ``imprecise_set_choices`` drive them, and the reference model checks every message
+  of both.
+* CopyBack allocation with any SF class but Self is unreachable, and allocation by a
+  write, Write Zero or CopyBack over a possibly dropped copy cannot be observed.
+  Both are excluded with their reasons.
+* The 16 bins of flows on a poisoned SLC line, and Comp alone on one, are reachable
+  and are hit in the simulator by ``poisoned_line_flows``, which now also sends a
+  WriteEvictOrEvict answered with Comp alone. That test fails in the Verilator
+  coverage build (README, known issues) and is out of the coverage run, so these 17
+  bins stay missed in the figures.
+
+The closing ``make JOBS=3 coverage`` passed all 101 runs (96 top-level, five unit)
+and gave 4,121 of 4,189 lines (98.4%) and 1,625 of 1,696 branches (95.8%), every
+unit at 90% or more of both. Cover points were 379 of 396: the seven cover
+properties, ``cg_exclusive`` 22 of 22, ``cg_snoop`` 71 of 71 and ``cg_pass`` 279 of
+296. The 17 bins missed are the poisoned-line bins above, so the target still fails
+on cover bins alone until ``poisoned_line_flows`` passes in the coverage build.
 
 The random and reset tests, ``own_write_fail``, ``rn_timeout``, ``ram_flip_sweep``
 and the ``slc_scrub`` unit test failed in Verilator in an earlier run and pass now. ``rn_timeout`` and ``ram_flip_sweep`` met a testbench race. A thread
@@ -512,11 +565,32 @@ Flows and Home choices
      - Dirty victim writes that fail twice park lines poisoned, then one flow on
        each poisoned line: three CopyBacks, CleanShared, CleanSharedPersistSep,
        MakeInvalid, WriteUniqueZero combined and separate, WriteNoSnpZero and
-       WriteUniqueFull with EWA clear, WriteUniquePtl, WriteUniqueFullCleanSh and
-       WriteNoSnpFullCleanShPerSep
+       WriteUniqueFull with EWA clear, WriteUniquePtl, WriteUniqueFullCleanSh,
+       WriteNoSnpFullCleanShPerSep, and WriteEvictOrEvict under CAH_ALWAYS_COMP
+       from an RN that read the line
      - responses, poison and RespErr of later reads, memory, a poisoned line for
        every flow
      - System level cache, Failed downstream writes
+     - P
+   * - ``sf_state_choices``
+     - With read fills off, so that every line misses the SLC: WriteUniqueZero
+       allocating with the SF Empty, Self, Shared and Owned, WriteUniqueFull
+       allocating beside sharers, WriteNoSnpFull allocating, WriteBackFull
+       allocating from the owner, WriteUniquePtl and WriteUniqueZero with separate
+       responses and WriteUniqueFullCleanSh and WriteUniqueFullCleanShPerSep from
+       the only RN present (Self), and WriteEvictOrEvict under CAH_ALWAYS_COMP and
+       WriteBackFullCleanSh sent 0 to 3 cycles after another RN's MakeInvalid or
+       ReadUnique on the line, so that some pass with the SF Empty or Owned
+     - responses, snoops, data of later reads, memory
+     - SLC allocation, Write Zero, CopyBack, CopyBack with CMO
+     - P
+   * - ``imprecise_set_choices``
+     - Double-bit flips lose the SF ways of three lines of one set, whose holders
+       then send WriteEvictOrEvict (Comp alone), WriteBackFullCleanSh and
+       WriteBackFullCleanShPerSep. Misses in the set then run CleanSharedPersistSep,
+       WriteUniqueFullCleanShPerSep and an allocating WriteUniqueZero.
+     - one SF_UE record per line, responses, snoops to all other RNs, memory
+     - Snoop filter errors, CopyBack with CMO, Write Zero
      - P
 
 Exclusive accesses
