@@ -148,7 +148,10 @@ once no presence bit remains. When a pass adds an RN to a line that the SF does 
 hold, it allocates an SF way. If the set is full, a way chosen by pseudo-LRU (never
 one held by a live transaction) moves to the SF victim buffer and is
 back-invalidated (see SLC allocation). The pass replays if the victim buffer is
-full.
+full. A transaction holds the SF way and the SLC way of its line from its pass
+until its release. A request that has been accepted but has not passed holds
+neither, so its line can become an SF victim while it waits, and it then passes
+after the back-invalidation.
 
 System level cache
 ------------------
@@ -315,9 +318,10 @@ They follow these rules:
   arrived, also when the data comes from the SLC.
 - Home reads memory or the SLC only after the last snoop response has arrived. A memory
   read uses direct memory transfer (DMT) when the granted state is I or UC, no SLC
-  fill is planned, no partial snoop data has to be merged and the read is not
-  exclusive. Otherwise the data comes through Home. An exclusive load needs Home's
-  own CompData, because the SN cannot give it EXOKAY.
+  fill is planned, no partial snoop data has to be merged and the CompData does
+  not carry EXOKAY. Otherwise the data comes through Home. An exclusive load, and
+  an exclusive MakeReadUnique that passes, need Home's own CompData, because the
+  SN cannot give it EXOKAY. A failing exclusive store served as a read may use DMT.
 - With DMT, Home sends ReadNoSnp to the SN with ReturnNID and ReturnTxnID set to the
   requester's, and the SN sends CompData_UC straight to the requester. The requester
   of ReadNoSnp or ReadOnce keeps no copy, whatever the Resp.
@@ -1021,8 +1025,9 @@ where WriteEvictOrEvict or CAH allows it.
 After CompDBIDResp the requester sends CopyBackWrData with the Resp of the state it
 holds when it sends the data (UD_PD, UC, SC or I). After Comp alone it sends CompAck,
 whatever ExpCompAck says, and drops the line (WriteCleanFull keeps it in UC). A copy
-that a snoop invalidated while the WriteCleanFull was on its way stays invalid. Home
-releases the line after the data or the CompAck.
+that a snoop invalidated while the WriteCleanFull was on its way stays invalid, and
+one that a snoop left in SC stays SC, because a CopyBack never makes a copy unique.
+Home releases the line after the data or the CompAck.
 
 After WriteCleanFull the requester stays the owner in UC and may store to the line
 again before Home has placed the data it wrote back. Home places that data as usual.

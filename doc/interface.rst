@@ -1384,7 +1384,9 @@ action in the table above (for a double-bit SF way it invalidates the way and
 marks the set imprecise) and writes the record with its own line as the
 address. Passes of the set before it see the set as it was. A flipped way's
 own line may therefore never appear in a record, and a pass between the flip
-and the record may still take DWT.
+and the record may still take DWT. A write of the row by a pass that read it
+before the flip replaces the flipped bits, so that flip takes no effect and
+leaves no record.
 
 RespErr of a completion
 -----------------------
@@ -1397,6 +1399,8 @@ the order NDERR, DERR, then EXOKAY or OK.
 * A response that the slice sends after waiting for an SN response takes the
   mapped value of that response's error (``SN_NDERR`` or ``SN_DERR``), or
   ``SN_TIMEOUT`` if the wait was aborted.
+* A response that does not wait for the SN but is sent after the SN's answer
+  arrived takes the mapped value too.
 * A response sent before the SN answered keeps OK. A later failure of that
   write is handled by reissue and poisoning, never by a second response.
 * Write data faults (parity, poison) never change a write's RespErr. The
