@@ -307,26 +307,48 @@
   // partial data, then one that fails with NDERR after its data went out. The first
   // two are reissued as WriteNoSnpPtl, because their data never went out, and the
   // third as WriteNoSnpFull, because every byte of the data it sent was enabled.
+  // Written by the watcher tasks below. They are class members, because Verilator 5.052
+  // cannot write a task's associative array from a process the task forked.
+  int reissues[line_addr_t];  // WriteNoSnpPtl and WriteNoSnpFull requests per line
+  req_opcode_e reissue[line_addr_t];
+  bit watching;
+  line_addr_t zero_lines[int];  // WriteNoSnpZero by SN TxnID
+  int zero_answer_cycle[line_addr_t];
+
+  task automatic watch_plain_writes();
+    while (watching) begin
+      @(env.vif.mon);
+      if (env.vif.mon.sn_txreq_flit_valid &&
+          env.vif.mon.sn_txreq_flit.opcode inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL}) begin
+        line_addr_t line;
+        line = line_of(env.vif.mon.sn_txreq_flit.addr);
+        reissues[line] = reissues.exists(line) ? reissues[line] + 1 : 1;
+        reissue[line] = env.vif.mon.sn_txreq_flit.opcode;
+      end
+    end
+  endtask
+
+  task automatic watch_zero_answers();
+    while (watching) begin
+      @(env.vif.mon);
+      if (env.vif.mon.sn_txreq_flit_valid &&
+          env.vif.mon.sn_txreq_flit.opcode == WRITE_NO_SNP_ZERO)
+        zero_lines[env.vif.mon.sn_txreq_flit.txn_id] = line_of(env.vif.mon.sn_txreq_flit.addr);
+      if (env.vif.mon.sn_rxrsp_flit_valid &&
+          env.vif.mon.sn_rxrsp_flit.opcode inside {COMP, COMP_DBID_RESP} &&
+          zero_lines.exists(env.vif.mon.sn_rxrsp_flit.txn_id))
+        zero_answer_cycle[zero_lines[env.vif.mon.sn_rxrsp_flit.txn_id]] = env.cycle;
+    end
+  endtask
+
   task automatic silent_sn_write_def();
-    int reissues[line_addr_t];  // WriteNoSnpPtl and WriteNoSnpFull requests per line
-    req_opcode_e reissue[line_addr_t];
     req_opcode_e expected[3] = '{WRITE_NO_SNP_PTL, WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL};
-    bit watching;
     set_mode(MODE_RESET);
     short_watchdog();
     env.drain();
     watching = 1;
     fork
-      while (watching) begin
-        @(env.vif.mon);
-        if (env.vif.mon.sn_txreq_flit_valid &&
-            env.vif.mon.sn_txreq_flit.opcode inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL}) begin
-          line_addr_t line;
-          line = line_of(env.vif.mon.sn_txreq_flit.addr);
-          reissues[line] = reissues.exists(line) ? reissues[line] + 1 : 1;
-          reissue[line] = env.vif.mon.sn_txreq_flit.opcode;
-        end
-      end
+      watch_plain_writes();
     join_none
     for (int index = 0; index < 3; index++) begin
       line_addr_t line;
@@ -350,30 +372,18 @@
   // with DERR. The Comp waits only for the snoop response, so it carries the mapped
   // DERR when the SN's answer came first and OK when the SN answered after it.
   task automatic write_zero_sn_error();
-    int sn_comp_cycle[line_addr_t];
-    int home_comp_cycle[line_addr_t];
-    line_addr_t sn_lines[int];
+    int home_comp_cycle;
     int orders[2];
     int saved_delay;
     int saved_latency;
     bit saved_fixed;
-    bit watching;
     saved_delay = env.settings.rn_delay_max;
     saved_latency = env.settings.sn_latency_min;
     saved_fixed = env.settings.sn_fixed_latency;
     env.drain();
     watching = 1;
     fork
-      while (watching) begin
-        @(env.vif.mon);
-        if (env.vif.mon.sn_txreq_flit_valid &&
-            env.vif.mon.sn_txreq_flit.opcode == WRITE_NO_SNP_ZERO)
-          sn_lines[env.vif.mon.sn_txreq_flit.txn_id] = line_of(env.vif.mon.sn_txreq_flit.addr);
-        if (env.vif.mon.sn_rxrsp_flit_valid &&
-            env.vif.mon.sn_rxrsp_flit.opcode inside {COMP, COMP_DBID_RESP} &&
-            sn_lines.exists(env.vif.mon.sn_rxrsp_flit.txn_id))
-          sn_comp_cycle[sn_lines[env.vif.mon.sn_rxrsp_flit.txn_id]] = env.cycle;
-      end
+      watch_zero_answers();
     join_none
     orders = '{0, 0};
     for (int variant = 0; variant < 8; variant++) begin
@@ -413,14 +423,14 @@
             seen = env.vif.mon.txrsp_flit_valid && env.vif.mon.txrsp_flit.tgt_id == 0 &&
                 env.vif.mon.txrsp_flit.opcode inside {COMP, COMP_DBID_RESP};
           end
-          home_comp_cycle[line] = env.cycle;
+          home_comp_cycle = env.cycle;
         end
       join
       env.settings.rn_delay_max = saved_delay;
       env.settings.sn_fixed_latency = saved_fixed;
       env.settings.sn_latency_min = saved_latency;
       env.drain();
-      sn_first = sn_comp_cycle.exists(line) && sn_comp_cycle[line] < home_comp_cycle[line];
+      sn_first = zero_answer_cycle.exists(line) && zero_answer_cycle[line] < home_comp_cycle;
       orders[sn_first]++;
       expected = sn_first ? env.model.mapped(ERR_SN_DERR) : RESP_ERR_OK;
       if (done.resp_err != expected)
