@@ -119,7 +119,9 @@ for, so a message that arrives early is reported as early.
   Persist from Home.
 * A Write Zero to device memory or with EWA clear invalidates the SLC copy and goes
   downstream as WriteNoSnpZero. With EWA clear its Comp waits for the SN's Comp, so
-  it gets DBIDResp then Comp under ``rsp_combined``.
+  it gets DBIDResp then Comp under ``rsp_combined``. With EWA set the Comp of a Write
+  Zero that goes downstream waits only for the snoops, and carries the SN's mapped
+  error when that came first.
 
 Checks
 ======
