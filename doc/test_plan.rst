@@ -687,10 +687,13 @@ Shared lines and races
      - Sixteen RNs fill one SF set with ReadShared, with SLC allocation off. Once a
        ReadShared of a new line has arrived, each line of the set gets an ordered
        WriteUniqueFull from an RN that does not hold it, so the write to the SF
-       victim is accepted with DBIDRespOrd and passes after the back-invalidation.
-       The old model, which passed it at acceptance, failed on seed 1.
-     - exactly one back-invalidation, to the RN the SF held, and the write's
-       snoops, responses and data by the model
+       victim can be accepted with DBIDRespOrd and pass after the
+       back-invalidation. Four SF sets in turn, because the RN delays decide
+       which comes first. On each of seeds 1 to 3 at least one round had the
+       write accepted first. The old model, which passed it at acceptance,
+       failed on seed 1.
+     - exactly one back-invalidation per set, to the RN the SF held, and the
+       writes' snoops, responses and data by the model
      - Snoop filter, Races
      - P
    * - ``tag_write_slot``

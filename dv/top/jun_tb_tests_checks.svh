@@ -394,15 +394,21 @@ class jun_check_tests;
   // A full SF set, then a ReadShared that needs a way and, once it has arrived, an
   // ordered WriteUniqueFull to every line of the set from an RN that holds none of
   // them. Each write is accepted with DBIDRespOrd before its pass, and the write to
-  // the line chosen as SF victim passes only after the back-invalidation. Nothing
+  // the line chosen as SF victim passes after the back-invalidation when it was
+  // accepted first, which the RN delays decide, so four sets take turns. Nothing
   // allocates in the SLC, whose set the lines share.
   task automatic sf_victim_accepted_write();
+    env.apb_write(REG_ALLOC, 32'(alloc_policy_t'('0)));
+    for (int round = 0; round < 4; round++) sf_victim_accepted_round(2002 + round);
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+  endtask
+
+  task automatic sf_victim_accepted_round(int index);
     logic [ADDR_W-1:0] lines[$];
     int back_invalidations;
     bit counting;
-    env.apb_write(REG_ALLOC, 32'(alloc_policy_t'('0)));
     for (int way = 0; way <= cfg.sf_ways; way++)
-      lines.push_back(line_address(2002) + ADDR_W'(way) * 64 * ADDR_W'(cfg.sf_sets));
+      lines.push_back(line_address(index) + ADDR_W'(way) * 64 * ADDR_W'(cfg.sf_sets));
     for (int way = 0; way < cfg.sf_ways; way++) tests.request(way, READ_SHARED, lines[way]);
     env.drain();
 
@@ -423,17 +429,16 @@ class jun_check_tests;
                  line_of(env.vif.mon.rxreq_flit.addr) == line_of(lines[cfg.sf_ways])));
         for (int way = 0; way < cfg.sf_ways; way++)
         fork
-          automatic int index = way;
-          tests.request(index + 1, WRITE_UNIQUE_FULL, lines[index], tb_random::line(1), 0,
-                        ORDER_REQUEST);
+          automatic int line_index = way;
+          tests.request(line_index + 1, WRITE_UNIQUE_FULL, lines[line_index], tb_random::line(1),
+                        0, ORDER_REQUEST);
         join_none
         wait fork;
       end
     join
     env.drain();
     counting = 0;
-    check(back_invalidations == 1, $sformatf("%0d back-invalidations, expected 1",
-                                             back_invalidations));
-    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+    check(back_invalidations == 1, $sformatf("SF set of line %h: %0d back-invalidations, expected 1",
+                                             line_of(lines[0]), back_invalidations));
   endtask
 endclass
