@@ -119,7 +119,9 @@ for, so a message that arrives early is reported as early.
   Persist from Home.
 * A Write Zero to device memory or with EWA clear invalidates the SLC copy and goes
   downstream as WriteNoSnpZero. With EWA clear its Comp waits for the SN's Comp, so
-  it gets DBIDResp then Comp under ``rsp_combined``.
+  it gets DBIDResp then Comp under ``rsp_combined``. With EWA set the Comp of a Write
+  Zero that goes downstream waits only for the snoops, and carries the SN's mapped
+  error when that came first.
 
 Checks
 ======
@@ -775,10 +777,13 @@ Shared lines and races
      - Sixteen RNs fill one SF set with ReadShared, with SLC allocation off. Once a
        ReadShared of a new line has arrived, each line of the set gets an ordered
        WriteUniqueFull from an RN that does not hold it, so the write to the SF
-       victim is accepted with DBIDRespOrd and passes after the back-invalidation.
-       The old model, which passed it at acceptance, failed on seed 1.
-     - exactly one back-invalidation, to the RN the SF held, and the write's
-       snoops, responses and data by the model
+       victim can be accepted with DBIDRespOrd and pass after the
+       back-invalidation. Four SF sets in turn, because the RN delays decide
+       which comes first. On each of seeds 1 to 3 at least one round had the
+       write accepted first. The old model, which passed it at acceptance,
+       failed on seed 1.
+     - exactly one back-invalidation per set, to the RN the SF held, and the
+       writes' snoops, responses and data by the model
      - Snoop filter, Races
      - P
    * - ``tag_write_slot``
