@@ -285,8 +285,8 @@ synth:
 	@grep -v '^#' $(SYNTH_DIR)/results.rpt
 	@$(if $(SYNTH_KEEP),python3 tools/synth_table.py $(SYNTH_DIR)/cells.rpt $(TOP) > $(SYNTH_DIR)/units.rst)
 
-# Layout of TOP from its synthesis netlist, outside CI. One layout at a time, on PNR_CORES cores.
-PNR_CORES ?= 2
+# Layout of TOP from its synthesis netlist, outside CI, on PNR_CORES cores (all of the machine's unless given).
+PNR_CORES ?= $(shell nproc)
 PNR_DIR = $(abspath $(BUILD))/pnr/$(TOP)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(TOP)/base
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(TOP)/base
