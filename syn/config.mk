@@ -40,12 +40,6 @@ export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT = 100
 
-# jun_ras has about 10,000 registers fed from input pins through a gate or two, which miss hold
-# against the propagated clock, and the flow's repair stops at its buffer limit before them.
-PNR_HOLD_BUFFER_PERCENT_jun_ras = 100
-export PNR_HOLD_BUFFER_PERCENT = $(PNR_HOLD_BUFFER_PERCENT_$(PNR_TOP))
-export POST_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
-
 # REPORTS
 # Slack of each corner, routed nets and the router's DRC count, for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl
