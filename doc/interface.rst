@@ -1458,11 +1458,17 @@ of its waits. A poisoned line behaves as follows.
   MakeUnique or MakeInvalid ends the poisoned state.
 
 If no way can take the failed line, the line is dropped and its record has
-severity uncontained. Each failure writes a record. Bit 8 of the
-syndrome marks a reissued write, and bit 9 a reissue that failed. The record of
-a failed reissue is written when the put-back pass has placed or dropped the
-line, because only then is its severity known, so the 16-cycle bound of Recovery
-bound counts from that pass.
+severity uncontained. The put-back passes of one set need not follow the order
+of the failures, so when more twice-failed lines of a set wait than there are
+ways that can take them, any of them may be the one dropped. Tests must accept
+any of them, and check that a dropped line reads from memory and has an
+uncontained record. A line is still never dropped while a way of its set is
+neither held nor poisoned.
+
+Each failure writes a record. Bit 8 of the syndrome marks a reissued write,
+and bit 9 a reissue that failed. The record of a failed reissue is written when
+the put-back pass has placed or dropped the line, because only then is its
+severity known, so the 16-cycle bound of Recovery bound counts from that pass.
 
 Watchdog
 --------
