@@ -240,6 +240,7 @@ class jun_ref_model;
   tb_down by_sn_dbid[int];  // writes Home owes data to
   tb_down failed_writes[line_addr_t];  // failed once, reissue not yet seen
   bit dropped[line_addr_t];  // twice-failed lines left out of the SLC, 0 where unsure
+  bit put_back_held[int];  // SLC sets whose unsure put-backs may have met a held way
   tb_victim_snoop victim_snoops[int];  // back-invalidations by snoop ID
   jun_coverage coverage;  // null when not sampled
   tb_txn stream_tail[int];  // last ordered write per source
@@ -444,18 +445,42 @@ class jun_ref_model;
     end
   endfunction
 
-  // No way of the set can be allocated, because every one holds a poisoned line
+  // No way of the set can be allocated, because every one holds a poisoned line. A line is
+  // dropped only from such a set, so where no way was held at the put-backs, the set is
+  // also full once its known and unsure poisoned lines together reach its ways.
   function bit poisoned_set_full(line_addr_t line);
     int poisoned;
     int unsure;
     int held;
     count_poisoned(line, poisoned, unsure, held);
-    return poisoned >= cfg.slc_ways;
+    if (poisoned >= cfg.slc_ways) return 1;
+    if (lines.exists(line) && lines[line].slc == SLC_ST_POISONED && lines[line].park_unsure)
+      unsure++;
+    return unsure > 0 && !put_back_held.exists(slc_set_of(line)) &&
+        poisoned + unsure >= cfg.slc_ways;
+  endfunction
+
+  // Other lines of the set whose write of Home's data has failed once and is not settled.
+  // Their put-back passes may come ahead of this line's, which waits for its own data to
+  // leave after a CompDBIDResp, so they may take the ways it would have taken.
+  function int put_back_contenders(line_addr_t line);
+    bit contender[line_addr_t];
+    foreach (failed_writes[other])
+    if (other != line && slc_set_of(other) == slc_set_of(line)) contender[other] = 1;
+    foreach (by_sn_txn[id]) begin
+      tb_down down;
+      down = by_sn_txn[id];
+      if (down.line != line && slc_set_of(down.line) == slc_set_of(line) && down.failures > 0 &&
+          !down.settled && !down.dead && down.kind inside {DOWN_WRITE, DOWN_WRITE_CMO, DOWN_VICTIM})
+        contender[down.line] = 1;
+    end
+    return contender.size();
   endfunction
 
   // A twice-failed line takes its own way if the SLC holds it, else a way that no live
-  // transaction holds and that is not poisoned. With none it is dropped. Held ways are
-  // not modelled, so near a full set both outcomes are accepted.
+  // transaction holds and that is not poisoned. With none it is dropped. Put-back passes of
+  // one set may come in any order, and held ways are not modelled, so where the lines that
+  // may compete outnumber the free ways both outcomes are accepted until a read shows which.
   function void park_failed_line(line_addr_t line);
     tb_line_state state;
     int poisoned;
@@ -471,12 +496,43 @@ class jun_ref_model;
     end
     state.slc = SLC_ST_POISONED;
     state.park_unsure = 0;
-    if (!(slc_valid(state) && !state.slc_maybe) && poisoned + unsure + held >= cfg.slc_ways) begin
+    if (unsure == 0) put_back_held.delete(slc_set_of(line));
+    if (!(slc_valid(state) && !state.slc_maybe) &&
+        poisoned + unsure + held + put_back_contenders(line) >= cfg.slc_ways) begin
       state.park_unsure = 1;
       dropped[line] = 0;
+      if (held > 0) put_back_held[slc_set_of(line)] = 1;
     end
     state.slc_maybe = state.park_unsure;
     refresh_slc_set(line);
+  endfunction
+
+  // A read showed where an unsure line went. Once the set's known poisoned lines fill every
+  // way, the unsure lines left were dropped.
+  function void park_resolved(tb_line_state state, bit parked);
+    int poisoned;
+    int unsure;
+    int held;
+    line_addr_t members[$];
+    state.park_unsure = 0;
+    state.slc_maybe = 0;
+    if (!parked) begin
+      state.slc = SLC_ST_INVALID;
+      dropped[state.line] = 1;
+      return;
+    end
+    count_poisoned(state.line, poisoned, unsure, held);
+    if (poisoned + 1 < cfg.slc_ways) return;
+    members = slc_members[slc_set_of(state.line)];
+    foreach (members[index]) begin
+      tb_line_state other;
+      other = lines[members[index]];
+      if (other.slc != SLC_ST_POISONED || !other.park_unsure) continue;
+      other.park_unsure = 0;
+      other.slc_maybe = 0;
+      other.slc = SLC_ST_INVALID;
+      dropped[other.line] = 1;
+    end
   endfunction
 
   // Dirty data for a line whose clean copy may be gone: merged into the copy if it is
@@ -507,6 +563,7 @@ class jun_ref_model;
     // A twice-failed line that was dropped reads from memory
     if (state.slc == SLC_ST_POISONED && item.down_kind == DOWN_READ_DMT)
       txn.read_line = state.memory;
+    if (state.slc == SLC_ST_POISONED && state.park_unsure) park_resolved(state, 0);
     state.slc_maybe = 0;
     if (item.down_kind == DOWN_READ && txn.alloc_if_miss) txn.allocates = 1;
     else state.slc = SLC_ST_INVALID;
@@ -2076,6 +2133,9 @@ class jun_ref_model;
       fail($sformatf("%s: CompData carries tags", txn.describe()));
     bind_dbid(txn, message.header.dbid);
     retire(txn, item);
+    // Home's own CompData shows that an unsure twice-failed line was parked
+    if (line_state(txn.line).slc == SLC_ST_POISONED && line_state(txn.line).park_unsure)
+      park_resolved(line_state(txn.line), 1);
     progress(txn);
     return 1;
   endfunction
