@@ -902,6 +902,7 @@ class jun_tests;
     tb_sn_failure_log log;
     tb_record_sweep sweep;
     bit dropped[line_addr_t];
+    int parked;
     logic [31:0] status;
     bit slverr;
     for (int way = 0; way < 16; way++) write_line(0, WRITE_UNIQUE_FULL, same_slc_set(way));
@@ -936,6 +937,7 @@ class jun_tests;
     env.settings.sn_nderr_percent = 0;
 
     // A parked line reads poisoned with the POISON RespErr, a dropped one reads memory
+    parked = 0;
     for (int way = 0; way < 20; way++) begin
       tb_rn_request handle;
       line_addr_t line;
@@ -943,12 +945,22 @@ class jun_tests;
       env.rns[1].transact_request(env.rns[1].make_request(READ_ONCE, same_slc_set(way)), '0, 0,
                                   handle);
       if (!log.fail_count.exists(line)) continue;
-      if (handle.comp_data.poison == '1 && handle.resp_err == RESP_ERR_DERR) continue;
+      if (handle.comp_data.poison == '1 && handle.resp_err == RESP_ERR_DERR) begin
+        parked++;
+        continue;
+      end
       if (handle.comp_data.poison != '0 || handle.resp_err != RESP_ERR_OK)
         env.error($sformatf("line %h after two failures: poison %h RespErr %0d, neither parked nor dropped",
                             line, handle.comp_data.poison, handle.resp_err));
       dropped[line] = 1;
     end
+
+    // The writes of this phase end long before the first put-back, so no way is held when a
+    // line is dropped, and every way then holds a parked line
+    if (dropped.size() != 0 && parked != cfg.slc_ways)
+      env.error($sformatf("%0d lines dropped while only %0d of %0d ways hold parked lines",
+                          dropped.size(), parked, cfg.slc_ways));
+    else env.scoreboard.checks++;
     sweep.polling = 0;
     repeat (100) @(env.vif.cb);
     sweep_timed(sweep);
