@@ -89,6 +89,7 @@ TOP_PASSING += imprecise_set_flows
 TOP_PASSING += write_through_sf_states
 TOP_PASSING += dropped_copy_flows
 TOP_PASSING += poisoned_line_flows
+TOP_PASSING += put_back_race
 TOP_PASSING += sf_victim_accepted_write imprecise_make_read_unique
 TOP_PASSING += clean_copy_back_snoop_race
 TOP_PASSING += silent_sn_write_def

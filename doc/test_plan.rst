@@ -970,7 +970,16 @@ Errors and recovery
    * - ``victim_write_fail``
      - Dirty SLC victims that fail downstream twice (S4, R1)
      - reissue, line parked poisoned, POISON RespErr on reads until a full write,
-       one record per failure with the reissue bits
+       one record per failure with the reissue bits, every way parked once a
+       line is dropped
+     - Failed downstream writes, Poisoned SLC lines (I)
+     - P
+   * - ``put_back_race``
+     - The ``victim_write_fail`` cascade with six failing writes, repeated on
+       fresh sets until a line whose reissue failed ahead of a parked line's is
+       dropped
+     - each line parked or read from memory, every way parked once a line is
+       dropped, records, the race reached
      - Failed downstream writes, Poisoned SLC lines (I)
      - P
    * - ``own_write_fail``

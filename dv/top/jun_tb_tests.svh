@@ -525,6 +525,7 @@ class jun_tests;
       "ordered_stream_set_fill": ordered_stream_set_fill();
       "silent_sn_after_dbid": silent_sn_after_dbid();
       "victim_write_fail": victim_write_fail();
+      "put_back_race": put_back_race();
       "sf_victim_slc_meet": sf_victim_slc_meet();
       "sf_double_bit": sf_double_bit();
       "dbuf_bit_flip": dbuf_bit_flip();
@@ -899,20 +900,55 @@ class jun_tests;
   // parked line, the lines that still fail are dropped. The record file overflows
   // during the cascade, so records are matched to the failures seen on SN RXRSP.
   task automatic victim_write_fail();
+    int races;
+    park_cascade(0, 4, races);
+  endtask
+
+  // Twice-failed lines of one set race for its last free ways, and their put-back passes
+  // need not follow the order of the failures. Fresh sets repeat the cascade until a line
+  // whose reissue failed ahead of a parked line's is the one dropped.
+  task automatic put_back_race();
+    localparam int MaxRounds = 64;
+    int races;
+    int rounds;
+    races  = 0;
+    rounds = 0;
+    while (rounds < MaxRounds && races == 0) begin
+      int found;
+      rounds++;
+      park_cascade(rounds, 6, found);
+      races += found;
+    end
+    $display("put_back_race: %0d rounds, %0d dropped lines failed ahead of a parked one", rounds,
+             races);
+    if (races == 0)
+      env.error($sformatf("no dropped line failed ahead of a parked one in %0d rounds", rounds));
+    else env.scoreboard.checks++;
+  endtask
+
+  // The cascade of victim_write_fail on SLC set SET, with EXTRA writes in the failing phase.
+  // RACES counts the dropped lines whose reissue failed ahead of a parked line's.
+  task automatic park_cascade(int set, int extra, output int races);
     tb_sn_failure_log log;
     tb_record_sweep sweep;
     bit dropped[line_addr_t];
+    bit observing;
     int parked;
+    int reissue_failed_at[line_addr_t];
     logic [31:0] status;
     bit slverr;
-    for (int way = 0; way < 16; way++) write_line(0, WRITE_UNIQUE_FULL, same_slc_set(way));
+    logic [ADDR_W-1:0] lines[$];
+    for (int way = 0; way < 16 + extra; way++)
+      lines.push_back(same_slc_set(way) + ADDR_W'(set) * 64);
+    for (int way = 0; way < 16; way++) write_line(0, WRITE_UNIQUE_FULL, lines[way]);
     env.drain();
     env.apb_write(REG_IRQ_STATUS, '1);
 
     // Failures as Home sees them, in arrival order
     log = new();
+    observing = 1;
     fork
-      forever begin
+      while (observing) begin
         @(env.vif.mon);
         log.observe(env.cycle, env.vif.mon.sn_txreq_flit_valid, env.vif.mon.sn_txreq_flit,
                     env.vif.mon.sn_rxrsp_flit_valid, env.vif.mon.sn_rxrsp_flit);
@@ -928,7 +964,7 @@ class jun_tests;
     join_none
 
     env.settings.sn_nderr_percent = 100;
-    for (int way = 16; way < 20; way++) write_line(0, WRITE_UNIQUE_FULL, same_slc_set(way));
+    for (int way = 16; way < 16 + extra; way++) write_line(0, WRITE_UNIQUE_FULL, lines[way]);
     env.drain();
 
     // drain does not wait for reissues and put-backs, so the failing phase ends once no
@@ -938,12 +974,11 @@ class jun_tests;
 
     // A parked line reads poisoned with the POISON RespErr, a dropped one reads memory
     parked = 0;
-    for (int way = 0; way < 20; way++) begin
+    foreach (lines[way]) begin
       tb_rn_request handle;
       line_addr_t line;
-      line = line_of(same_slc_set(way));
-      env.rns[1].transact_request(env.rns[1].make_request(READ_ONCE, same_slc_set(way)), '0, 0,
-                                  handle);
+      line = line_of(lines[way]);
+      env.rns[1].transact_request(env.rns[1].make_request(READ_ONCE, lines[way]), '0, 0, handle);
       if (!log.fail_count.exists(line)) continue;
       if (handle.comp_data.poison == '1 && handle.resp_err == RESP_ERR_DERR) begin
         parked++;
@@ -965,11 +1000,27 @@ class jun_tests;
     repeat (100) @(env.vif.cb);
     sweep_timed(sweep);
     env.apb_read(REG_IRQ_STATUS, status, slverr);
+    observing = 0;
     check_failure_records(log, sweep, dropped, status);
 
+    // A dropped line whose reissue failed ahead of a parked line's
+    races = 0;
+    foreach (log.failures[index])
+    if (log.failures[index].reissue)
+      reissue_failed_at[log.failures[index].line] = log.failures[index].cycle;
+    foreach (dropped[line]) begin
+      bit ahead;
+      ahead = 0;
+      foreach (reissue_failed_at[other])
+      if (!dropped.exists(other) && reissue_failed_at.exists(line) &&
+          reissue_failed_at[line] < reissue_failed_at[other])
+        ahead = 1;
+      races += ahead;
+    end
+
     // A full write ends the poisoned state
-    for (int way = 0; way < 20; way++) write_line(2, WRITE_UNIQUE_FULL, same_slc_set(way));
-    for (int way = 0; way < 20; way++) request(3, READ_ONCE, same_slc_set(way));
+    foreach (lines[way]) write_line(2, WRITE_UNIQUE_FULL, lines[way]);
+    foreach (lines[way]) request(3, READ_ONCE, lines[way]);
   endtask
 
   // Reads and frees every valid record, noting when its overflow bit was read and when
