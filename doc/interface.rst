@@ -1463,7 +1463,10 @@ of the failures, so when more twice-failed lines of a set wait than there are
 ways that can take them, any of them may be the one dropped. Tests must accept
 any of them, and check that a dropped line reads from memory and has an
 uncontained record. A line is still never dropped while a way of its set is
-neither held nor poisoned.
+neither held nor poisoned. The put-back pass of a line held in the eviction
+queue never waits for a free entry, because the dirty victim it evicts takes
+that line's own entry. Otherwise a queue full of lines waiting for their
+put-back would stop every one of them.
 
 Each failure writes a record. Bit 8 of the syndrome marks a reissued write,
 and bit 9 a reissue that failed. The record of a failed reissue is written when
