@@ -77,6 +77,7 @@ TOP_PASSING += random_tracker_pressure
 TOP_PASSING += recovery_sn_choices
 TOP_PASSING += random_sf_pressure
 TOP_KNOWN_FAIL ?=
+TOP_KNOWN_FAIL += put_back_queue_full
 TOP_PASSING += random_tracker_set_pressure recovery_sf_pressure
 TOP_PASSING += back_invalidation_rn_timeout
 TOP_PASSING += register_fields

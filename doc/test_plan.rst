@@ -982,6 +982,12 @@ Errors and recovery
        dropped, records, the race reached
      - Failed downstream writes, Poisoned SLC lines (I)
      - P
+   * - ``put_back_queue_full``
+     - The ``victim_write_fail`` cascade with eight failing writes, so the
+       eviction queue fills with lines waiting for their put-back
+     - as ``victim_write_fail``, and every later read answered
+     - Failed downstream writes, Poisoned SLC lines (I)
+     - KF
    * - ``own_write_fail``
      - A WriteNoSnpFull that Home writes down itself fails twice after OK
      - line parked poisoned, POISON RespErr until a full write

@@ -526,6 +526,7 @@ class jun_tests;
       "silent_sn_after_dbid": silent_sn_after_dbid();
       "victim_write_fail": victim_write_fail();
       "put_back_race": put_back_race();
+      "put_back_queue_full": put_back_queue_full();
       "sf_victim_slc_meet": sf_victim_slc_meet();
       "sf_double_bit": sf_double_bit();
       "dbuf_bit_flip": dbuf_bit_flip();
@@ -924,6 +925,13 @@ class jun_tests;
     if (races == 0)
       env.error($sformatf("no dropped line failed ahead of a parked one in %0d rounds", rounds));
     else env.scoreboard.checks++;
+  endtask
+
+  // Eight dirty victims fail twice at once, so their lines fill the eviction queue while
+  // they wait for their put-back passes, and each put-back evicts another dirty line.
+  task automatic put_back_queue_full();
+    int races;
+    park_cascade(0, 8, races);
   endtask
 
   // The cascade of victim_write_fail on SLC set SET, with EXTRA writes in the failing phase.
