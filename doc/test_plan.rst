@@ -1051,9 +1051,24 @@ Errors and recovery
    * - ``victim_write_fail``
      - Dirty SLC victims that fail downstream twice (S4, R1)
      - reissue, line parked poisoned, POISON RespErr on reads until a full write,
-       one record per failure with the reissue bits
+       one record per failure with the reissue bits, every way parked once a
+       line is dropped
      - Failed downstream writes, Poisoned SLC lines (I)
      - P
+   * - ``put_back_race``
+     - The ``victim_write_fail`` cascade with six failing writes, repeated on
+       fresh sets until a line whose reissue failed ahead of a parked line's is
+       dropped
+     - each line parked or read from memory, every way parked once a line is
+       dropped, records, the race reached
+     - Failed downstream writes, Poisoned SLC lines (I)
+     - P
+   * - ``put_back_queue_full``
+     - The ``victim_write_fail`` cascade with eight failing writes, so the
+       eviction queue fills with lines waiting for their put-back
+     - as ``victim_write_fail``, and every later read answered
+     - Failed downstream writes, Poisoned SLC lines (I)
+     - KF
    * - ``own_write_fail``
      - A WriteNoSnpFull that Home writes down itself fails twice after OK
      - line parked poisoned, POISON RespErr until a full write
