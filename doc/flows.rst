@@ -1411,6 +1411,10 @@ The line is parked as follows:
 - If every way that is not held is poisoned, the line is dropped and its error record
   has severity uncontained.
 
+Lines are parked one at a time, in an order that is not tied to the order of their
+failures. When more lines of one set wait to be parked than ways can take them,
+which of them are dropped is therefore not defined.
+
 The parked line is barred from eviction like every poisoned line and leaves the SLC
 only as Poisoned SLC lines describes.
 
