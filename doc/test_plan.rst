@@ -1350,7 +1350,11 @@ In its last run, with the list as it then stood, 72 tests passed. ``dbuf_bit_fli
 and ``direct_data_faults`` failed as listed, ``bandwidth`` ran past the 600 s limit
 and ``victim_write_fail`` failed, and these two have joined the list since.
 ``victim_write_fail`` has left it again, as it passed in Verilator on seeds 1 to 3
-in a later run. It fails in the simulator too on seeds 4 and 6 (README, known
+in a later run. ``bandwidth`` is not slow in Verilator but does not end. Its
+measurement is over at cycle 30,453, as in the simulator, and the worker threads
+go on issuing requests after it. In ``dbuf_bit_flip`` and ``direct_data_faults``
+the record is written, but the test's first APB read of it returns it as not
+valid. It fails in the simulator too on seeds 4 and 6 (README, known
 issues), so its earlier failure was no Verilator fault. Every other test of
 ``TOP_PASSING`` passes in both simulators on seed 1.
 
