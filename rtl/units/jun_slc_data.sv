@@ -129,9 +129,11 @@ module jun_slc_data
   assign request   = '{write: req_write, set: req_set, way: req_way, line: req_line};
   assign req_ready = init_done && queue_in_ready[bank_of(req_set[BankWidth-1:0])];
 
-  // The queue's ready is its count register against the depth, and that register already holds
-  // the last cycle's push and pop, so a bank with room takes every request granted to it.
-  assign bank_room = init_done ? queue_in_ready : '0;
+  // The room flag is a register loaded from the count after this cycle's push and pop, so a bank
+  // with room takes every request granted to it. It rises one cycle after the init sweep ends.
+  logic [Banks-1:0] bank_room_q;
+
+  assign bank_room = bank_room_q;
 
   // WRITE DATA FETCH
   logic [        Banks-1:0]                  head_write;
@@ -357,6 +359,25 @@ module jun_slc_data
         line_in_q && !scrub_held;
     assign head_pop[bank] = issue_read || issue_write;
 
+    // Room for the next cycle
+    logic                       queue_push;
+    logic [QueueCountWidth-1:0] queue_count_next;
+
+    assign queue_push = req_valid && req_ready && (bank_of(
+        req_set[BankWidth-1:0]
+    ) == BankWidth'(bank));
+
+    always_comb begin
+      queue_count_next = queue_count;
+      if (queue_push && !head_pop[bank]) queue_count_next = queue_count + 1'b1;
+      else if (head_pop[bank] && !queue_push) queue_count_next = queue_count - 1'b1;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) bank_room_q[bank] <= 1'b0;
+      else bank_room_q[bank] <= init_done && (queue_count_next != QueueCountWidth'(QueueDepth));
+    end
+
     assign ram_enable = (init_active_q && init_phase_q) || issue_read || issue_write ||
         scrub_read || scrub_write;
     assign ram_write_enable = init_active_q || issue_write || scrub_write;
@@ -461,6 +482,10 @@ module jun_slc_data
     store_line_once :
     assert property (@(posedge clk) disable iff (!rst_n) store_arrives |-> !line_in_q)
     else $error("jun_slc_data: bank %0d received a second line for one write", bank);
+
+    room_matches_queue :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_room_q[bank] |-> queue_in_ready[bank] && init_done)
+    else $error("jun_slc_data: bank %0d shows room with a full queue", bank);
 
     queue_count_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QueueCountWidth'(QueueDepth))
