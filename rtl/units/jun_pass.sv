@@ -578,7 +578,8 @@ module jun_pass
   assign pass_done_blocked = p3_live && buffer_block;
   assign pass_done_blocked_evict = !sf_victim_match;
   assign pass_done_blocked_index = sf_victim_match ? sf_victim_match_index : tag_evict_match_index;
-  assign pass_done_sf_held_valid = sf_cmd_write;
+  // A request that hits the SF holds the hit way even when its pass leaves the row unwritten
+  assign pass_done_sf_held_valid = sf_cmd_write || (p3_live && !replay && sf_read && sf_hit);
   assign pass_done_sf_set = p3_q.sf_set;
   assign pass_done_sf_way = sf_cmd_way;
   assign pass_done_slc_held_valid = p3_live && !replay && slc_held;
