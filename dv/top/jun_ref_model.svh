@@ -408,7 +408,8 @@ class jun_ref_model;
   // SF victim choice is not modelled. Once an SF set has held as many lines as it has
   // ways, another line's pass can choose any line of it that an RN holds, also one
   // whose own request waits in the tracker. That request then passes after the
-  // back-invalidation, so it is passed only on evidence.
+  // back-invalidation, so it is passed only on evidence. Lines whose requests have not
+  // passed here count as held, because the slice may have passed them already.
 
   function void refresh_sf_set(line_addr_t line);
     int set_index;
@@ -418,12 +419,22 @@ class jun_ref_model;
     if (sf_full_set.exists(set_index) || !sf_members.exists(set_index)) return;
     members = sf_members[set_index];
     held = 0;
-    foreach (members[index]) if (lines[members[index]].presence != '0) held++;
+    foreach (members[index]) if (sf_line_may_hold(lines[members[index]])) held++;
     if (held >= cfg.sf_ways) sf_full_set[set_index] = 1;
   endfunction
 
+  function bit sf_line_may_hold(tb_line_state state);
+    if (state.presence != '0) return 1;
+    foreach (state.queue[index]) if (!state.queue[index].passed) return 1;
+    foreach (unresolved[index])
+    if (unresolved[index].line == state.line && !unresolved[index].retry_expected) return 1;
+    return 0;
+  endfunction
+
   function bit sf_victim_maybe(tb_line_state state);
-    return state.presence != '0 && sf_full_set.exists(sf_set_of(state.line));
+    if (state.presence == '0) return 0;
+    refresh_sf_set(state.line);
+    return sf_full_set.exists(sf_set_of(state.line));
   endfunction
 
   // Poisoned lines of the set other than this one, those that may have been dropped
