@@ -424,7 +424,8 @@ jun_pass, jun_pocq and jun_wflow
    * - ``pass_done_sf_held_*``, ``pass_done_slc_held_*``
      - pass to pocq
      - set and way
-     - P3. The record is written at the end of P3.
+     - P3. The record is written at the end of P3. A request pass records the SF
+       way it hits or allocates, whether or not it writes the row.
    * - ``result_valid``, ``result``
      - pass to wflow
      - ``pass_result_t``

@@ -1152,7 +1152,10 @@ Errors and recovery
        ``random_sf_pressure``. The flipped lines share the SF and SLC sets of the
        traffic, so each SF and tag flip waits for the other threads to stop and the
        slice to go idle, and the test's own request is the first pass to read the
-       row.
+       row. On seed 1 a pass of the set meets a live ReadOnce that snooped the
+       owner without writing the SF row, whose way must stay out of victim
+       choice. ``jun_pocq`` asserts that no passed entry's line enters the SF
+       victim buffer.
      - as ``recovery``, and at least one back-invalidation
      - Recovery bound (I)
      - P
