@@ -1627,6 +1627,45 @@ module jun_hn
   evict_clear_before_data :
   assert property ((evict_line_clear & $past(evict_written)) == '0)
   else $error("jun_hn: eviction line cleared one cycle after a write to it, %b", evict_line_clear);
+
+  // SF victims
+  // A passed entry holds the SF way of its line, so its line never becomes an SF victim.
+  logic [TRACKER_MAX-1:0] entry_passed_q;
+  logic [CFG.sf_victim_depth-1:0] victim_valid_q;
+  logic [CFG.sf_victim_depth-1:0] victim_of_passed;
+
+  always_ff @(posedge clk or negedge sync_rst_n) begin
+    if (!sync_rst_n) begin
+      entry_passed_q <= '0;
+      victim_valid_q <= '0;
+    end else begin
+      victim_valid_q <= sf_victim_valid;
+      for (int e = 0; e < TRACKER_MAX; e++) begin
+        if (release_valid && release_entry == ENTRY_W'(e)) begin
+          entry_passed_q[e] <= 1'b0;
+        end else if (pass_done_valid && !pass_done_replay && pass_done_kind == PASS_REQUEST
+                     && pass_done_entry == ENTRY_W'(e)) begin
+          entry_passed_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    victim_of_passed = '0;
+    for (int k = 0; k < CFG.sf_victim_depth; k++) begin
+      for (int e = 0; e < TRACKER_MAX; e++) begin
+        if (entry_valid[e] && entry_passed_q[e]
+            && entry_info[e].addr[ADDR_W-1:LINE_OFFSET_W] == sf_victim_line[k]) begin
+          victim_of_passed[k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  victim_not_held :
+  assert property ((sf_victim_valid & ~victim_valid_q & victim_of_passed) == '0)
+  else $error("jun_hn: SF victim line held by a passed tracker entry, %b", victim_of_passed);
   // verilator lint_on SYNCASYNCNET
 `endif
 

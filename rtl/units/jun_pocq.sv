@@ -596,32 +596,6 @@ module jun_pocq #(
 
   a_stream_order :
   assert property ((request_pick & stream_pred_open) == '0);
-
-  // A passed entry holds the SF way of its line, so its line never becomes an SF victim
-  logic [VICTIM_DEPTH-1:0] victim_new;
-  logic [VICTIM_DEPTH-1:0] victim_of_passed;
-  logic [VICTIM_DEPTH-1:0] victim_valid_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) victim_valid_q <= '0;
-    else victim_valid_q <= sf_victim_valid;
-  end
-
-  always_comb begin
-    victim_new = sf_victim_valid & ~victim_valid_q;
-    victim_of_passed = '0;
-    for (int k = 0; k < VICTIM_DEPTH; k++) begin
-      for (int e = 0; e < TRACKER_MAX; e++) begin
-        if (valid_vec[e] && passed_vec[e] && entry_line[e] == sf_victim_line[k]) begin
-          victim_of_passed[k] = 1'b1;
-        end
-      end
-    end
-  end
-
-  a_victim_not_held :
-  assert property ((victim_new & victim_of_passed) == '0)
-  else $error("jun_pocq: SF victim line of a passed tracker entry");
   // verilator lint_on SYNCASYNCNET
 `endif
 
