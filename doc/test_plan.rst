@@ -1154,7 +1154,7 @@ Errors and recovery
        slice to go idle, and the test's own request is the first pass to read the
        row. On seed 1 a pass of the set meets a live ReadOnce that snooped the
        owner without writing the SF row, whose way must stay out of victim
-       choice. ``jun_pocq`` asserts that no passed entry's line enters the SF
+       choice. ``jun_hn`` asserts that no passed entry's line enters the SF
        victim buffer.
      - as ``recovery``, and at least one back-invalidation
      - Recovery bound (I)
