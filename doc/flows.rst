@@ -1412,9 +1412,9 @@ The line is parked as follows:
   allocate and whatever the allocation register and MemAttr say. The way is chosen
   as for any allocation, among ways that no live transaction holds and that are not
   poisoned, and a dirty victim goes to the eviction queue. The place pass replays
-  while every way is held or the eviction queue is full. A line put back from the
-  eviction queue hands its own entry to the victim, so it does not wait for the
-  queue.
+  while every way is held or the eviction queue has no entry for the victim. The
+  last free entry is kept for the victims of lines put back from the queue, so
+  such a line waits at most for a put-back ahead of it to write its line.
 - If every way that is not held is poisoned, the line is dropped and its error record
   has severity uncontained.
 

@@ -1475,10 +1475,13 @@ of the failures, so when more twice-failed lines of a set wait than there are
 ways that can take them, any of them may be the one dropped. Tests must accept
 any of them, and check that a dropped line reads from memory and has an
 uncontained record. A line is still never dropped while a way of its set is
-neither held nor poisoned. The put-back pass of a line held in the eviction
-queue never waits for a free entry, because the dirty victim it evicts takes
-that line's own entry. Otherwise a queue full of lines waiting for their
-put-back would stop every one of them.
+neither held nor poisoned. The eviction queue keeps its last free entry for
+the dirty victim of a line put back from the queue. Any other pass that would
+evict a dirty line, and a line parked into the queue from a tracker entry or an
+SF victim buffer entry, waits while fewer than two entries are free. A put-back
+that takes the last entry frees its own entry once its line is in the SLC, so
+a queue full of lines waiting for their put-back still drains. The queue must
+therefore have at least two entries.
 
 Each failure writes a record. Bit 8 of the syndrome marks a reissued write,
 and bit 9 a reissue that failed. The record of a failed reissue is written when

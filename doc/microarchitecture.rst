@@ -350,7 +350,8 @@ jun_pocq and the pipeline
    * - ``putback_request``
      - slc_tag to pocq
      - per queue entry
-     - Level, while a twice-failed line in the queue waits for its put-back pass.
+     - Level, while a twice-failed line in the queue waits for its put-back pass
+       and no older line of its set waits.
    * - ``putback_grant_valid``, ``_index``
      - pocq to slc_tag
      - queue index
@@ -378,7 +379,7 @@ jun_sf, jun_slc_tag and jun_pass
      - ``sf_lookup_t``
      - P3, registered at the end of P2.
    * - ``lookup_valid``, ``lookup``, ``evict_match``, ``evict_match_index``,
-       ``evict_full``
+       ``evict_full``, ``evict_nearly_full``
      - slc_tag to pass
      - ``tag_lookup_t``
      - P3, registered at the end of P2.
@@ -398,7 +399,9 @@ rewrites the corrected row in P3.
 A put-back pass writes the line in the ``SLC_POISONED`` state into the way that
 hits it, if any. Otherwise it allocates a way among the ways that are neither held
 nor poisoned, and a dirty victim goes to the eviction queue. It replays while every
-way is held or the eviction queue is full. When no way can take the line it is
+way is held or the eviction queue is full. Any other pass that evicts a dirty line
+replays while at most one entry is free (``evict_nearly_full``), so the last entry is
+kept for put-back victims. When no way can take the line it is
 dropped, and the eviction entry is freed. A put-back pass sends no result to
 ``jun_wflow``.
 
@@ -786,7 +789,25 @@ line, whose fetched words the top also forces poisoned, and its completion goes 
 the entry (``owner_putback_write_done``) instead of ``jun_wflow``. The entry's way is
 held in ``jun_pocq_held`` until the entry leaves, and ``jun_sn`` then gets
 ``put_back_done`` and releases the slot and the owner. One such line is served at a
-time.
+time, and it is taken only while at least two entries are free.
+
+A queue full of lines that wait for their put-back cannot stop, because every pass
+other than a put-back leaves the last free entry alone. The put-back that takes it
+moves to the store state at once and frees its own entry when its cache write is
+done, without the SN, so a full queue always holds an entry that will free itself.
+We keep the victim out of the put-back line's own entry, because the line's data is
+still in that entry's buffer line while the victim must be read out of the way the
+line overwrites. Sharing the entry would need a third buffer line.
+
+A put-back pass can therefore wait a while for the last entry, and victims of the
+same set evicted meanwhile can fail twice in turn. To keep them from taking the
+set's last ways first, each entry records the older twice-failed lines of its set
+when it enters the put-back state (``ahead_q``), and it requests its pass only when
+none of them still waits. Lines of different sets are not ordered.
+
+The assertions check that a full queue holds a put-back in its store states, that
+no pass other than a put-back and no owner takes the last entry, and that a put-back
+pass is never granted ahead of an older line of its set.
 
 jun_sn, jun_ras and jun_regs
 ----------------------------

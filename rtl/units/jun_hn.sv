@@ -253,6 +253,7 @@ module jun_hn
   logic [CFG.evict_depth-1:0] evict_unread;
   // verilator lint_on UNUSEDSIGNAL
   logic evict_full;
+  logic evict_nearly_full;
   logic [CFG.evict_depth-1:0] evict_valid;
   logic [CFG.evict_depth-1:0][LINE_ADDR_W-1:0] evict_line;
   logic [CFG.evict_depth-1:0] evict_free;
@@ -682,6 +683,7 @@ module jun_hn
       .error_line                (tag_error_line),
       .evict_count               (evict_count),
       .evict_full                (evict_full),
+      .evict_nearly_full         (evict_nearly_full),
       .evict_valid               (evict_valid),
       .evict_line                (evict_line),
       .evict_set                 (evict_set),
@@ -746,6 +748,7 @@ module jun_hn
       .tag_evict_match          (tag_evict_match),
       .tag_evict_match_index    (tag_evict_match_index),
       .tag_evict_full           (evict_full),
+      .tag_evict_nearly_full    (evict_nearly_full),
       .excl_result              (excl_result),
       .sf_cmd_write             (sf_cmd_write),
       .sf_cmd_touch             (sf_cmd_touch),

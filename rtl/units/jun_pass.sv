@@ -46,6 +46,7 @@ module jun_pass
     input logic                               tag_evict_match,
     input logic        [ EvictIndexWidth-1:0] tag_evict_match_index,
     input logic                               tag_evict_full,
+    input logic                               tag_evict_nearly_full,
 
     // Exclusive monitor, valid in P3
     input excl_result_t excl_result,
@@ -406,13 +407,17 @@ module jun_pass
   // A free or clean victim way is taken as it is. A dirty one needs an eviction-queue entry,
   // and a set whose ways are all held replays. Poisoned ways are never offered, so a set with
   // nothing else free simply does not allocate.
+  // Only a put-back pass may take the last free entry. The queue can then fill with lines that
+  // wait for their put-back and still drain, because each put-back frees its own entry.
   logic victim_dirty;
+  logic evict_room;
   logic allocate;
   logic slc_replay;
 
   assign victim_dirty = tag_lookup.victim_valid && tag_lookup.victim_state == SLC_DIRTY;
-  assign allocate     = want_alloc && tag_lookup.victim_valid && !(victim_dirty && tag_evict_full);
-  assign slc_replay   = want_alloc && (tag_lookup.all_held || (victim_dirty && tag_evict_full));
+  assign evict_room   = (kind == PASS_PUTBACK) ? !tag_evict_full : !tag_evict_nearly_full;
+  assign allocate     = want_alloc && tag_lookup.victim_valid && !(victim_dirty && !evict_room);
+  assign slc_replay   = want_alloc && (tag_lookup.all_held || (victim_dirty && !evict_room));
 
   resp_err_e excl_resp_err;
 
@@ -618,6 +623,10 @@ module jun_pass
   assert property (!(sf_cmd_victim_push && sf_victim_full)
                    && !(tag_cmd_evict_push && tag_evict_full))
   else $error("jun_pass: push into a full victim buffer or eviction queue");
+
+  a_evict_reserve :
+  assert property (tag_cmd_evict_push && kind != PASS_PUTBACK |-> !tag_evict_nearly_full)
+  else $error("jun_pass: %s pass took the eviction entry kept for put-back victims", kind.name());
 
   a_one_response_form :
   assert property (result_valid |-> !(result.rsp_comp_dbid && (result.rsp_dbid || result.rsp_comp)))

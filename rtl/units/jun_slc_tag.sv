@@ -47,6 +47,7 @@ module jun_slc_tag
     // Eviction queue state
     output logic [EvictCountWidth-1:0]                  evict_count,
     output logic                                        evict_full,
+    output logic                                        evict_nearly_full,
     output logic [     EvictDepth-1:0]                  evict_valid,
     output logic [     EvictDepth-1:0][LINE_ADDR_W-1:0] evict_line,
     output logic [     EvictDepth-1:0][  SLC_SET_W-1:0] evict_set,
@@ -466,6 +467,7 @@ module jun_slc_tag
       .push_way                      (lookup_q.victim_way),
       .count                         (evict_count),
       .full                          (evict_full),
+      .nearly_full                   (evict_nearly_full),
       .entry_valid                   (evict_valid),
       .entry_line                    (evict_line),
       .entry_set                     (evict_set),

@@ -20,6 +20,7 @@ module jun_slc_tag_evict
     // Occupancy and hazard view
     output logic [CountWidth-1:0]                  count,
     output logic                                   full,
+    output logic                                   nearly_full,   // only the put-back entry free
     output logic [     Depth-1:0]                  entry_valid,
     output logic [     Depth-1:0][LINE_ADDR_W-1:0] entry_line,
     output logic [     Depth-1:0][  SLC_SET_W-1:0] entry_set,
@@ -93,12 +94,15 @@ module jun_slc_tag_evict
   logic         [      Depth-1:0]                reissued_q;
   logic         [      Depth-1:0]                free_q;
   logic         [      Depth-1:0]                owner_q;
+  logic         [      Depth-1:0][    Depth-1:0] ahead_q;  // older put-back of the same set
   logic                                          owner_taken_q;
   logic                                          owner_done_q;
 
   // ALLOCATION AND LINE COMPARE
   // An owner's put-back takes a free entry in a cycle with no victim push. A pass checks for a
   // free entry before it pushes, so the victim cannot be refused.
+  // The last free entry is kept for the dirty victim of a put-back pass. Owners and other passes
+  // stop at one free entry, so a full queue always holds a put-back whose cache write frees it.
   logic         [      Depth-1:0]                free_entries;
   logic         [      Depth-1:0]                push_onehot;
   logic                                          owner_push;
@@ -106,7 +110,7 @@ module jun_slc_tag_evict
   logic         [LINE_ADDR_W-1:0]                queue_push_line;
   logic         [  SLC_SET_W-1:0]                owner_set;
 
-  assign owner_push = owner_valid && !owner_taken_q && !owner_done_q && !push_valid && !full;
+  assign owner_push = owner_valid && !owner_taken_q && !owner_done_q && !push_valid && !nearly_full;
   assign queue_push = push_valid || owner_push;
   assign queue_push_line = push_valid ? push_line : owner_line;
   assign owner_set = owner_line[SLC_SET_W-1:0] & SLC_SET_W'(CFG.slc_sets - 1);
@@ -139,6 +143,8 @@ module jun_slc_tag_evict
       .match             (match),
       .match_index       (match_index)
   );
+
+  assign nearly_full = $onehot0(free_entries);
 
   // READ ISSUE
   // Each request is held in a register until taken, so its fields stay stable while valid.
@@ -336,11 +342,44 @@ module jun_slc_tag_evict
     end
   end
 
+  // PUT-BACK ORDER
+  // The lines of one set take their put-back passes in the order they failed twice. A pass can
+  // wait for the last free entry while younger victims of the set fail in turn, and those must
+  // not take the ways ahead of it.
+  logic [Depth-1:0] putback_waiting;
+  logic [Depth-1:0] putback_enter;
+
+  always_comb begin
+    for (int k = 0; k < Depth; k++) begin
+      putback_waiting[k] = state_q[k] inside {EVICT_PUTBACK, EVICT_PUTBACK_PASS};
+      putback_enter[k] = (state_q[k] == EVICT_FREE && push_onehot[k] && owner_push)
+          || (state_q[k] == EVICT_WRITE_WAIT && write_done_valid
+              && write_done_index == IndexWidth'(k) && write_done_error && reissued_q[k]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= '0;
+    end else begin
+      for (int k = 0; k < Depth; k++) begin
+        for (int j = 0; j < Depth; j++) begin
+          if (putback_enter[k]) begin
+            ahead_q[k][j] <= putback_waiting[j]
+                && set_q[j] == (state_q[k] == EVICT_FREE ? owner_set : set_q[k]);
+          end else if (!putback_waiting[j]) begin
+            ahead_q[k][j] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // OUTPUTS
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
       entry_unread[k]    = (state_q[k] == EVICT_READ);
-      putback_request[k] = (state_q[k] == EVICT_PUTBACK);
+      putback_request[k] = (state_q[k] == EVICT_PUTBACK) && ahead_q[k] == '0;
     end
   end
 
@@ -408,6 +447,37 @@ module jun_slc_tag_evict
   a_one_owner :
   assert property ($onehot0(owner_q))
   else $error("jun_slc_tag_evict: entries %b put back owners' lines", owner_q);
+
+  // The entry kept for put-back victims needs a second one for every other push
+  if (Depth < 2) begin : gen_depth_check
+    $error("jun_slc_tag_evict: the eviction queue needs at least two entries");
+  end
+
+  // Progress of the put-back passes: a full queue must free an entry without the SN
+  logic putback_storing;
+
+  always_comb begin
+    putback_storing = 1'b0;
+    for (int k = 0; k < Depth; k++) begin
+      if (state_q[k] inside {EVICT_PUTBACK_STORE, EVICT_PUTBACK_WAIT}) putback_storing = 1'b1;
+    end
+  end
+
+  a_full_frees_itself :
+  assert property (full |-> putback_storing)
+  else $error("jun_slc_tag_evict: queue full with no put-back cache write to free an entry");
+
+  a_putback_in_order :
+  assert property (putback_grant_valid |-> ahead_q[putback_grant_index] == '0)
+  else
+    $error(
+        "jun_slc_tag_evict: put-back of entry %0d ahead of an older one of its set",
+        putback_grant_index
+    );
+
+  a_owner_leaves_reserve :
+  assert property (owner_push |-> !nearly_full)
+  else $error("jun_slc_tag_evict: owner put-back took the last free entry");
 
   a_line_in_set :
   assert property (push_valid |-> push_line[$clog2(
