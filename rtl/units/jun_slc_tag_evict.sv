@@ -144,7 +144,7 @@ module jun_slc_tag_evict
       .match_index       (match_index)
   );
 
-  assign nearly_full = $onehot0(free_entries);
+  assign nearly_full = (free_entries & (free_entries - Depth'(1))) == '0;
 
   // READ ISSUE
   // Each request is held in a register until taken, so its fields stay stable while valid.
