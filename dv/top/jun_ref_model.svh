@@ -473,6 +473,19 @@ class jun_ref_model;
         poisoned + unsure >= cfg.slc_ways;
   endfunction
 
+  // The set may be full of poisoned lines, but an unsure put-back may have met a held way
+  // and been dropped while a way was left, so a miss may or may not allocate
+  function bit poisoned_set_maybe_full(line_addr_t line);
+    int poisoned;
+    int unsure;
+    int held;
+    if (!put_back_held.exists(slc_set_of(line))) return 0;
+    count_poisoned(line, poisoned, unsure, held);
+    if (lines.exists(line) && lines[line].slc == SLC_ST_POISONED && lines[line].park_unsure)
+      unsure++;
+    return unsure > 0 && poisoned + unsure >= cfg.slc_ways;
+  endfunction
+
   // Other lines of the set whose write of Home's data has failed once and is not settled.
   // Their put-back passes may come ahead of this line's, which waits for its own data to
   // leave after a CompDBIDResp, so they may take the ways it would have taken.
@@ -499,9 +512,11 @@ class jun_ref_model;
     int poisoned;
     int unsure;
     int held;
+    bit own_way;
     state = line_state(line);
+    own_way = slc_valid(state) && !state.slc_maybe;
     count_poisoned(line, poisoned, unsure, held);
-    if (!(slc_valid(state) && !state.slc_maybe) && poisoned >= cfg.slc_ways) begin
+    if (!own_way && poisoned >= cfg.slc_ways) begin
       state.slc = SLC_ST_INVALID;
       state.slc_maybe = 0;
       dropped[line] = 1;
@@ -510,8 +525,7 @@ class jun_ref_model;
     state.slc = SLC_ST_POISONED;
     state.park_unsure = 0;
     if (unsure == 0) put_back_held.delete(slc_set_of(line));
-    if (!(slc_valid(state) && !state.slc_maybe) &&
-        poisoned + unsure + held + put_back_contenders(line) >= cfg.slc_ways) begin
+    if (!own_way && poisoned + unsure + held + put_back_contenders(line) >= cfg.slc_ways) begin
       state.park_unsure = 1;
       dropped[line] = 0;
       if (held > 0) put_back_held[slc_set_of(line)] = 1;
@@ -1147,6 +1161,14 @@ class jun_ref_model;
       item.miss_path = 1;
       item.follow_comp_data = 1;
       item.resp = resp;
+      // A set that may be full takes the miss without allocating, so the SN may answer
+      if (txn.alloc_if_miss && state.park_unsure && poisoned_set_maybe_full(txn.line) &&
+          resp inside {RESP_I, RESP_UC} && !txn.snoop_partial && !txn.req.excl) begin
+        item = expect_down(txn, READ_NO_SNP, DOWN_READ_DMT, ev(EV_SNOOPS_DONE),
+                           1000 + txn.serial);
+        item.sets = ev(EV_DATA_SENT);
+        item.miss_path = 1;
+      end
     end else begin
       void'(expect_down(txn, READ_NO_SNP, DOWN_READ, ev(EV_SNOOPS_DONE), 1000 + txn.serial));
       void'(expect_comp_data(txn, resp, ev(EV_READ_DONE)));
@@ -1975,6 +1997,19 @@ class jun_ref_model;
     return null;
   endfunction
 
+  // An item of the same group that differs only in where the SN returns the data
+  function tb_expect find_alternative(tb_txn txn, tb_expect item, bit direct);
+    foreach (txn.expected[index]) begin
+      tb_expect other;
+      other = txn.expected[index];
+      if (other != item && !other.done && other.group == item.group &&
+          other.channel == item.channel && other.opcode == item.opcode &&
+          other.direct_return == direct && (txn.events & other.needs) == other.needs)
+        return other;
+    end
+    return item;
+  endfunction
+
   function void retire(tb_txn txn, tb_expect item);
     item.done = 1;
     if (item.group >= 0)
@@ -2498,6 +2533,9 @@ class jun_ref_model;
       if (txn == null) txn = resolve_by_line(line, CH_SN_TXREQ, flit.opcode);
     end
     if (item == null && txn != null) item = find_expect(txn, CH_SN_TXREQ, flit.opcode, why);
+    if (item != null && txn != null && item.group >= 0 &&
+        item.direct_return != (flit.return_nid != cfg.hn_node_id))
+      item = find_alternative(txn, item, flit.return_nid != cfg.hn_node_id);
     if (item == null && lines.exists(line)) item = take_late(lines[line], flit, txn);
     if (item == null) begin
       // Eviction of a dirty SLC line, or a reissue
