@@ -1068,7 +1068,7 @@ Errors and recovery
        eviction queue fills with lines waiting for their put-back
      - as ``victim_write_fail``, and every later read answered
      - Failed downstream writes, Poisoned SLC lines (I)
-     - KF
+     - P
    * - ``own_write_fail``
      - A WriteNoSnpFull that Home writes down itself fails twice after OK
      - line parked poisoned, POISON RespErr until a full write
