@@ -573,7 +573,9 @@ module jun_pass
   // TRACKER OUTCOME
   logic slc_held;
 
-  assign slc_held = flow.slc_read_now || flow.allocated || flow.fill || flow.cmo_slc_clean
+  // A hit read behind a snoop reads its way after the responses, so it holds the way from here.
+  assign slc_held = flow.slc_read_now || flow.read_source == READ_SLC || flow.allocated
+      || flow.fill || flow.cmo_slc_clean
       || flow.place inside {PLACE_SLC, PLACE_SLC_MERGE, PLACE_DOWN_MERGE, PLACE_THROUGH};
 
   assign pass_done_valid = p3_live;
