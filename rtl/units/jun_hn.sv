@@ -1669,6 +1669,46 @@ module jun_hn
   victim_not_held :
   assert property ((sf_victim_valid & ~victim_valid_q & victim_of_passed) == '0)
   else $error("jun_hn: SF victim line held by a passed tracker entry, %b", victim_of_passed);
+
+  // SLC reads after the pass
+  // A passed request that reads its SLC way later still finds its own line there.
+  logic [TRACKER_MAX-1:0] slc_read_q;
+  logic [TRACKER_MAX-1:0][SLC_SET_W-1:0] slc_read_set_q;
+  logic [TRACKER_MAX-1:0][SLC_WAY_W-1:0] slc_read_way_q;
+  logic [TRACKER_MAX-1:0] slc_read_overwritten;
+
+  always_ff @(posedge clk or negedge sync_rst_n) begin
+    if (!sync_rst_n) begin
+      slc_read_q     <= '0;
+      slc_read_set_q <= '0;
+      slc_read_way_q <= '0;
+    end else begin
+      for (int e = 0; e < TRACKER_MAX; e++) begin
+        if (release_valid && release_entry == ENTRY_W'(e)) begin
+          slc_read_q[e] <= 1'b0;
+        end else if (result_valid && result.kind == PASS_REQUEST
+                     && pass_done_entry == ENTRY_W'(e) && result.read_source == READ_SLC) begin
+          slc_read_q[e]     <= 1'b1;
+          slc_read_set_q[e] <= result.slc_set;
+          slc_read_way_q[e] <= result.slc_way;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < TRACKER_MAX; e++) begin
+      slc_read_overwritten[e] = tag_cmd_write && slc_read_q[e] && entry_valid[e]
+          && pass_done_slc_set == slc_read_set_q[e] && tag_cmd_way == slc_read_way_q[e]
+          && !(pass_done_kind inside {PASS_REQUEST, PASS_PLACE, PASS_UNDO}
+               && pass_done_entry == ENTRY_W'(e));
+    end
+  end
+
+  slc_read_way_kept :
+  assert property (slc_read_overwritten == '0)
+  else $error("jun_hn: SLC way read later by a passed tracker entry rewritten, %b",
+              $sampled(slc_read_overwritten));
   // verilator lint_on SYNCASYNCNET
 `endif
 
