@@ -97,6 +97,7 @@ TOP_PASSING += silent_sn_write_def
 TOP_PASSING += imprecise_set_reads
 TOP_PASSING += write_zero_sn_error
 TOP_PASSING += sf_state_choices imprecise_set_choices
+TOP_PASSING += slc_read_held
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(SEEDS))

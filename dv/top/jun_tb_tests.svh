@@ -528,6 +528,7 @@ class jun_tests;
       "put_back_race": put_back_race();
       "put_back_queue_full": put_back_queue_full();
       "sf_victim_slc_meet": sf_victim_slc_meet();
+      "slc_read_held": slc_read_held();
       "sf_double_bit": sf_double_bit();
       "dbuf_bit_flip": dbuf_bit_flip();
       "persist_cancel_dirty_owner": persist_cancel_dirty_owner();
@@ -1185,6 +1186,36 @@ class jun_tests;
       request((index + 3) % cfg.rn_count, READ_ONCE, same_slc_set(index * 8));
     env.drain();
     checks.steered_victim_meets(16);
+  endtask
+
+  // A ReadOnce hits the SLC while its snoop to a slow owner is out, and full-line writes
+  // allocate into the same SLC set until pseudo-LRU reaches the way the read is still to read.
+  task automatic slc_read_held();
+    for (int round = 0; round < 4; round++) begin
+      logic [ADDR_W-1:0] line;
+      line = same_slc_set(100 * round);
+      write_line(0, WRITE_UNIQUE_FULL, line);
+      request(1, READ_SHARED, line);
+      env.drain();
+      env.settings.rn_delay_max = 300;
+      fork
+        request(2, READ_ONCE, line);
+        begin
+          repeat (20) @(env.vif.cb);
+          for (int rn = 3; rn < cfg.rn_count; rn++)
+          fork
+            automatic int node = rn;
+            begin
+              write_line(node, WRITE_UNIQUE_FULL, same_slc_set(100 * round + node));
+              write_line(node, WRITE_UNIQUE_FULL, same_slc_set(100 * round + 50 + node));
+            end
+          join_none
+          wait fork;
+        end
+      join
+      env.drain();
+      env.settings.rn_delay_max = 8;
+    end
   endtask
 
   // RANDOM
