@@ -762,6 +762,16 @@ Shared lines and races
        one that catches it.
      - Snoop filter, System level cache
      - P
+   * - ``slc_read_held``
+     - Four rounds. A line is written whole into the SLC and read by RN1, then RN2's
+       ReadOnce hits the SLC while its SnpOnce to RN1 waits up to 300 cycles, and 26
+       full writes from RNs 3 to 15 allocate into the same SLC set meanwhile.
+     - data checked by the model, and the ``jun_hn`` assertion that no other pass
+       writes the tag of an SLC way a passed read still reads. With the read's way
+       left out of the held ways in a copy of the RTL, the assertion fires on seeds
+       1 to 3 while the model sees no data error.
+     - System level cache
+     - P
    * - ``back_invalidation_rn_timeout``
      - WDOG_TICK 16 and WDOG_LIMIT 4. Sixteen RNs fill one SF set with ReadShared, and
        a ReadShared of a new line takes a victim whose RN answers the
