@@ -94,7 +94,10 @@ for, so a message that arrives early is reported as early.
 * SF victims are followed from the back-invalidation snoop. Once every target has
   answered, dirty data overwrites a held SLC copy or is expected downstream
   (WriteNoSnpFull or WriteNoSnpPtl, QoS zero). A back-invalidation still open, or
-  dirty victim data never written, fails at the end of the test.
+  dirty victim data never written, fails at the end of the test. When the SLC copy
+  may be gone, the line stays in the victim buffer, and its next request passes
+  after the downstream write's Comp, or once a message shows its pass, which rules
+  the write out.
 * SF victim choice is not modelled either. A request accepted before its pass (one
   re-sent with a credit, or an ordered write) can see its line become the victim of
   another line's pass, and it then passes after the back-invalidation. Once an SF

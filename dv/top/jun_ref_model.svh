@@ -767,6 +767,9 @@ class jun_ref_model;
     tb_line_state state;
     state = line_state(line);
     if (state.queue.size() == 0 || state.queue[0].passed) return;
+    // A pass after victim data that may have missed the SLC shows that it hit
+    if (evidence && state.in_victim && state.victim_write_due && state.victim_write_optional)
+      state.in_victim = 0;
     if (state.in_victim || state.wait_sn_txn >= 0) return;
     // A miss-path write of the last transaction would come before the next pass, so
     // once the next request shows its pass that write will not come
@@ -2469,11 +2472,13 @@ class jun_ref_model;
     state.victim_write_due = 1;
     state.victim_write_optional = state.slc_maybe;
     state.victim_data = victim.data;
+    // The line stays in the victim buffer until its write goes down or a waiting
+    // request shows its pass, because a copy that was dropped sends the data to memory
+    // and holds the request until that write's Comp
     if (state.slc_maybe) begin
       state.slc = SLC_ST_DIRTY;
       state.slc_maybe = 0;
       state.slc_data = merge_line(state.slc_data, victim.data);
-      leave_victim_buffer(state, victim.line);
     end
   endfunction
 
