@@ -97,7 +97,9 @@ for, so a message that arrives early is reported as early.
   dirty victim data never written, fails at the end of the test. When the SLC copy
   may be gone, the line stays in the victim buffer, and its next request passes
   after the downstream write's Comp, or once a message shows its pass, which rules
-  the write out.
+  the write out. A full line written while a request waits may also be a waiting
+  CMO writing down the copy the data hit, so the line is left as a clean copy that
+  may be gone.
 * SF victim choice is not modelled either. A request accepted before its pass (one
   re-sent with a credit, or an ordered write) can see its line become the victim of
   another line's pass, and it then passes after the back-invalidation. Once an SF

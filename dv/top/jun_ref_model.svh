@@ -2701,7 +2701,13 @@ class jun_ref_model;
         state.in_victim = 0;
         state.wait_sn_txn = flit.txn_id;
       end
-      if (state.victim_write_optional) state.slc = SLC_ST_INVALID;
+      // A full line can instead be a waiting CMO writing down the copy the data hit,
+      // after which the slice keeps a clean copy
+      if (state.victim_write_optional) begin
+        state.slc = line_full(down.data) && request_waiting(down.line) ? SLC_ST_CLEAN :
+            SLC_ST_INVALID;
+        state.slc_maybe = state.slc == SLC_ST_CLEAN;
+      end
       by_sn_txn[flit.txn_id] = down;
       touched.push_back(down.line);
       pass_check();
