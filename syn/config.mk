@@ -36,7 +36,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = $(or $(PNR_DENSITY),0.50)
 
 # TIMING REPAIR
-export HOLD_SLACK_MARGIN = 20
+# jun_slc_data's port delays follow a register whose clock arrives about 90 ps before
+# that of some input registers, and a 20 ps margin left 6 ps of hold short at WC after
+# routing, so its hold repair aims higher.
+PNR_HOLD_MARGIN_jun_slc_data = 40
+export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_TOP)),20)
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT = 100
 
