@@ -345,3 +345,57 @@ to 3.
      - No fault. Each was worked through cycle by cycle, and none needs the SLC
        request port to make progress.
      - top-level ``bandwidth``
+
+Release 1.0
+===========
+
+Release 1.0 was cut once every failing run of the random regression had been traced
+to its first wrong message. The faults below were not found by the reviews above but
+by those runs and by reading the design around them. Each is fixed in the RTL and
+the specification states the rule it broke.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A ReadOnce snoops the owner and leaves the SF row unwritten, so its pass
+       records no held SF way. Another pass of the set takes the line as its SF
+       victim, the back-invalidation takes the owner's dirty data, and the ReadOnce
+       returns the SLC's stale copy.
+     - data corruption
+     - A request pass that hits the SF holds the hit way until its release. The
+       assertion ``victim_not_held`` in jun_hn.
+     - ``recovery_sf_pressure`` seed 1 (passing)
+   * - R2
+     - A read that hits the SLC and snoops reads its SLC way only after the snoop
+       responses, and holds no way until then. An allocation in the same set can
+       take that way first.
+     - data corruption
+     - A read whose source is the SLC holds the way from its pass. The assertion
+       ``slc_read_way_kept`` in jun_hn.
+     - ``slc_read_held`` (passing)
+   * - R3
+     - Eight twice-failed lines fill the eviction queue while they wait for their
+       put-back passes, and each put-back must evict a dirty victim into the full
+       queue, so none can pass.
+     - hang
+     - The queue keeps its last free entry for put-back victims, and a put-back
+       frees its own entry once its line is stored (Poisoned SLC lines).
+     - ``put_back_queue_full`` (passing)
+   * - R4
+     - A partial write that replaces all eight bytes of one word of a poisoned SLC
+       line stores that word unpoisoned.
+     - containment
+     - A merge into a poisoned copy marks its buffer line to read as poisoned in
+       every word.
+     - ``poisoned_line_flows`` (passing)
+
+The release rests on ``.ci/run`` passing on the release commit and on ``make pnr``
+and ``make equiv`` for every unit, as the README's Release section lists. The
+known issues that remain are in the README.
