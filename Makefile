@@ -141,10 +141,10 @@ seed_of = $(patsubst seed%,%,$(*F))
 # Line and branch coverage of rtl/ comes from the unit tests and the top-level
 # tests below, each on seed 1, built with COVERAGE=1 under $(BUILD)/coverage.
 # The top-level list is every passing test but bandwidth and mode_sweep, which run
-# for minutes in the coverage build, and the three that fail in Verilator (README,
+# for minutes in the coverage build, and the two that fail in Verilator (README,
 # known issues). The unit list holds the unit tests that add lines or branches to
 # the top-level runs.
-COVERAGE_TOP_TESTS ?= $(filter-out bandwidth mode_sweep dbuf_bit_flip direct_data_faults poisoned_line_flows,$(TOP_PASSING))
+COVERAGE_TOP_TESTS ?= $(filter-out bandwidth mode_sweep dbuf_bit_flip direct_data_faults,$(TOP_PASSING))
 COVERAGE_UNITS ?= rxreq pocq ram sn slc_scrub dbuf
 COVERAGE_RESULTS = $(patsubst %,$(BUILD)/coverage/verilator-top/%/seed1.result,$(COVERAGE_TOP_TESTS)) \
   $(patsubst %,$(BUILD)/coverage/verilator/%/seed1.result,$(COVERAGE_UNITS))
