@@ -184,6 +184,7 @@ module jun_wflow
 
   // ENTRY FLAGS
   logic  [TRACKER_MAX-1:0]               data_allowed;
+  logic  [TRACKER_MAX-1:0]               clean_data_kept;
   logic  [TRACKER_MAX-1:0]               ack_allowed;
   logic  [TRACKER_MAX-1:0]               direct_ack_allowed;
   logic  [TRACKER_MAX-1:0][TXN_ID_W-1:0] entry_sn_txn_id;
@@ -218,6 +219,7 @@ module jun_wflow
       .rst_n             (rst_n),
       .entry_info        (entry_info),
       .data_allowed      (data_allowed),
+      .clean_data_kept   (clean_data_kept),
       .ack_allowed       (ack_allowed),
       .direct_ack_allowed(direct_ack_allowed),
       .entry_sn_txn_id   (entry_sn_txn_id),
@@ -421,6 +423,7 @@ module jun_wflow
           .second_request        (second_pass_request[e]),
           .second_kind           (second_pass_kind[e]),
           .data_allowed          (data_allowed[e]),
+          .clean_data_kept       (clean_data_kept[e]),
           .ack_allowed           (ack_allowed[e]),
           .direct_ack_allowed    (direct_ack_allowed[e]),
           .sn_txn_id             (entry_sn_txn_id[e]),
@@ -498,6 +501,7 @@ module jun_wflow
       assign second_pass_request[e] = 1'b0;
       assign second_pass_kind[e]    = PASS_UNDO;
       assign data_allowed[e]        = 1'b0;
+      assign clean_data_kept[e]     = 1'b0;
       assign ack_allowed[e]         = 1'b0;
       assign direct_ack_allowed[e]  = 1'b0;
       assign entry_sn_txn_id[e]     = '0;
@@ -571,6 +575,8 @@ module jun_wflow
       .sn_write_read_owner(sn_write_read_owner),
       .sn_abort_valid     (sn_abort_valid),
       .sn_abort_owner     (sn_abort_owner),
+      .sn_retry_valid     (sn_retry_valid),
+      .sn_retry_owner     (sn_retry_owner),
       .release_valid      (victim_release_valid),
       .release_index      (victim_release_index)
   );

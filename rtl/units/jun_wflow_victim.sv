@@ -32,6 +32,8 @@ module jun_wflow_victim
     input  logic      [  DBUF_LINE_W-1:0]                  sn_write_read_owner,
     input  logic                                           sn_abort_valid,
     input  logic      [  DBUF_LINE_W-1:0]                  sn_abort_owner,
+    input  logic                                           sn_retry_valid,
+    input  logic      [  DBUF_LINE_W-1:0]                  sn_retry_owner,
 
     // SF victim buffer
     output logic                        release_valid,
@@ -52,6 +54,7 @@ module jun_wflow_victim
   logic [SF_VICTIM_MAX-1:0] pick;
   logic [SF_VICTIM_MAX-1:0] sn_comp;
   logic [SF_VICTIM_MAX-1:0] sn_read;
+  logic [SF_VICTIM_MAX-1:0] sn_retry;
 
   always_comb begin
     for (int k = 0; k < SF_VICTIM_MAX; k++) begin
@@ -62,6 +65,7 @@ module jun_wflow_victim
           && sn_event_owner == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
       sn_read[k] = sn_write_read_valid
           && sn_write_read_owner == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
+      sn_retry[k] = sn_retry_valid && sn_retry_owner == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
     end
     pick = done & (~done + 1'b1);
   end
@@ -95,6 +99,9 @@ module jun_wflow_victim
         if (sn_abort_valid && sn_abort_owner == DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k)) begin
           wait_q[k] <= 1'b0;
         end
+        // The SN sends the write again after a first failure, and a resent write gives no Comp
+        // event, so the line then waits only for the done of the reissue (wait_data_q).
+        if (sn_retry[k]) wait_q[k] <= 1'b0;
         if (slc_done[k] && slc_merge[k]) begin
           slc_merge[k] <= 1'b0;
           act_slc_q[k] <= 1'b1;
@@ -148,6 +155,10 @@ module jun_wflow_victim
                    && result.owner < DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + Victims)
                    && !active_q[result.owner[VictimIndexWidth-1:0]])
   else $error("jun_wflow_victim: victim pass result for line %0d", result.owner);
+
+  a_retry_of_waiting_write :
+  assert property ((sn_retry & ~(active_q & wait_data_q)) == '0)
+  else $error("jun_wflow_victim: first failure reported for a line with no write waiting");
 
   a_grant_requested :
   assert property ((sn_accept & ~sn_wants) == '0 && (slc_accept & ~slc_wants) == '0)
