@@ -670,7 +670,8 @@ package jun_pkg;
   typedef enum logic [1:0] {
     DBUF_SRC_OWN   = 2'd0,  // requester write data, highest precedence
     DBUF_SRC_SNOOP = 2'd1,
-    DBUF_SRC_FILL  = 2'd2   // SLC or memory data, lowest precedence
+    DBUF_SRC_FILL  = 2'd2,  // SLC or memory data, lowest precedence
+    DBUF_SRC_DROP  = 2'd3   // requester data checked and logged, never merged
   } dbuf_src_e;
 
   typedef struct packed {

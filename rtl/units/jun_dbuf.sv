@@ -506,9 +506,11 @@ module jun_dbuf
           write_beat[port].line
       );
 
-    writer_source_known :
-    assert property (write_valid[port] |-> write_beat[port].source != dbuf_src_e'(2'd3))
-    else $error("jun_dbuf: writer %0d sent an unknown source", port);
+    if (port > 0) begin : gen_kept_source
+      writer_source_kept :
+      assert property (write_valid[port] |-> write_beat[port].source != DBUF_SRC_DROP)
+      else $error("jun_dbuf: writer %0d sent dropped data, which only RXDAT sends", port);
+    end
   end
 
   for (genvar reader = 0; reader < Readers; reader++) begin : gen_reader_check

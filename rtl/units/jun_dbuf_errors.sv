@@ -62,7 +62,8 @@ module jun_dbuf_errors
 
   // POISON REPORTS
   // Poison that an RN sends with its own data is logged here, for the words that have an enabled
-  // byte. Snoop data and SN data are logged where they are received.
+  // byte, also when the flow drops the data. Snoop data and SN data are logged where they are
+  // received.
   logic                      own_poison_error_q;
   logic                      own_poison_beat_q;
   logic [WORDS_PER_BEAT-1:0] own_poison_words_q;
@@ -71,8 +72,9 @@ module jun_dbuf_errors
 
   always_comb begin
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
-      own_poison_words[word] = in_valid[0] && (in_write[0].source == DBUF_SRC_OWN) &&
-          in_write[0].poison[word] && (|in_write[0].byte_enable[word*WordBytes+:WordBytes]);
+      own_poison_words[word] = in_valid[0]
+          && (in_write[0].source inside {DBUF_SRC_OWN, DBUF_SRC_DROP})
+          && in_write[0].poison[word] && (|in_write[0].byte_enable[word*WordBytes+:WordBytes]);
     end
   end
 

@@ -29,6 +29,7 @@ module jun_wflow_entry
 
     // Requester messages, already checked against the flags below
     output logic                 data_allowed,
+    output logic                 clean_data_kept,
     output logic                 ack_allowed,
     output logic                 direct_ack_allowed,
     output logic  [TXN_ID_W-1:0] sn_txn_id,
@@ -167,6 +168,7 @@ module jun_wflow_entry
   // REQUESTER MESSAGE CHECKS
   assign data_allowed = state_q.dbid_sent && !data_in
       && flow inside {FLOW_IMMEDIATE, FLOW_COPY_BACK};
+  assign clean_data_kept = state_q.copy_back && state_q.allocated;
   assign ack_allowed = state_q.active && state_q.expect_ack && !state_q.ack_seen
       && (state_q.comp_sent || state_q.data_sent);
   assign direct_ack_allowed = state_q.active && state_q.expect_ack && !state_q.ack_seen

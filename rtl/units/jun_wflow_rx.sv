@@ -16,6 +16,7 @@ module jun_wflow_rx
     input req_info_t [TRACKER_MAX-1:0]               entry_info,
     // verilator lint_on UNUSEDSIGNAL
     input logic      [TRACKER_MAX-1:0]               data_allowed,
+    input logic      [TRACKER_MAX-1:0]               clean_data_kept,
     input logic      [TRACKER_MAX-1:0]               ack_allowed,
     input logic      [TRACKER_MAX-1:0]               direct_ack_allowed,
     input logic      [TRACKER_MAX-1:0][TXN_ID_W-1:0] entry_sn_txn_id,
@@ -88,12 +89,20 @@ module jun_wflow_rx
   // The buffer write goes out in the cycle of the beat, because the snoop engine shares the
   // buffer port and registers both writers in that one slot. Data that an RN sends with an error
   // RespErr is poisoned in every word of the beat.
+  // CopyBack data that its Resp drops is still checked and logged, but merges no byte, so that
+  // clean data never overwrites dirty or poisoned data held at Home. Clean data is kept only to
+  // fill a way allocated for it.
+  logic rxdat_dropped;
+
+  assign rxdat_dropped = rxdat_flit.opcode == COPY_BACK_WR_DATA && rxdat_flit.resp != RESP_UD_PD
+      && !(rxdat_flit.resp inside {RESP_UC, RESP_SC} && clean_data_kept[rxdat_entry]);
+
   always_comb begin
     dbuf_write_valid = rxdat_ok && !rxdat_cancel;
     dbuf_write = '0;
     dbuf_write.line = DBUF_LINE_W'(rxdat_entry);
     dbuf_write.beat = rxdat_flit.beat;
-    dbuf_write.source = DBUF_SRC_OWN;
+    dbuf_write.source = rxdat_dropped ? DBUF_SRC_DROP : DBUF_SRC_OWN;
     dbuf_write.check_parity = 1'b1;
     dbuf_write.byte_enable = rxdat_flit.byte_enable;
     dbuf_write.poison       = rxdat_flit.poison
