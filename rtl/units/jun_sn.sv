@@ -404,14 +404,25 @@ module jun_sn
   );
 
   // SLOT UPDATE
-  logic [SlotSpace-1:0] retry_slots;
+  // Each slot matches a read beat against its own state, which is dat_take for that slot, so its
+  // update does not wait on the slot table reads behind dat_take.
+  logic       [SlotSpace-1:0] retry_slots;
+  logic       [SlotSpace-1:0] dat_hits;
+  sn_txn_id_t                 dat_txn;
+
+  assign dat_txn = sn_txn_id_t'(dat_q.txn_id);
 
   for (genvar slot = 0; slot < SlotSpace; slot++) begin : gen_slot
     if (slot < Slots) begin : gen_held
-      assign sent_hits[slot] = sent_valid && busy_slot[slot] &&
+      // A write whose data has not started takes no beat, which may be left from an aborted
+      // write of the same TxnID.
+      assign sent_hits[slot] = sent_valid && busy_slot[slot] && got_q[slot].data_started &&
           (sent_txn.slot == SN_SLOT_W'(slot)) && (sent_txn.generation == generation_q[slot]);
-      assign partial_hits[slot] = sent_partial && busy_slot[slot] &&
+      assign partial_hits[slot] = sent_partial && busy_slot[slot] && got_q[slot].data_started &&
           (sent_txn.slot == SN_SLOT_W'(slot)) && (sent_txn.generation == generation_q[slot]);
+      assign dat_hits[slot] = dat_valid_q && dat_named && (dat_txn.slot == SN_SLOT_W'(slot)) &&
+          busy_slot[slot] && (dat_txn.generation == generation_q[slot]) &&
+          (dat_q.opcode == COMP_DATA) && expect_q[slot].read_data && !got_q[slot].beats[dat_q.beat];
 
       jun_sn_slot u_slot (
           .clk(clk),
@@ -429,7 +440,7 @@ module jun_sn
           .rsp_comp(rsp_comp),
           .rsp_comp_now(rsp_comp_now),
           .rsp_for_flow(rsp_for_flow),
-          .dat_hit(dat_take && (dat_slot == SN_SLOT_W'(slot))),
+          .dat_hit(dat_hits[slot]),
           .dat_beat(dat_q.beat),
           .dat_resp_err(dat_q.resp_err),
           .take_hit(send_take_valid && (send_take_slot == SN_SLOT_W'(slot))),
@@ -484,6 +495,7 @@ module jun_sn
       assign complete_now[slot] = 1'b0;
       assign sent_hits[slot]    = 1'b0;
       assign partial_hits[slot] = 1'b0;
+      assign dat_hits[slot]     = 1'b0;
     end
   end
 
@@ -592,6 +604,10 @@ module jun_sn
   sent_only_busy :
   assert property (send_take_valid |-> busy_slot[send_take_slot])
   else $error("jun_sn: write data of slot %0d started while the slot is idle", send_take_slot);
+
+  dat_hit_is_take :
+  assert property ($countones(dat_hits) == int'(dat_take) && (!dat_take || dat_hits[dat_slot]))
+  else $error("jun_sn: read beat of slot %0d matched %b", dat_slot, dat_hits);
 
 
   write_after_ready :

@@ -76,7 +76,10 @@ module jun_sn_txdat
   } out_entry_t;
 
   // SEND REQUESTS
-  // A slot asks to send once its DBID has come and until its first beat starts.
+  // A slot asks to send once its DBID has come and until its first beat starts. It waits while
+  // beats of an earlier write of the slot, aborted after its data started, are still on their
+  // way, because the generation of its TxnID may have come round to theirs.
+  logic    [Slots-1:0]                  in_flight_q;  // a write of the slot has beats to send
   logic    [Slots-1:0]                  send_request;
   logic    [Slots-1:0][DBUF_LINE_W-1:0] send_line;
   logic    [Slots-1:0][     DBID_W-1:0] send_dbid;
@@ -87,7 +90,7 @@ module jun_sn_txdat
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
       send_request[slot] = busy[slot] && expected[slot].dbid && got[slot].dbid &&
-          !got[slot].data_started && !abort_pending[slot];
+          !got[slot].data_started && !abort_pending[slot] && !in_flight_q[slot];
       send_line[slot] = info[slot].owner;
       send_dbid[slot] = dbid[slot];
       send_qos[slot] = info[slot].qos;
@@ -307,6 +310,21 @@ module jun_sn_txdat
   assign sent_valid = out_valid && link_ready && out_entry.last;
   assign sent_txn = out_entry.txn;
   assign partial_valid = out_valid && link_ready && out_entry.partial;
+
+  // WRITES IN FLIGHT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (load_send && send_grant_index == SN_SLOT_W'(slot)) begin
+          in_flight_q[slot] <= 1'b1;
+        end else if (sent_valid && sent_txn.slot == SN_SLOT_W'(slot)) begin
+          in_flight_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
