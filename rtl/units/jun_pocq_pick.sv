@@ -184,6 +184,9 @@ module jun_pocq_pick #(
   // on only when the requester holding it is picked. While that requester is held, the
   // lowest eligible requester takes the cycle. A plain round robin over the filtered
   // requests can lock into step with the bank hazards and pass one requester over forever.
+  // A held requester keeps the turn. Otherwise a requester that rises ahead of it in the round
+  // takes the turn, the held one can then leave as the lowest eligible, and a run of such
+  // requesters keeps the turn from ever reaching the requesters behind them.
   logic [TRACKER_MAX-1:0] entry_wants;
   logic [ARB_N-1:0] raw_request;
   logic [ARB_N-1:0] arb_request;
@@ -206,6 +209,14 @@ module jun_pocq_pick #(
 
   assign arb_request = raw_request & ~{putback_hazard, victim_hazard, entry_hazard};
 
+  // The mask is the held requester alone, or every requester. It is kept as one flop per
+  // requester so that the turn arbiters see a single gate more. A holder that stops asking
+  // leaves a cycle with no turn.
+  logic [ARB_N-1:0] turn_mask_q;
+  logic [ARB_N-1:0] turn_request;
+
+  assign turn_request = raw_request & turn_mask_q;
+
   // The turn is kept by two levels of round robin, over groups of eight requesters and
   // within the group holding the turn, so that no carry chain runs over all of them.
   logic [GROUPS-1:0][GROUP_SIZE-1:0] member_request;
@@ -217,9 +228,9 @@ module jun_pocq_pick #(
 
   always_comb begin
     member_request = '0;
-    member_request[ARB_N/GROUP_SIZE-1:0] = raw_request[ARB_N/GROUP_SIZE*GROUP_SIZE-1:0];
+    member_request[ARB_N/GROUP_SIZE-1:0] = turn_request[ARB_N/GROUP_SIZE*GROUP_SIZE-1:0];
     for (int i = ARB_N / GROUP_SIZE * GROUP_SIZE; i < ARB_N; i++) begin
-      member_request[i/GROUP_SIZE][i%GROUP_SIZE] = raw_request[i];
+      member_request[i/GROUP_SIZE][i%GROUP_SIZE] = turn_request[i];
     end
   end
 
@@ -259,6 +270,15 @@ module jun_pocq_pick #(
   assign turn_index = {group_index, member_index[group_index]};
 
   assign turn_served = turn_valid && |(turn_grant & arb_request);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_mask_q <= '1;
+    end else begin
+      turn_mask_q <= (turn_valid && !turn_served) ? turn_grant : '1;
+    end
+  end
+
   assign first_eligible = arb_request & (~arb_request + 1'b1);
   assign arb_grant = turn_served ? turn_grant : first_eligible;
   assign arb_grant_index = turn_served ? turn_index : encode_grant(first_eligible);
@@ -505,6 +525,35 @@ module jun_pocq_pick #(
   a_second_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
       second_grant_valid |-> second_request[second_grant_entry]);
+
+  // Turn hold
+  // A requester that waited with the turn keeps it while it asks, and is picked within six cycles
+  // of taking it, its pick included. The count holds the cycles before this one in which the
+  // present holder waited.
+  logic             turn_waits;
+  logic [ARB_N-1:0] waiting_holder_q;
+  logic [      2:0] holder_waits_q;
+
+  assign turn_waits = turn_valid && !turn_served;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_holder_q <= '0;
+      holder_waits_q   <= '0;
+    end else begin
+      waiting_holder_q <= turn_waits ? turn_grant : '0;
+      if (!turn_waits) holder_waits_q <= '0;
+      else if (turn_grant != waiting_holder_q) holder_waits_q <= 3'd1;
+      else if (holder_waits_q != '1) holder_waits_q <= holder_waits_q + 1'b1;
+    end
+  end
+
+  a_turn_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (raw_request & waiting_holder_q) != '0 |-> turn_grant == waiting_holder_q);
+
+  a_turn_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_waits |-> holder_waits_q < 3'd5);
   // verilator lint_on SYNCASYNCNET
 `endif
 
