@@ -60,7 +60,6 @@ module jun_wflow_down
   logic                      slc_grant_valid;
   // verilator lint_off UNUSEDSIGNAL
   logic [RequesterWidth-1:0] sn_grant_index;
-  logic [RequesterWidth-1:0] slc_grant_index;
   // verilator lint_on UNUSEDSIGNAL
 
   // A request that waits keeps its grant, because a new requester ahead of the pointer would
@@ -82,7 +81,6 @@ module jun_wflow_down
 
   always_ff @(posedge clk) begin
     if (sn_grant_valid) sn_held_q <= sn_grant;
-    if (slc_grant_valid) slc_held_q <= slc_grant;
   end
 
   jun_rr_arb #(
@@ -97,11 +95,29 @@ module jun_wflow_down
       .grant_valid(sn_grant_valid)
   );
 
-  // SLC BANK ROOM
-  // A new SLC grant goes only to a requester whose data bank has room, so that one full bank
-  // queue does not hold the port from the others. A held grant keeps its request, because the
-  // eviction reads in front of the port can still fill a bank after the grant.
-  logic [Requesters-1:0] slc_room_wants;
+  // SLC ARBITERS
+  // Each data bank keeps its own round-robin order over the requesters that name it, and its
+  // pointer moves only on grants into that bank. A requester held back by a full bank therefore
+  // keeps its place, and the bank's next free slot goes to the first requester in its order. A
+  // second round robin picks one bank among those whose queue has room, so that one full bank
+  // queue does not hold the port from the others.
+  //
+  // The pointers move when a grant is made, not when it is taken, and a held grant bypasses the
+  // arbiters at the outputs. No other grant can pass a held one, so the order is the same, and
+  // the ready from jun_slc_data stays out of the pointer enables and the request masks.
+  logic [  Requesters-1:0][  SlcBankWidth-1:0] slc_requester_bank;
+  logic [    SlcBanks-1:0][    Requesters-1:0] slc_bank_request;
+  logic [    SlcBanks-1:0][    Requesters-1:0] slc_bank_grant;
+  logic [    SlcBanks-1:0]                     slc_bank_first;  // the bank's order has a requester
+  logic [    SlcBanks-1:0]                     slc_bank_offer;
+  logic [    SlcBanks-1:0]                     slc_bank_pick;
+  logic                                        slc_new_valid;
+  logic                                        slc_new_made;  // a grant not held from before
+  logic [  Requesters-1:0]                     slc_new_grant;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [    SlcBanks-1:0][RequesterWidth-1:0] slc_bank_grant_index;
+  logic [SlcBankWidth-1:0]                     slc_bank_pick_index;
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [SlcBankWidth-1:0] slc_bank_of(input logic [SlcBankWidth-1:0] set_low);
     return (SlcBanks > 1) ? set_low : '0;
@@ -109,26 +125,62 @@ module jun_wflow_down
 
   always_comb begin
     for (int e = 0; e < TRACKER_MAX; e++) begin
-      slc_room_wants[e] = slc_wants[e] &&
-          slc_bank_room[slc_bank_of(entry_slc_set[e][SlcBankWidth-1:0])];
+      slc_requester_bank[e] = slc_bank_of(entry_slc_set[e][SlcBankWidth-1:0]);
     end
     for (int k = 0; k < SF_VICTIM_MAX; k++) begin
-      slc_room_wants[TRACKER_MAX+k] = slc_wants[TRACKER_MAX+k] &&
-          slc_bank_room[slc_bank_of(victim_set[k][SlcBankWidth-1:0])];
+      slc_requester_bank[TRACKER_MAX+k] = slc_bank_of(victim_set[k][SlcBankWidth-1:0]);
+    end
+    for (int bank = 0; bank < SlcBanks; bank++) begin
+      for (int r = 0; r < Requesters; r++) begin
+        slc_bank_request[bank][r] = slc_wants[r] && (slc_requester_bank[r] == SlcBankWidth'(bank));
+      end
     end
   end
 
+  for (genvar bank = 0; bank < SlcBanks; bank++) begin : gen_slc_bank
+    jun_rr_arb #(
+        .N(Requesters)
+    ) u_order (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (slc_bank_request[bank]),
+        .advance    (slc_new_made && slc_bank_pick[bank]),
+        .grant      (slc_bank_grant[bank]),
+        .grant_index(slc_bank_grant_index[bank]),
+        .grant_valid(slc_bank_first[bank])
+    );
+  end
+
+  assign slc_bank_offer = slc_bank_first & slc_bank_room;
+
   jun_rr_arb #(
-      .N(Requesters)
-  ) u_slc_arb (
+      .N(SlcBanks)
+  ) u_slc_bank_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (slc_hold_q ? (slc_wants & slc_held_q) : slc_room_wants),
-      .advance    (slc_take),
-      .grant      (slc_grant),
-      .grant_index(slc_grant_index),
-      .grant_valid(slc_grant_valid)
+      .request    (slc_bank_offer),
+      .advance    (slc_new_made),
+      .grant      (slc_bank_pick),
+      .grant_index(slc_bank_pick_index),
+      .grant_valid(slc_new_valid)
   );
+
+  always_comb begin
+    slc_new_grant = '0;
+    for (int bank = 0; bank < SlcBanks; bank++) begin
+      slc_new_grant |= slc_bank_pick[bank] ? slc_bank_grant[bank] : '0;
+    end
+  end
+
+  // A held grant goes on without room, because an eviction read ahead of the port can fill its
+  // bank after the grant.
+  assign slc_new_made    = slc_new_valid && !slc_hold_q;
+  assign slc_grant       = slc_hold_q ? slc_held_q : slc_new_grant;
+  assign slc_grant_valid = slc_hold_q || slc_new_valid;
+
+  always_ff @(posedge clk) begin
+    if (!slc_hold_q) slc_held_q <= slc_new_grant;
+  end
 
   assign sn_take       = sn_grant_valid && sn_req_ready;
   assign slc_take      = slc_grant_valid && slc_req_ready;
@@ -176,28 +228,53 @@ module jun_wflow_down
   end
 
   // SLC REQUEST
+  // The fields of a new grant are selected from its requester and kept in registers while the
+  // grant is held.
+  logic                   slc_new_write;
+  logic [  SLC_SET_W-1:0] slc_new_set;
+  logic [  SLC_WAY_W-1:0] slc_new_way;
+  logic [DBUF_LINE_W-1:0] slc_new_line;
+  logic                   slc_held_write_q;
+  logic [  SLC_SET_W-1:0] slc_held_set_q;
+  logic [  SLC_WAY_W-1:0] slc_held_way_q;
+  logic [DBUF_LINE_W-1:0] slc_held_line_q;
+
   always_comb begin
-    slc_req_write = 1'b0;
-    slc_req_set   = '0;
-    slc_req_way   = '0;
-    slc_req_line  = '0;
+    slc_new_write = 1'b0;
+    slc_new_set   = '0;
+    slc_new_way   = '0;
+    slc_new_line  = '0;
     for (int e = 0; e < TRACKER_MAX; e++) begin
-      if (slc_grant[e]) begin
-        slc_req_write |= entry_slc_write[e];
-        slc_req_set |= entry_slc_set[e];
-        slc_req_way |= entry_slc_way[e];
-        slc_req_line |= DBUF_LINE_W'(e);
+      if (slc_new_grant[e]) begin
+        slc_new_write |= entry_slc_write[e];
+        slc_new_set |= entry_slc_set[e];
+        slc_new_way |= entry_slc_way[e];
+        slc_new_line |= DBUF_LINE_W'(e);
       end
     end
     for (int k = 0; k < SF_VICTIM_MAX; k++) begin
-      if (slc_grant[TRACKER_MAX+k]) begin
-        slc_req_write |= !victim_slc_merge[k];
-        slc_req_set |= victim_set[k];
-        slc_req_way |= victim_way[k];
-        slc_req_line |= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
+      if (slc_new_grant[TRACKER_MAX+k]) begin
+        slc_new_write |= !victim_slc_merge[k];
+        slc_new_set |= victim_set[k];
+        slc_new_way |= victim_way[k];
+        slc_new_line |= DBUF_LINE_W'(DBUF_SF_VICTIM_BASE + k);
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!slc_hold_q) begin
+      slc_held_write_q <= slc_new_write;
+      slc_held_set_q   <= slc_new_set;
+      slc_held_way_q   <= slc_new_way;
+      slc_held_line_q  <= slc_new_line;
+    end
+  end
+
+  assign slc_req_write = slc_hold_q ? slc_held_write_q : slc_new_write;
+  assign slc_req_set   = slc_hold_q ? slc_held_set_q : slc_new_set;
+  assign slc_req_way   = slc_hold_q ? slc_held_way_q : slc_new_way;
+  assign slc_req_line  = slc_hold_q ? slc_held_line_q : slc_new_line;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -215,6 +292,10 @@ module jun_wflow_down
   ))
   else $error("jun_wflow_down: SLC request changed before it was taken");
 
+  a_slc_held_wants :
+  assert property (slc_hold_q |-> (slc_wants & slc_held_q) != '0)
+  else $error("jun_wflow_down: held SLC requester stopped wanting the port");
+
   a_slc_grant_has_room :
   assert property (slc_req_valid && !slc_hold_q |-> slc_bank_room[slc_bank_of(
       slc_req_set[SlcBankWidth-1:0]
@@ -226,6 +307,53 @@ module jun_wflow_down
             slc_req_set[SlcBankWidth-1:0]
         )
     );
+
+  // Wait at the SLC port
+  // While a requester waits, each other requester enters its bank at most once, so fewer than
+  // Requesters grants enter the bank ahead of it. A wait starts again when its bank changes.
+  localparam int unsigned PassWidth = $clog2(Requesters + 1);
+
+  logic [  Requesters-1:0]                   slc_waiting_q;
+  logic [  Requesters-1:0][SlcBankWidth-1:0] slc_wait_bank_q;
+  logic [  Requesters-1:0][   PassWidth-1:0] slc_passed_q;
+  logic [  Requesters-1:0][   PassWidth-1:0] slc_passed;
+  logic [SlcBankWidth-1:0]                   slc_take_bank;
+
+  assign slc_take_bank = slc_bank_of(slc_req_set[SlcBankWidth-1:0]);
+
+  always_comb begin
+    for (int r = 0; r < Requesters; r++) begin
+      slc_passed[r] = (slc_waiting_q[r] && slc_wait_bank_q[r] == slc_requester_bank[r])
+          ? slc_passed_q[r] : '0;
+      if (slc_take && !slc_grant[r] && slc_take_bank == slc_requester_bank[r]
+          && slc_passed[r] < PassWidth'(Requesters)) begin
+        slc_passed[r] = slc_passed[r] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slc_waiting_q <= '0;
+      slc_passed_q  <= '0;
+    end else begin
+      slc_waiting_q <= slc_wants & ~(slc_take ? slc_grant : '0);
+      slc_passed_q  <= slc_passed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slc_wait_bank_q <= slc_requester_bank;
+  end
+
+  for (genvar r = 0; r < Requesters; r++) begin : gen_slc_wait
+    a_slc_wait_bounded :
+    assert property (!slc_waiting_q[r] || slc_passed_q[r] < PassWidth'(Requesters))
+    else
+      $error(
+          "jun_wflow_down: SLC requester %0d passed over by %0d grants into its bank", r, Requesters
+      );
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 
