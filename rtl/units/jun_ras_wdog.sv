@@ -114,6 +114,32 @@ module jun_ras_wdog
     end
   end
 
+  // RN WAIT STAGE
+  // Start and stop come late in the cycle from the tracker, so RN waits are timed one cycle
+  // behind. The tick and the limits are delayed with them, so that every wait counts the same
+  // tick boundaries and ends one cycle later than it would undelayed.
+  logic [Owners-1:0][RN_WAITS-1:0] wait_start_q;
+  logic [Owners-1:0][RN_WAITS-1:0] wait_stop_q;
+  logic                            rn_tick_q;
+  logic                            rn_enable_q;
+  logic [CountW-1:0]               rn_limit_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_start_q    <= '0;
+      wait_stop_q     <= '0;
+      rn_tick_q       <= 1'b0;
+      rn_enable_q     <= 1'b0;
+      rn_limit_last_q <= '0;
+    end else begin
+      wait_start_q    <= wait_start;
+      wait_stop_q     <= wait_stop;
+      rn_tick_q       <= tick_q;
+      rn_enable_q     <= enable_q;
+      rn_limit_last_q <= limit_last_q;
+    end
+  end
+
   for (genvar entry = 0; entry < Owners; entry++) begin : gen_rn_entry
     for (genvar kind = 0; kind < RN_WAITS; kind++) begin : gen_wait
       if (entry < Entries || (entry >= TRACKER_MAX && entry < TRACKER_MAX + Victims
@@ -123,11 +149,11 @@ module jun_ras_wdog
         ) u_timer (
             .clk       (clk),
             .rst_n     (rst_n),
-            .start     (wait_start[entry][kind]),
-            .stop      (wait_stop[entry][kind]),
-            .tick      (tick_q),
-            .enable    (enable_q),
-            .limit_last(limit_last_q),
+            .start     (wait_start_q[entry][kind]),
+            .stop      (wait_stop_q[entry][kind]),
+            .tick      (rn_tick_q),
+            .enable    (rn_enable_q),
+            .limit_last(rn_limit_last_q),
             .expire    (rn_expire[entry][kind])
         );
       end else begin : gen_unused
@@ -258,12 +284,21 @@ module jun_ras_wdog
   else $error("jun_ras_wdog: wait start or stop unknown");
 
   no_abort_when_off :
-  assert property (!enable_q |-> sn_wait_abort == '0 && rn_expire == '0)
-  else $error("jun_ras_wdog: wait ended while the watchdog is off");
+  assert property (!enable_q |-> sn_wait_abort == '0)
+  else $error("jun_ras_wdog: SN wait ended while the watchdog is off");
+
+  no_rn_end_when_off :
+  assert property (!$past(enable_q) |-> rn_expire == '0)
+  else $error("jun_ras_wdog: RN wait ended while the watchdog is off");
 
   aborts_on_ticks :
   assert property (sn_wait_abort != '0 |-> tick_q)
   else $error("jun_ras_wdog: abort outside a tick");
+
+  // The stage delays the whole RN timer input, so an RN wait ends one cycle after a tick.
+  rn_ends_after_ticks :
+  assert property (rn_expire != '0 |-> $past(tick_q))
+  else $error("jun_ras_wdog: RN wait ended other than one cycle after a tick");
 
   timeout_held :
   assert property (timeout_valid && !timeout_ready |=> timeout_valid && $stable(
