@@ -262,6 +262,60 @@ module jun_rxreq_retry #(
     assert property (overflow_waiting[p] == (overflow_left[p] != '0))
     else $error("jun_rxreq: waiting bit of pair %0d disagrees with its count", p);
   end
+
+  // Grant distance
+  // A retry that enters the queue directly, with no retry waiting outside, gets its credit
+  // within RETRY_QUEUE_DEPTH grants, that one included. Grants of a pair answer its retries in
+  // order, so each retry keeps the grant count of its arrival in a queue of its pair.
+  longint unsigned grants_sent;
+  longint unsigned retry_stamp    [PAIRS][$];
+  logic            retry_direct   [PAIRS][$];
+  longint unsigned grant_distance;
+  logic            grant_direct;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grants_sent <= 0;
+      for (int p = 0; p < PAIRS; p++) begin
+        retry_stamp[p].delete();
+        retry_direct[p].delete();
+      end
+    end else begin
+      if (grant) begin
+        grants_sent <= grants_sent + 1;
+        if (retry_stamp[head_pair].size() != 0) begin
+          void'(retry_stamp[head_pair].pop_front());
+          void'(retry_direct[head_pair].pop_front());
+        end
+      end
+      if (retry_valid) begin
+        retry_stamp[retry_pair].push_back(grants_sent + longint'(grant));
+        retry_direct[retry_pair].push_back(direct_push);
+      end
+    end
+  end
+
+  always_comb begin
+    grant_distance = 0;
+    grant_direct   = 1'b0;
+    if (head_valid && retry_stamp[head_pair].size() != 0) begin
+      grant_distance = grants_sent + 1 - retry_stamp[head_pair][0];
+      grant_direct   = retry_direct[head_pair][0];
+    end
+  end
+
+  grant_within_queue_depth :
+  assert property (grant && grant_direct |-> grant_distance <= 64'(RETRY_QUEUE_DEPTH))
+  else
+    $error(
+        "jun_rxreq: pair %0d granted %0d grants after a retry that entered the queue",
+        $sampled(
+            head_pair
+        ),
+        $sampled(
+            grant_distance
+        )
+    );
   // verilator lint_on SYNCASYNCNET
 `endif
 
