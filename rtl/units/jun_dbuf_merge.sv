@@ -51,7 +51,8 @@ module jun_dbuf_merge
 
   localparam int unsigned WordBytes = WORD_W / 8;
 
-  // Byte rank: empty, then sources in rising precedence
+  // Byte rank: empty, then sources in rising precedence. Dropped data ranks as empty and takes no
+  // byte.
   typedef enum logic [1:0] {
     RANK_EMPTY = 2'd0,
     RANK_FILL  = 2'd1,
@@ -71,6 +72,7 @@ module jun_dbuf_merge
     case (source)
       DBUF_SRC_OWN:   return RANK_OWN;
       DBUF_SRC_SNOOP: return RANK_SNOOP;
+      DBUF_SRC_DROP:  return RANK_EMPTY;
       default:        return RANK_FILL;
     endcase
   endfunction
@@ -102,17 +104,41 @@ module jun_dbuf_merge
   end
 
   // INPUT REGISTERS
-  logic   [WRITERS-1:0] in_valid_q;
-  write_t               in_write_q [WRITERS];
-  logic   [  Lines-1:0] clear_q;
+  // The line and beat each port writes, whether that line is cleared in the same cycle, and the
+  // earlier ports that write the same beat are decoded as the beat is registered, so the merge
+  // and the state updates select by flops.
+  logic [WRITERS-1:0] in_valid_q;
+  write_t in_write_q[WRITERS];
+  logic [Lines-1:0] clear_q;
+  logic [WRITERS-1:0][Lines-1:0][BEATS_PER_LINE-1:0] target_q;
+  logic [WRITERS-1:0] clear_hit_q;
+  logic [WRITERS-1:0][WRITERS-1:0] same_beat_q;  // earlier port, same beat
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_valid_q <= '0;
-      clear_q    <= '0;
+      in_valid_q  <= '0;
+      clear_q     <= '0;
+      target_q    <= '0;
+      clear_hit_q <= '0;
+      same_beat_q <= '0;
     end else begin
       in_valid_q <= write_valid;
       clear_q    <= clear_lines;
+      for (int port = 0; port < WRITERS; port++) begin
+        clear_hit_q[port] <= write_valid[port] &&
+            (write_beat[port].line < DBUF_LINE_W'(Lines)) && clear_lines[write_beat[port].line];
+        for (int line = 0; line < Lines; line++) begin
+          for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+            target_q[port][line][beat] <= write_valid[port] &&
+                (write_beat[port].line == DBUF_LINE_W'(line)) && (write_beat[port].beat == 1'(beat));
+          end
+        end
+        for (int earlier = 0; earlier < WRITERS; earlier++) begin
+          same_beat_q[port][earlier] <= (earlier < port) && write_valid[earlier] &&
+              write_valid[port] && (write_beat[earlier].line == write_beat[port].line) &&
+              (write_beat[earlier].beat == write_beat[port].beat);
+        end
+      end
     end
   end
 
@@ -151,21 +177,25 @@ module jun_dbuf_merge
     after_poison = '{default: '0};
     for (int port = 0; port < WRITERS; port++) begin
       beat_rank_t base_rank;
-      logic [DBUF_LINE_W-1:0] line;
-      logic beat;
       logic [BE_W-1:0] base_poison;
 
-      line = in_write_q[port].line;
-      beat = in_write_q[port].beat;
-      base_rank = (line < DBUF_LINE_W'(Lines)) ? rank_q[line][beat] : '0;
-      base_poison = (line < DBUF_LINE_W'(Lines)) ? byte_poison_q[line][beat] : '0;
-      if ((line < DBUF_LINE_W'(Lines)) && clear_q[line]) begin
+      // One-hot AND-OR read of the beat the port writes, zero when the port is idle
+      base_rank   = '0;
+      base_poison = '0;
+      for (int line = 0; line < Lines; line++) begin
+        for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+          if (target_q[port][line][beat]) begin
+            base_rank   = base_rank | rank_q[line][beat];
+            base_poison = base_poison | byte_poison_q[line][beat];
+          end
+        end
+      end
+      if (clear_hit_q[port]) begin
         base_rank   = '0;
         base_poison = '0;
       end
       for (int earlier = 0; earlier < port; earlier++) begin
-        if (in_valid_q[earlier] && (in_write_q[earlier].line == line) &&
-            (in_write_q[earlier].beat == beat)) begin
+        if (same_beat_q[port][earlier]) begin
           base_rank   = after_rank[earlier];
           base_poison = after_poison[earlier];
         end
@@ -174,7 +204,7 @@ module jun_dbuf_merge
       new_rank[port] = rank_of(in_write_q[port].source);
       for (int lane = 0; lane < BE_W; lane++) begin
         take[port][lane] = in_valid_q[port] && in_write_q[port].byte_enable[lane] &&
-            (new_rank[port] >= base_rank[lane]);
+            (new_rank[port] != RANK_EMPTY) && (new_rank[port] >= base_rank[lane]);
         after_rank[port][lane] = take[port][lane] ? new_rank[port] : base_rank[lane];
         parity_bad[port][lane] = in_valid_q[port] && in_write_q[port].check_parity &&
             in_write_q[port].byte_enable[lane] &&
@@ -205,10 +235,12 @@ module jun_dbuf_merge
           rank_next[line] = '0;
         end
         for (int port = 0; port < WRITERS; port++) begin
-          if (in_valid_q[port] && (in_write_q[port].line == DBUF_LINE_W'(line))) begin
-            for (int lane = 0; lane < BE_W; lane++) begin
-              if (take[port][lane]) begin
-                rank_next[line][in_write_q[port].beat][lane] = new_rank[port];
+          for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+            if (target_q[port][line][beat]) begin
+              for (int lane = 0; lane < BE_W; lane++) begin
+                if (take[port][lane]) begin
+                  rank_next[line][beat][lane] = new_rank[port];
+                end
               end
             end
           end
@@ -232,9 +264,10 @@ module jun_dbuf_merge
         end else begin
           if (clear_q[line]) byte_poison_q[line] <= '{default: '0};
           for (int port = 0; port < WRITERS; port++) begin
-            if (in_valid_q[port] && (in_write_q[port].line == DBUF_LINE_W'(line)) &&
-                (take[port] != '0)) begin
-              byte_poison_q[line][in_write_q[port].beat] <= poison_after[port];
+            for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+              if (target_q[port][line][beat] && (take[port] != '0)) begin
+                byte_poison_q[line][beat] <= poison_after[port];
+              end
             end
           end
         end
@@ -328,6 +361,24 @@ module jun_dbuf_merge
   default disable iff (!rst_n);
 
   for (genvar port = 0; port < WRITERS; port++) begin : gen_push_check
+    target_matches_beat :
+    assert property (in_valid_q[port] && in_write_q[port].line < DBUF_LINE_W'(Lines)
+                     |-> target_q[port][in_write_q[port].line][in_write_q[port].beat])
+    else $error("jun_dbuf_merge: port %0d line decode disagrees with its beat", port);
+
+    target_one_hot :
+    assert property ($onehot0(target_q[port]))
+    else $error("jun_dbuf_merge: port %0d decodes more than one beat", port);
+
+    target_idle :
+    assert property (!in_valid_q[port] |-> target_q[port] == '0 && !clear_hit_q[port])
+    else $error("jun_dbuf_merge: idle port %0d decodes a line", port);
+
+    clear_hit_matches :
+    assert property (in_valid_q[port] && in_write_q[port].line < DBUF_LINE_W'(Lines)
+                     |-> clear_hit_q[port] == clear_q[in_write_q[port].line])
+    else $error("jun_dbuf_merge: port %0d clear decode disagrees with the cleared lines", port);
+
     push_masks_disjoint :
     assert property (push_valid_q[port] |-> (push_take[port] & push_keep[port]) == '0)
     else $error("jun_dbuf_merge: port %0d both takes and keeps a byte", port);
