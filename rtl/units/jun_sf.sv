@@ -92,6 +92,8 @@ module jun_sf
   localparam int unsigned TreeBase = Ways * CodeWidth;
   localparam int unsigned ImpreciseBase = TreeBase + TreeWidth;
   localparam int unsigned RowBits = ImpreciseBase + ImpreciseCopies;
+  localparam int unsigned WriteGroups = (Banks < 4) ? Banks : 4;  // copies of the write row
+  localparam int unsigned GroupWidth = (WriteGroups > 1) ? $clog2(WriteGroups) : 1;
 
   // A way is valid exactly when a presence bit is set, so no valid bit is stored. That keeps the
   // default row at 1,010 bits, inside four 256-bit macro columns.
@@ -172,11 +174,11 @@ module jun_sf
   assign p0_row  = p0_stage.set[SetWidth-1:BankWidth];
 
   // BANKS
-  logic                              p3_write;
-  logic [BankWidth-1:0]              p3_bank;
-  logic [ RowWidth-1:0]              p3_row;
-  logic [  RowBits-1:0]              write_row;
-  logic [    Banks-1:0][RowBits-1:0] bank_read_data;
+  logic                                p3_write;
+  logic [  BankWidth-1:0]              p3_bank;
+  logic [   RowWidth-1:0]              p3_row;
+  logic [WriteGroups-1:0][RowBits-1:0] group_row;
+  logic [      Banks-1:0][RowBits-1:0] bank_read_data;
 
   assign p3_bank = p3_set_q[BankWidth-1:0];
   assign p3_row  = p3_set_q[SetWidth-1:BankWidth];
@@ -197,7 +199,7 @@ module jun_sf
         .enable      (read_here || write_here),
         .write_enable(write_here),
         .address     (write_here ? p3_row : p0_row),
-        .write_data  (write_row),
+        .write_data  (group_row[bank%WriteGroups]),
         .read_data   (bank_read_data[bank])
     );
   end
@@ -364,7 +366,6 @@ module jun_sf
     if (p2_valid_q) begin
       p3_data_q              <= clean_data;
       p3_tree_q              <= p2_tree;
-      p3_imprecise_q         <= p2_imprecise;
       lookup_q.hit           <= (tag_match != '0);
       lookup_q.hit_way       <= hit_way;
       p3_tag_q               <= p2_tag;
@@ -384,6 +385,13 @@ module jun_sf
       error_syndrome_q       <= 8'(syndrome[error_pick]);
       error_line_q           <= p2_q.line_addr;
     end
+  end
+
+  // The row's flag copies are loaded every cycle, unlike lookup_q.imprecise, so that synthesis
+  // keeps the two registers apart. Merged, the flag drove the write data of every bank besides the
+  // pass decision. Both hold the same value whenever P3 is valid.
+  always_ff @(posedge clk) begin
+    p3_imprecise_q <= p2_imprecise;
   end
 
   // P3 OUTPUTS
@@ -447,6 +455,8 @@ module jun_sf
       : '0;
   assign new_check = cmd_entry.valid ? (fields_check ^ p3_tag_check_q) : '0;
 
+  logic [RowBits-1:0] keep_row;
+
   for (genvar way = 0; way < Ways; way++) begin : gen_keep
     logic [CheckWidth-1:0] keep_check;
 
@@ -457,14 +467,32 @@ module jun_sf
         .check(keep_check)
     );
 
-    assign write_row[way*CodeWidth+:CodeWidth] = (write_command && cmd_way == SF_WAY_W'(way))
-        ? {new_check, new_data} : {keep_check, p3_data_q[way]};
+    assign keep_row[way*CodeWidth+:CodeWidth] = {keep_check, p3_data_q[way]};
   end
 
-  assign write_row[TreeBase+:TreeWidth] = touch_command ? plru_touch(
-      p3_tree_q, cmd_way
-  ) : p3_tree_q;
-  assign write_row[ImpreciseBase+:ImpreciseCopies] = {ImpreciseCopies{p3_imprecise_q}};
+  assign keep_row[TreeBase+:TreeWidth] = p3_tree_q;
+  assign keep_row[ImpreciseBase+:ImpreciseCopies] = {ImpreciseCopies{p3_imprecise_q}};
+
+  // The row is built once for each group of banks, and only the group of the written bank takes
+  // the new way and tree. Each late select then drives a quarter of the macro pins. The rows of
+  // the other groups go to banks that are not written.
+  for (genvar group = 0; group < WriteGroups; group++) begin : gen_write_group
+    logic group_hit;
+
+    assign group_hit = (WriteGroups == 1) || (p3_bank[GroupWidth-1:0] == GroupWidth'(group));
+
+    always_comb begin
+      group_row[group] = keep_row;
+      for (int way = 0; way < Ways; way++) begin
+        if (group_hit && write_command && cmd_way == SF_WAY_W'(way)) begin
+          group_row[group][way*CodeWidth+:CodeWidth] = {new_check, new_data};
+        end
+      end
+      if (group_hit && touch_command) begin
+        group_row[group][TreeBase+:TreeWidth] = plru_touch(p3_tree_q, cmd_way);
+      end
+    end
+  end
 
   // VICTIM BUFFER
   jun_sf_victim #(
