@@ -1,6 +1,7 @@
 rtl/jun_pkg.sv
 +incdir+rtl/common
 rtl/common/jun_fifo.sv
+rtl/common/jun_fifo_head.sv
 rtl/common/jun_rr_arb.sv
 rtl/common/jun_secded_enc.sv
 rtl/common/jun_secded_dec.sv

@@ -328,7 +328,9 @@ module jun_slc_data
     logic                       scrub_read;
     logic                       scrub_write;
 
-    jun_fifo #(
+    // The head is registered because the write fetch offers its line to the data buffer's reader
+    // arbiters in the cycle it is picked.
+    jun_fifo_head #(
         .T    (access_t),
         .DEPTH(QueueDepth)
     ) u_queue (

@@ -50,7 +50,9 @@ module jun_slc_data_fetch
   logic [    Banks-1:0] fetch_started_q;
   logic                 fetch_hold_q;
   logic [BankWidth-1:0] fetch_bank_q;
+  logic [    Banks-1:0] fetch_held_q;  // one-hot of fetch_bank_q
   logic [BankWidth-1:0] fetch_bank;
+  logic [    Banks-1:0] fetch_select;
   logic                 fetch_take;
 
   always_comb begin
@@ -72,20 +74,33 @@ module jun_slc_data_fetch
   );
 
   assign fetch_bank      = fetch_hold_q ? fetch_bank_q : fetch_grant_index;
+  assign fetch_select    = fetch_hold_q ? fetch_held_q : fetch_grant;
   assign store_req_valid = fetch_hold_q || fetch_grant_valid;
-  assign store_req_line  = head_line[fetch_bank];
   assign store_req_beat  = 1'b0;  // whole lines, beat 0 first
   assign fetch_take      = store_req_valid && store_req_ready;
+
+  // The offered line is an AND-OR over the one-hot pick rather than a mux on its index, because
+  // the line goes on to every reader arbiter of the data buffer in the same cycle.
+  always_comb begin
+    store_req_line = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (fetch_select[bank]) begin
+        store_req_line = store_req_line | head_line[bank];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_hold_q    <= 1'b0;
       fetch_bank_q    <= '0;
+      fetch_held_q    <= '0;
       fetch_started_q <= '0;
     end else begin
       if (!fetch_hold_q && fetch_grant_valid) begin
         fetch_hold_q <= !fetch_take;
         fetch_bank_q <= fetch_grant_index;
+        fetch_held_q <= fetch_grant;
       end else if (fetch_take) begin
         fetch_hold_q <= 1'b0;
       end
@@ -170,6 +185,11 @@ module jun_slc_data_fetch
   started_bank_waits :
   assert property (store_req_valid |-> head_valid[fetch_bank] && head_write[fetch_bank])
   else $error("jun_slc_data_fetch: fetch offered for bank %0d without a head write", fetch_bank);
+
+  select_is_bank :
+  assert property (store_req_valid |-> fetch_select == (Banks'(1) << fetch_bank))
+  else
+    $error("jun_slc_data_fetch: one-hot pick %b disagrees with bank %0d", fetch_select, fetch_bank);
   // verilator lint_on SYNCASYNCNET
 `endif
 
