@@ -33,7 +33,11 @@ PNR_UTILIZATION_jun_snp = 30
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY = $(or $(PNR_DENSITY),0.50)
+# jun_slc_data's return registers drive the fill port through the bank and beat selects, the SECDED
+# correction and the byte parity, and at 0.50 its placement left that path 206 ps short of
+# the output budget at WC. At 0.40 the same RTL met.
+PNR_DENSITY_jun_slc_data = 0.40
+export PLACE_DENSITY = $(or $(PNR_DENSITY),$(PNR_DENSITY_$(PNR_TOP)),0.50)
 
 # TIMING REPAIR
 # jun_slc_data's port delays follow a register whose clock arrives about 90 ps before
