@@ -200,8 +200,13 @@ module tb_dbuf #(
       write.beat = second_beat[port];
       paired_line[port] = write.line;
     end
-    if (port == 0) write.source = chance(profile.snoop_percent) ? DBUF_SRC_SNOOP : DBUF_SRC_OWN;
-    else write.source = DBUF_SRC_FILL;
+    if (port == 0) begin
+      write.source = chance(profile.snoop_percent) ? DBUF_SRC_SNOOP : DBUF_SRC_OWN;
+      // RN data that its flow drops is checked and logged but never merged
+      if (write.source == DBUF_SRC_OWN && chance(10)) write.source = DBUF_SRC_DROP;
+    end else begin
+      write.source = DBUF_SRC_FILL;
+    end
     for (int index = 0; index < DATA_W / 32; index++) write.data[32*index+:32] = $urandom();
     case ($urandom_range(
         3, 0
@@ -528,6 +533,9 @@ module tb_dbuf #(
              scoreboard.model.word_rule_misses);
     if (scoreboard.model.word_rule_misses == 0)
       scoreboard.fail("no merge reached a case where per-word poison differs from the byte rule");
+    $display("%0d dropped beats over bytes the line held", scoreboard.model.drops_over_held);
+    if (scoreboard.model.drops_over_held == 0)
+      scoreboard.fail("no dropped beat met a byte the line held");
     if (SLC_LINE_READ) begin
       $display(
           "line reads: %0d and %0d taken within %0d cycles of a write of beat 0 and beat 1, %0d and %0d cycles waiting",

@@ -172,6 +172,7 @@ package tb_dbuf_pkg;
     // the byte rule are counted, because they are why the buffer keeps poison per byte.
     bit word_rule_poison[LINES][WORDS];
     int word_rule_misses;
+    int drops_over_held;  // dropped beats with an enabled byte over a byte the line holds
 
     function new();
       reset();
@@ -213,6 +214,7 @@ package tb_dbuf_pkg;
       case (source)
         DBUF_SRC_OWN: return RANK_OWN;
         DBUF_SRC_SNOOP: return RANK_SNOOP;
+        DBUF_SRC_DROP: return RANK_EMPTY;
         default: return RANK_FILL;
       endcase
     endfunction
@@ -265,11 +267,13 @@ package tb_dbuf_pkg;
       report.valid = 1'b0;
       for (int lane = 0; lane < BE_W; lane++) begin
         int index = beat * BE_W + lane;
-        if (beat_in.byte_enable[lane] && new_rank >= rank[line][index]) take[lane] = 1'b1;
+        if (beat_in.byte_enable[lane] && new_rank != RANK_EMPTY && new_rank >= rank[line][index])
+          take[lane] = 1'b1;
         else if (rank[line][index] != RANK_EMPTY) keep[lane] = 1'b1;
         if (take[lane]) taken_words[lane/8] = 1'b1;
         if (keep[lane]) kept_words[lane/8] = 1'b1;
       end
+      if (new_rank == RANK_EMPTY && (beat_in.byte_enable & keep) != '0) drops_over_held++;
       if (take == '0) return report;
 
       if (keep != '0) report = check_words(line, beat, kept_words);
@@ -426,7 +430,7 @@ package tb_dbuf_pkg;
           if (parity_report.valid) expected_reports[port].push_back(parity_report);
 
           // Poison of an RN's own data on the RXDAT port, in words with an enabled byte
-          if (port == 0 && write.source == DBUF_SRC_OWN) begin
+          if (port == 0 && write.source inside {DBUF_SRC_OWN, DBUF_SRC_DROP}) begin
             report_t poison_report;
             poison_report.err_type = ERR_POISON;
             poison_report.line = write.line;

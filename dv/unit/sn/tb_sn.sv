@@ -104,6 +104,7 @@ module tb_sn;
   logic        [    LINE_ADDR_W-1:0] put_back_line;
   err_report_t                       put_back_report;
   logic                              put_back_done;
+  logic        [Slots-1:0]           wait_abort;
   logic        [          Slots-1:0] wait_start;
   logic        [          Slots-1:0] wait_stop;
   logic        [        SN_SLOT_W:0] free_slots;
@@ -187,7 +188,7 @@ module tb_sn;
       .put_back_done         (put_back_done),
       .wait_start            (wait_start),
       .wait_stop             (wait_stop),
-      .wait_abort            ('0),
+      .wait_abort            (wait_abort),
       .free_slots            (free_slots),
       .error_valid           (error_valid),
       .error_report          (error_report)
@@ -877,6 +878,89 @@ module tb_sn;
     expect_quiet("cancel flood");
   endtask
 
+  // Write data of an aborted write that waits on SN TXDAT while its slot goes round all six
+  // generations. The next write of that slot and generation counts as sent only once its own
+  // last beat has left, so its Comp event and completion come after that beat.
+  task automatic stale_write_data();
+    logic [TXN_ID_W-1:0] txn_id;
+    req_flit_t flit;
+    req_flit_t stale;
+    sn_txn_id_t stale_txn;
+    done_record_t record;
+    int unsigned at;
+    int unsigned last_beat;
+    string what;
+    what = "write data left from an aborted write";
+    txdat_hold = 1;
+
+    // Two WriteDataCancel messages use up the SN TXDAT credits.
+    for (int index = 0; index < 2; index++) begin
+      sn_txn_id_t dead;
+      dead.slot = SN_SLOT_W'(Slots - 1);
+      dead.generation = SN_GEN_W'(SN_GEN_FIRST + index);
+      send_rsp(DBID_RESP, dead, RESP_ERR_OK, DBID_W'(40 + index), '0);
+    end
+    settle(30);
+    check(txdat_seen.size() == 4, $sformatf("%s: %0d cancel beats", what, txdat_seen.size()));
+    txdat_seen.delete();
+    txdat_cycle.delete();
+    protocol_errors.delete();
+
+    // An eviction write gets its DBID, and its data waits for credits until the wait is aborted.
+    evict_write_index <= EvictIndexWidth'(1);
+    evict_write_line  <= LINE_ADDR_W'(600);
+    evict_write_valid <= 1'b1;
+    do @(posedge clk); while (!evict_write_ready);
+    evict_write_valid <= 1'b0;
+    take_txreq(stale, what);
+    send_rsp(DBID_RESP, stale.txn_id, RESP_ERR_OK, DBID_W'(50), '0);
+    settle(20);
+    check(txdat_seen.size() == 0, $sformatf("%s: data left without credits", what));
+    stale_txn = sn_txn_id_t'(stale.txn_id);
+    wait_abort[stale_txn.slot] <= 1'b1;
+    @(posedge clk);
+    wait_abort <= '0;
+    settle(10);
+    check(evict_errors.size() == 1 && evict_errors[0] == 1, $sformatf(
+          "%s: aborted eviction not reported", what));
+    evict_errors.delete();
+    failures.delete();
+
+    // Five CMOs take the slot round to the aborted write's generation.
+    for (int round = 0; round < 5; round++) cmo_alone(CLEAN_SHARED, 11 + round, RESP_ERR_OK);
+
+    issue(make_req(WRITE_NO_SNP_FULL, 24, LINE_ADDR_W'(610), 1'b0, 1'b0), txn_id);
+    take_txreq(flit, what);
+    check(flit.txn_id == stale.txn_id, $sformatf(
+          "%s: TxnID %0d, not the aborted write's %0d", what, flit.txn_id, stale.txn_id));
+    send_rsp(COMP_DBID_RESP, flit.txn_id, RESP_ERR_OK, DBID_W'(60), '0);
+    settle(20);
+    txdat_hold = 0;
+
+    // The aborted write's beats leave first, then the new write's.
+    begin
+      int unsigned start;
+      start = cycle;
+      while (txdat_seen.size() < 2 && cycle < start + Wait) @(posedge clk);
+      for (int beat = 0; beat < 2 && txdat_seen.size() > 0; beat++) begin
+        dat_flit_t old;
+        old = txdat_seen.pop_front();
+        void'(txdat_cycle.pop_front());
+        check(old.txn_id == TXN_ID_W'(50) && old.beat == beat[0], $sformatf(
+              "%s: beat %0d of the aborted write has TxnID %0d", what, beat, old.txn_id));
+      end
+    end
+    take_write_data(DBID_W'(60), 24, what, last_beat);
+    expect_event(24, "comp", RESP_ERR_OK, what, at);
+    check(at >= last_beat, $sformatf(
+          "%s: Comp event in cycle %0d, before the last beat in cycle %0d", what, at, last_beat));
+    expect_done(24, RESP_ERR_OK, what, record);
+    check(record.cycle >= last_beat, $sformatf(
+          "%s: completion in cycle %0d, before the last beat in cycle %0d", what, record.cycle,
+          last_beat));
+    expect_quiet(what);
+  endtask
+
   req_opcode_e combined_opcodes[8] = '{
       WRITE_NO_SNP_PTL_CLEAN_INV,
       WRITE_NO_SNP_PTL_CLEAN_SH,
@@ -899,6 +983,7 @@ module tb_sn;
     evict_write_index   = '0;
     evict_write_line    = '0;
     put_back_done       = 1'b0;
+    wait_abort          = '0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -929,6 +1014,7 @@ module tb_sn;
     direct_read(1);
     direct_read(0);
     cancel_flood(40);
+    stale_write_data();
 
     if (errors == 0 && checks > 0) begin
       $display("tb_sn: %0d checks", checks);
