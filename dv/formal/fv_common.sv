@@ -16,15 +16,13 @@ module fv_common (
   localparam int unsigned ARB_N = 8;
 
   // RESET
-  // Reset is held in the first cycle and never again.
-  logic reset_done_q = 1'b0;
+  logic reset_done_q;
 
-  always_ff @(posedge clk) reset_done_q <= 1'b1;
-
-  always_comb begin
-    if (!reset_done_q) assume (!rst_n);
-    else assume (rst_n);
-  end
+  fv_reset u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_done(reset_done_q)
+  );
 
   // FIFO
   // Each pushed word is its push number, so the pops must count up one by one.

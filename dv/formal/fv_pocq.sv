@@ -19,41 +19,19 @@ module fv_pocq (
 
   import jun_pkg::*;
 
-  localparam jun_cfg_t CFG = '{
-      rn_count: 2,
-      tracker_depth: 8,
-      sf_sets: 4,
-      sf_ways: 2,
-      sf_banks: 2,
-      sf_victim_depth: 1,
-      slc_sets: 4,
-      slc_ways: 2,
-      slc_tag_banks: 2,
-      slc_data_banks: 1,
-      evict_depth: 1,
-      sn_slots: 4,
-      link_depth: 2,
-      excl_entries: 2,
-      error_records: 2,
-      hn_node_id: 32,
-      sn_node_id: 48,
-      init_sets: 1
-  };
+  localparam jun_cfg_t CFG = fv_cfg_pkg::FV_CFG;
 
   localparam int unsigned DEPTH = CFG.tracker_depth;
   localparam int unsigned INDEX_W = $clog2(DEPTH);
 
   // RESET
-  // Reset is held in the first cycle and never again.
-  logic reset_done_q = 1'b0;
+  logic reset_done_q;
 
-  always_ff @(posedge clk) reset_done_q <= 1'b1;
-
-  always_comb begin
-    if (!reset_done_q)
-      assume (!rst_n);
-      else assume (rst_n);
-  end
+  fv_reset u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_done(reset_done_q)
+  );
 
   // DUT
   alloc_req_t                                          alloc_offered;
@@ -434,6 +412,30 @@ module fv_pocq (
     for (int f = 0; f < DEPTH; f++) found[f] = f != e && same_stream(e, f) && older_q[f][e];
     return found;
   endfunction
+
+`ifdef FV_COVER
+  // REACH
+  // The stimulus fills the tracker, replays a pass and gives a released entry out again.
+  logic [DEPTH-1:0] released_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q <= '0;
+    end else begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (release_valid && release_entry == ENTRY_W'(e)) released_q[e] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (reset_done_q && rst_n) begin
+      c_full : cover (live_q == '1);
+      c_replay : cover (request_done && pass_done_replay);
+      c_reuse : cover (alloc_valid && int'(alloc_entry) < DEPTH && released_q[alloc_entry[INDEX_W-1:0]]);
+    end
+  end
+`endif
 
   // PROPERTIES
   logic [DEPTH-1:0] lowest_free;

@@ -15,37 +15,16 @@ module fv_rxreq_excl (
 
   localparam int unsigned AGENTS = 4;
 
-  localparam jun_cfg_t CFG = '{
-      rn_count: 2,
-      tracker_depth: 8,
-      sf_sets: 64,
-      sf_ways: 2,
-      sf_banks: 2,
-      sf_victim_depth: 1,
-      slc_sets: 4,
-      slc_ways: 2,
-      slc_tag_banks: 2,
-      slc_data_banks: 1,
-      evict_depth: 1,
-      sn_slots: 4,
-      link_depth: 2,
-      excl_entries: AGENTS,
-      error_records: 2,
-      hn_node_id: 32,
-      sn_node_id: 48,
-      init_sets: 0
-  };
+  localparam jun_cfg_t CFG = fv_cfg_pkg::fv_cfg_excl(AGENTS);
 
   // RESET
-  // Reset is held in the first cycle and never again.
-  logic reset_done_q = 1'b0;
+  logic reset_done_q;
 
-  always_ff @(posedge clk) reset_done_q <= 1'b1;
-
-  always_comb begin
-    if (!reset_done_q) assume (!rst_n);
-    else assume (rst_n);
-  end
+  fv_reset u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_done(reset_done_q)
+  );
 
   // STIMULUS
   // Agents are SrcID 0 or 1 with LPID 0 or 1. Every tracker entry shows the same request,

@@ -15,26 +15,7 @@ module fv_rxreq_reserve (
 
   import jun_pkg::*;
 
-  localparam jun_cfg_t CFG = '{
-      rn_count: 2,
-      tracker_depth: 8,
-      sf_sets: 64,
-      sf_ways: 2,
-      sf_banks: 2,
-      sf_victim_depth: 1,
-      slc_sets: 4,
-      slc_ways: 2,
-      slc_tag_banks: 2,
-      slc_data_banks: 1,
-      evict_depth: 1,
-      sn_slots: 4,
-      link_depth: 2,
-      excl_entries: 2,
-      error_records: 2,
-      hn_node_id: 32,
-      sn_node_id: 48,
-      init_sets: 1
-  };
+  localparam jun_cfg_t CFG = fv_cfg_pkg::FV_CFG;
 
   localparam int unsigned DEPTH = CFG.tracker_depth;
   localparam int unsigned INDEX_W = $clog2(DEPTH);
@@ -43,21 +24,19 @@ module fv_rxreq_reserve (
   localparam int unsigned SUM_W = 10;
 
   // RESET
-  // Reset is held in the first cycle and never again. The link opens four cycles later, when the
-  // reservation has been loaded.
-  logic       reset_done_q = 1'b0;
+  // The link opens four cycles after reset, when the reservation has been loaded.
+  logic       reset_done_q;
   logic [2:0] age_q = '0;
   logic       init_done;
 
-  always_ff @(posedge clk) begin
-    reset_done_q <= 1'b1;
-    if (age_q != 3'd4) age_q <= age_q + 3'd1;
-  end
+  fv_reset u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_done(reset_done_q)
+  );
 
-  always_comb begin
-    if (!reset_done_q)
-      assume (!rst_n);
-      else assume (rst_n);
+  always_ff @(posedge clk) begin
+    if (age_q != 3'd4) age_q <= age_q + 3'd1;
   end
 
   assign init_done = age_q == 3'd4;

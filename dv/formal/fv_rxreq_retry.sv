@@ -1,4 +1,4 @@
-// Formal harness of the retry credits with a four-pair grant queue and two RNs.
+// Formal harness of the retry credits with two RNs, at the grant queue depth the job gives.
 module fv_rxreq_retry (
     input logic clk,
     input logic rst_n,
@@ -15,45 +15,27 @@ module fv_rxreq_retry (
 
   import jun_pkg::*;
 
-  localparam jun_cfg_t CFG = '{
-      rn_count: 2,
-      tracker_depth: 8,
-      sf_sets: 64,
-      sf_ways: 2,
-      sf_banks: 2,
-      sf_victim_depth: 1,
-      slc_sets: 4,
-      slc_ways: 2,
-      slc_tag_banks: 2,
-      slc_data_banks: 1,
-      evict_depth: 1,
-      sn_slots: 4,
-      link_depth: 2,
-      excl_entries: 2,
-      error_records: 2,
-      hn_node_id: 32,
-      sn_node_id: 48,
-      init_sets: 1
-  };
+  localparam jun_cfg_t CFG = fv_cfg_pkg::FV_CFG;
 
+`ifdef FV_QUEUE_DEPTH
+  localparam int unsigned QUEUE_DEPTH = `FV_QUEUE_DEPTH;
+`else
   localparam int unsigned QUEUE_DEPTH = 4;
+`endif
   localparam int unsigned PAIR_W = RN_ID_W + CLASS_W;
   localparam int unsigned PAIRS = RN_MAX * QOS_CLASSES;
   localparam int unsigned USED_PAIRS = CFG.rn_count * QOS_CLASSES;
-  localparam int unsigned COUNT_W = 4;
-  localparam int unsigned COUNT_MAX = 12;
+  localparam int unsigned COUNT_MAX = 3 * QUEUE_DEPTH;
+  localparam int unsigned COUNT_W = $clog2(COUNT_MAX + 1);
 
   // RESET
-  // Reset is held in the first cycle and never again.
-  logic reset_done_q = 1'b0;
+  logic reset_done_q;
 
-  always_ff @(posedge clk) reset_done_q <= 1'b1;
-
-  always_comb begin
-    if (!reset_done_q)
-      assume (!rst_n);
-      else assume (rst_n);
-  end
+  fv_reset u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_done(reset_done_q)
+  );
 
   // FOLLOWED PAIR
   // One pair, chosen freely in the reset cycle, is followed through the run. Its
@@ -123,7 +105,10 @@ module fv_rxreq_retry (
   assign retry_valid = retry_offer && retry_room && total_q < COUNT_W'(COUNT_MAX);
 `endif
 
-  assign grant = grant_offer && head_valid;
+  // jun_rxreq grants only while an entry is free for the class, so a pair holds at most as many
+  // credits as the tracker has entries
+  assign grant = grant_offer && head_valid
+      && (head_pair != PAIR_W'(followed_q) || held_q < COUNT_W'(CFG.tracker_depth));
   assign consume_valid = consume_offer && int'(consume_offer_pair) < USED_PAIRS
       && credit_held[consume_offer_pair];
 
@@ -167,11 +152,22 @@ module fv_rxreq_retry (
   // Pairs in the grant queue and in the overflow, counted per class and for the followed pair,
   // against the unit's pending counts and the shadow counts
   localparam int unsigned TAIL_DEPTH = QUEUE_DEPTH - 1;
-  localparam int unsigned WIDE_W = 24;  // wide enough that no sum wraps
+  localparam int unsigned POINTER_W = $clog2(TAIL_DEPTH);
+  localparam int unsigned OFFSET_W = POINTER_W + 1;
+  localparam int unsigned WIDE_W = 16;  // wide enough that no sum wraps
 
-  function automatic logic [2:0] slot_offset(input logic [1:0] slot, input logic [1:0] read);
-    return (slot >= read) ? 3'(slot - read) : 3'(slot) + 3'(TAIL_DEPTH) - 3'(read);
+  // Place behind the head of tail slot `slot`, counted from the read pointer
+  function automatic logic [OFFSET_W-1:0] slot_offset(input logic [POINTER_W-1:0] slot,
+                                                      input logic [POINTER_W-1:0] read);
+    return (slot >= read) ? OFFSET_W'(slot - read)
+        : OFFSET_W'(slot) + OFFSET_W'(TAIL_DEPTH) - OFFSET_W'(read);
   endfunction
+
+  logic [OFFSET_W-1:0] tail_count;
+  logic [POINTER_W-1:0] tail_read;
+
+  assign tail_count = OFFSET_W'(u_dut.u_retry_queue.u_tail.count_q);
+  assign tail_read = u_dut.u_retry_queue.u_tail.read_pointer_q;
 
   logic [QOS_CLASSES-1:0][WIDE_W-1:0] queued;
   logic [WIDE_W-1:0] queued_followed;
@@ -180,12 +176,11 @@ module fv_rxreq_retry (
   logic queued_pairs_known;
   logic [PAIRS-1:0] overflow_sane;
   logic [QOS_CLASSES-1:0] pending_match;
-  logic [2:0] tail_write_expected;
+  logic [OFFSET_W-1:0] tail_write_expected;
 
   always_comb begin
-    tail_write_expected = 3'(u_dut.u_retry_queue.u_tail.read_pointer_q)
-        + 3'(u_dut.u_retry_queue.u_tail.count_q);
-    if (tail_write_expected >= 3'(TAIL_DEPTH)) tail_write_expected -= 3'(TAIL_DEPTH);
+    tail_write_expected = OFFSET_W'(tail_read) + tail_count;
+    if (tail_write_expected >= OFFSET_W'(TAIL_DEPTH)) tail_write_expected -= OFFSET_W'(TAIL_DEPTH);
     queued = '0;
     queued_followed = '0;
     queued_pairs_known = 1'b1;
@@ -195,8 +190,7 @@ module fv_rxreq_retry (
       if (PAIR_W'(u_dut.u_retry_queue.head_q) >= PAIR_W'(USED_PAIRS)) queued_pairs_known = 1'b0;
     end
     for (int i = 0; i < TAIL_DEPTH; i++) begin
-      if (slot_offset(2'(i), u_dut.u_retry_queue.u_tail.read_pointer_q)
-          < 3'(u_dut.u_retry_queue.u_tail.count_q)) begin
+      if (slot_offset(POINTER_W'(i), tail_read) < tail_count) begin
         queued[u_dut.u_retry_queue.u_tail.storage[i].qos_class] += WIDE_W'(1);
         queued_followed += WIDE_W'(PAIR_W'(u_dut.u_retry_queue.u_tail.storage[i]) == PAIR_W'(followed_q));
         if (PAIR_W'(u_dut.u_retry_queue.u_tail.storage[i]) >= PAIR_W'(USED_PAIRS)) begin
@@ -222,38 +216,65 @@ module fv_rxreq_retry (
   end
 
 `ifdef FV_FAIR
-  // Place of the watched retry in the queue: the followed pair's entry with watch_ahead_q of
-  // its own ahead of it
-  logic [QUEUE_DEPTH-1:0] slot_valid;
-  logic [QUEUE_DEPTH-1:0][PAIR_W-1:0] slot_pair;
-  logic [COUNT_W-1:0] watch_place;
-  logic watch_found;
+  // PLACE OF THE WATCHED RETRY
+  // With the overflow unused a RetryAck enters the queue at its back, and every grant moves it
+  // one place forward. Place 0 is the head register, and place p of the tail is the slot p - 1
+  // behind the read pointer.
+  logic [OFFSET_W-1:0] watch_place_q;
+
+`ifdef FV_PLACE
+  // The watched RetryAck's own queue entry is followed until the grant that takes it from the
+  // head. Grants of a pair answer its RetryAcks in order because the queue keeps push order.
+  logic entry_watch_q;
+  logic [COUNT_W-1:0] entry_grants_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_watch_q  <= 1'b0;
+      entry_grants_q <= '0;
+      watch_place_q  <= '0;
+    end else if (!entry_watch_q) begin
+      entry_watch_q  <= watch_offer && retry_followed;
+      entry_grants_q <= '0;
+      watch_place_q  <= OFFSET_W'(u_dut.queue_count) - OFFSET_W'(grant);
+    end else if (grant) begin
+      if (watch_place_q == '0) entry_watch_q <= 1'b0;
+      if (entry_grants_q != '1) entry_grants_q <= entry_grants_q + 1'b1;
+      watch_place_q <= watch_place_q - 1'b1;
+    end
+  end
+`else
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_place_q <= '0;
+    end else if (!watch_q) begin
+      watch_place_q <= OFFSET_W'(u_dut.queue_count) - OFFSET_W'(grant);
+    end else if (grant) begin
+      watch_place_q <= watch_place_q - 1'b1;
+    end
+  end
+`endif
+
+  // Followed-pair retries in the queue and ahead of the watched one, and the pair at its place
+  logic [WIDE_W-1:0] followed_queued;
+  logic [WIDE_W-1:0] followed_ahead;
+  logic              watch_at_place;
 
   always_comb begin
-    logic [COUNT_W-1:0] seen;
-    slot_valid = '0;
-    slot_pair = '0;
-    slot_valid[0] = u_dut.u_retry_queue.head_valid_q;
-    slot_pair[0] = PAIR_W'(u_dut.u_retry_queue.head_q);
-    for (int j = 1; j < QUEUE_DEPTH; j++) begin
-      for (int i = 0; i < TAIL_DEPTH; i++) begin
-        if (slot_offset(2'(i), u_dut.u_retry_queue.u_tail.read_pointer_q) == 3'(j - 1)) begin
-          slot_valid[j] = 3'(j - 1) < 3'(u_dut.u_retry_queue.u_tail.count_q);
-          slot_pair[j] = PAIR_W'(u_dut.u_retry_queue.u_tail.storage[i]);
-        end
-      end
-    end
-    seen = '0;
-    watch_place = '0;
-    watch_found = 1'b0;
-    for (int j = 0; j < QUEUE_DEPTH; j++) begin
-      if (slot_valid[j] && slot_pair[j] == PAIR_W'(followed_q)) begin
-        if (!watch_found && seen == watch_ahead_q) begin
-          watch_found = 1'b1;
-          watch_place = COUNT_W'(j);
-        end
-        seen = seen + 1'b1;
-      end
+    followed_queued = WIDE_W'(u_dut.u_retry_queue.head_valid_q
+                              && PAIR_W'(u_dut.u_retry_queue.head_q) == PAIR_W'(followed_q));
+    followed_ahead = WIDE_W'(u_dut.u_retry_queue.head_valid_q && watch_place_q != '0
+                             && PAIR_W'(u_dut.u_retry_queue.head_q) == PAIR_W'(followed_q));
+    watch_at_place = watch_place_q == '0 && u_dut.u_retry_queue.head_valid_q
+        && PAIR_W'(u_dut.u_retry_queue.head_q) == PAIR_W'(followed_q);
+    for (int i = 0; i < TAIL_DEPTH; i++) begin
+      logic [OFFSET_W-1:0] place;
+      logic                followed;
+      place = slot_offset(POINTER_W'(i), tail_read) + 1'b1;
+      followed = PAIR_W'(u_dut.u_retry_queue.u_tail.storage[i]) == PAIR_W'(followed_q);
+      if (place <= tail_count && followed) followed_queued += WIDE_W'(1);
+      if (place <= tail_count && place < watch_place_q && followed) followed_ahead += WIDE_W'(1);
+      if (place == watch_place_q && place <= tail_count && followed) watch_at_place = 1'b1;
     end
   end
 `endif
@@ -262,9 +283,40 @@ module fv_rxreq_retry (
   always_comb begin
     h_start : assert (reset_done_q || !rst_n);
     if (reset_done_q && rst_n) begin
-      h_queue : assert (queued_pairs_known && u_dut.u_retry_queue.u_tail.count_q <= 2'(TAIL_DEPTH)
-                        && u_dut.u_retry_queue.u_tail.read_pointer_q < 2'(TAIL_DEPTH)
-                        && 3'(u_dut.u_retry_queue.u_tail.write_pointer_q) == tail_write_expected
+`ifdef FV_FAIR
+      // Only the queue is followed here, the overflow staying empty. The credit properties
+      // are proved with the overflow in use by the job without FV_FAIR.
+      h_queue : assert (tail_count <= OFFSET_W'(TAIL_DEPTH) && tail_read < POINTER_W'(TAIL_DEPTH)
+                        && OFFSET_W'(u_dut.u_retry_queue.u_tail.write_pointer_q) == tail_write_expected
+                        && (tail_count == '0 || u_dut.u_retry_queue.head_valid_q));
+      h_no_overflow : assert (u_dut.overflow_total == '0 && total_q <= COUNT_W'(QUEUE_DEPTH)
+                              && WIDE_W'(u_dut.queue_count) == WIDE_W'(total_q));
+      // With the overflow unused, every owed grant waits in the queue
+      a_head_when_owed : assert (head_valid == (total_q != '0));
+
+`ifdef FV_PLACE
+      // The watched RetryAck's entry is granted within QUEUE_DEPTH grants, that one included,
+      // and that grant goes to its pair
+      a_entry_within_depth : assert (!entry_watch_q || int'(entry_grants_q) < QUEUE_DEPTH);
+      a_entry_granted_to_pair : assert (!(entry_watch_q && watch_place_q == '0 && grant)
+                                        || grant_followed);
+      h_entry : assert (!entry_watch_q || (watch_at_place
+                                           && WIDE_W'(entry_grants_q) + WIDE_W'(watch_place_q)
+                                              < WIDE_W'(QUEUE_DEPTH)));
+`else
+      h_followed : assert (followed_queued == WIDE_W'(owed_q));
+
+      // The watched retry gets its credit within QUEUE_DEPTH grants, that one included
+      a_grant_within_depth : assert (!watch_q || int'(watch_grants_q) < QUEUE_DEPTH);
+      h_watch : assert (!watch_q || (watch_at_place && followed_ahead == WIDE_W'(watch_ahead_q)
+                                     && WIDE_W'(watch_grants_q) + WIDE_W'(watch_place_q)
+                                        < WIDE_W'(QUEUE_DEPTH)));
+      a_watch_ahead_owed : assert (!watch_q || watch_ahead_q < owed_q);
+`endif
+`else
+      h_queue : assert (queued_pairs_known && tail_count <= OFFSET_W'(TAIL_DEPTH)
+                        && tail_read < POINTER_W'(TAIL_DEPTH)
+                        && OFFSET_W'(u_dut.u_retry_queue.u_tail.write_pointer_q) == tail_write_expected
                         && (u_dut.u_retry_queue.u_tail.count_q == '0
                             || u_dut.u_retry_queue.head_valid_q));
       h_pending : assert (pending_match == '1 && overflow_sane == '1
@@ -272,6 +324,7 @@ module fv_rxreq_retry (
                           && pending_sum == WIDE_W'(total_q) && total_q <= COUNT_W'(COUNT_MAX));
       h_followed : assert (queued_followed == WIDE_W'(owed_q)
                            && WIDE_W'(owed_q) + WIDE_W'(held_q) <= WIDE_W'(COUNT_MAX)
+                           && held_q <= COUNT_W'(CFG.tracker_depth)
                            && WIDE_W'(u_dut.grant_credits[followed_q]) == WIDE_W'(held_q));
       // Nothing is granted that no RetryAck owes, so no credit goes out twice
       a_head_owed : assert (!head_valid || int'(head_pair) < USED_PAIRS);
@@ -284,17 +337,6 @@ module fv_rxreq_retry (
       // Credits held follow grants and uses
       a_credit_held : assert (credit_held[followed_q] == (held_q != '0));
       a_no_stray_credit : assert (credit_held[PAIRS-1:USED_PAIRS] == '0);
-`ifdef FV_FAIR
-      // With the overflow unused, every owed grant waits in the queue
-      a_head_when_owed : assert (head_valid == (total_q != '0));
-
-      // The watched retry gets its credit within QUEUE_DEPTH grants, that one included
-      a_grant_within_depth : assert (!watch_q || int'(watch_grants_q) < QUEUE_DEPTH);
-      h_no_overflow : assert (overflow_sum == '0 && u_dut.overflow_total == '0);
-      h_watch : assert (!watch_q || (watch_found
-                                     && WIDE_W'(watch_grants_q) + WIDE_W'(watch_place)
-                                        < WIDE_W'(QUEUE_DEPTH)));
-      a_watch_ahead_owed : assert (!watch_q || watch_ahead_q < owed_q);
 `endif
     end
   end

@@ -6,13 +6,15 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang --unroll-limit=100000 -D SYNTHESIS -D FV_TRACKER -D FV_ORDER -D FV_INDUCTION jun_pkg.sv jun_rr_arb.sv jun_pocq_pick.sv jun_pocq_held.sv jun_pocq.sv fv_pocq.sv --top fv_pocq
+read_slang --unroll-limit=100000 -D SYNTHESIS -D FV_TRACKER -D FV_ORDER -D FV_INDUCTION jun_pkg.sv fv_cfg_pkg.sv jun_rr_arb.sv jun_pocq_pick.sv jun_pocq_held.sv jun_pocq.sv fv_reset.sv fv_pocq.sv --top fv_pocq
 prep -top fv_pocq
 
 [files]
 ../../rtl/jun_pkg.sv
+fv_cfg_pkg.sv
 ../../rtl/common/jun_rr_arb.sv
 ../../rtl/units/jun_pocq_pick.sv
 ../../rtl/units/jun_pocq_held.sv
 ../../rtl/units/jun_pocq.sv
 fv_pocq.sv
+fv_reset.sv

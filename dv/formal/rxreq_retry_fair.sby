@@ -6,13 +6,15 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FV_FAIR jun_pkg.sv jun_fifo.sv jun_rr_arb.sv jun_fifo_head.sv jun_rxreq_retry.sv fv_rxreq_retry.sv --top fv_rxreq_retry
+read_slang -D SYNTHESIS -D FV_FAIR -D FV_QUEUE_DEPTH=8 jun_pkg.sv fv_cfg_pkg.sv jun_fifo.sv jun_rr_arb.sv jun_fifo_head.sv jun_rxreq_retry.sv fv_reset.sv fv_rxreq_retry.sv --top fv_rxreq_retry
 prep -top fv_rxreq_retry
 
 [files]
 ../../rtl/jun_pkg.sv
+fv_cfg_pkg.sv
 ../../rtl/common/jun_fifo.sv
 ../../rtl/common/jun_rr_arb.sv
 ../../rtl/common/jun_fifo_head.sv
 ../../rtl/units/jun_rxreq_retry.sv
 fv_rxreq_retry.sv
+fv_reset.sv
