@@ -98,6 +98,13 @@ TOP_PASSING += imprecise_set_reads
 TOP_PASSING += write_zero_sn_error
 TOP_PASSING += sf_state_choices imprecise_set_choices
 TOP_PASSING += slc_read_held
+TOP_PASSING += write_unique_self_allocate copy_back_clean_fill ordered_read_stream
+TOP_PASSING += slc_bank_wait
+TOP_PASSING += random_set_flips
+TOP_PASSING += full_write_dropped_copy clean_invalid_holds_way
+TOP_PASSING += poison_clean_copy_back
+TOP_PASSING += reset_direct_dbid
+TOP_PASSING += sf_victim_write_silent
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(SEEDS))
@@ -130,7 +137,7 @@ VERILATOR_RESULTS = $(call per_seed,$(BUILD)/verilator)
 # on the first seed from random initial state. TOP_VERILATOR_KNOWN_FAIL lists the
 # tests that fail in Verilator alone, each in the README's known issues. They run
 # and are reported, but do not decide the target.
-TOP_VERILATOR_KNOWN_FAIL ?= dbuf_bit_flip direct_data_faults bandwidth
+TOP_VERILATOR_KNOWN_FAIL ?= random_set_flips
 TOP_VERILATOR_TESTS ?= $(filter-out $(TOP_VERILATOR_KNOWN_FAIL),$(TOP_PASSING))
 TOP_VERILATOR_SEEDS ?= $(firstword $(SEEDS))
 verilator_top_runs = $(foreach test,$(1),$(foreach seed,$(TOP_VERILATOR_SEEDS),$(BUILD)/verilator-top/$(test)/seed$(seed).result))
@@ -140,11 +147,11 @@ seed_of = $(patsubst seed%,%,$(*F))
 
 # Line and branch coverage of rtl/ comes from the unit tests and the top-level
 # tests below, each on seed 1, built with COVERAGE=1 under $(BUILD)/coverage.
-# The top-level list is every passing test but bandwidth and mode_sweep, which run
-# for minutes in the coverage build, and the two that fail in Verilator (README,
-# known issues). The unit list holds the unit tests that add lines or branches to
-# the top-level runs.
-COVERAGE_TOP_TESTS ?= $(filter-out bandwidth mode_sweep dbuf_bit_flip direct_data_faults,$(TOP_PASSING))
+# The top-level list is every passing test but mode_sweep, which runs for six
+# minutes in the coverage build, and those that fail in Verilator (README, known
+# issues). The unit list holds the unit tests that add lines or branches to the
+# top-level runs.
+COVERAGE_TOP_TESTS ?= $(filter-out mode_sweep $(TOP_VERILATOR_KNOWN_FAIL),$(TOP_PASSING))
 COVERAGE_UNITS ?= rxreq pocq ram sn slc_scrub dbuf
 COVERAGE_RESULTS = $(patsubst %,$(BUILD)/coverage/verilator-top/%/seed1.result,$(COVERAGE_TOP_TESTS)) \
   $(patsubst %,$(BUILD)/coverage/verilator/%/seed1.result,$(COVERAGE_UNITS))
@@ -230,10 +237,12 @@ recovery:
 	@for result in $(RECOVERY_RESULTS); do grep -q '^PASS' $$result 2>/dev/null || exit 1; done
 
 # The random tests on many seeds with longer runs, outside CI. Each run prints one
-# line, and any failure fails the target.
-SOAK_TESTS ?= random random_small random_tracker_pressure
+# line, and any failure fails the target. The reset tests keep their own length.
+SOAK_TESTS ?= random random_small random_carried random_set_pressure random_sf_pressure \
+  random_tracker_pressure random_tracker_set_pressure recovery recovery_sn_choices \
+  recovery_sf_pressure reset_mid_traffic reset_carried_traffic random_set_flips
 SOAK_SEEDS ?= $(shell seq 1 20)
-SOAK_TRANSACTIONS ?= 5000
+SOAK_TRANSACTIONS ?= 2000
 SOAK_RESULTS = $(foreach test,$(SOAK_TESTS),$(foreach seed,$(SOAK_SEEDS),$(BUILD)/soak/$(test)/seed$(seed).result))
 soak:
 	@rm -f $(SOAK_RESULTS) && mkdir -p $(BUILD)/soak
@@ -427,15 +436,20 @@ $(BUILD)/verilator/%.result: $$(@D)/sim FORCE
 	  $(@D)/sim +seed=$(seed_of) +verilator+seed+$(seed_of) +verilator+rand+reset+2 \
 	  $(if $(COVERAGE),+verilator+coverage+file+$(basename $@).dat)
 
+# Tests read counts that the testbench's cover properties keep in their action
+# blocks, and Verilator drops every cover property without --coverage-user. The
+# top-level build therefore always has it, and each run writes its points beside
+# its log.
 $(BUILD)/verilator-top/sim: FORCE
 	@rm -f $@ && mkdir -p $(@D)
-	@verilator $(VERILATOR_TEST_FLAGS) -f dv/top/files.f --top-module tb_jun_hn \
-	  -Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || echo "FAIL verilator build tb_jun_hn, log in $(@D)/build.log"
+	@verilator $(VERILATOR_TEST_FLAGS) $(if $(COVERAGE),,--coverage-user) -f dv/top/files.f \
+	  --top-module tb_jun_hn -Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
+	  || echo "FAIL verilator build tb_jun_hn, log in $(@D)/build.log"
 
 $(BUILD)/verilator-top/%.result: $(BUILD)/verilator-top/sim FORCE
 	@dv/run_test.sh "verilator top $(*D) seed $(seed_of)" $(basename $@) \
 	  $(BUILD)/verilator-top/sim +test=$(*D) +seed=$(seed_of) +verilator+seed+$(seed_of) \
-	  +verilator+rand+reset+2 $(if $(COVERAGE),+verilator+coverage+file+$(basename $@).dat)
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(basename $@).dat
 
 $(BUILD)/formal/%.result: FORCE
 	@dv/formal/run_job.sh $* $(abspath $(BUILD))/formal

@@ -20,6 +20,18 @@ typedef enum int {
 } tb_slc_bin_e;
 
 typedef enum int {
+  COPY_BACK_FILL_CLEAN,
+  COPY_BACK_FILL_DIRTY,
+  COPY_BACK_FILL_UNDONE
+} tb_copy_back_fill_e;
+
+typedef enum int {
+  ORDERED_SLC_HIT,
+  ORDERED_SLC_FILL,
+  ORDERED_SLC_MISS
+} tb_ordered_source_e;
+
+typedef enum int {
   SNOOP_RSP_NO_DATA,
   SNOOP_RSP_CLEAN_DATA,
   SNOOP_RSP_DIRTY_DATA,
@@ -38,6 +50,9 @@ class jun_coverage;
   int snoop_opcode;
   int snoop_kind;
   int snoop_resp;
+  int fill;
+  int ordered_opcode;
+  int ordered_source;
 
   covergroup cg_pass;
     cp_flow: coverpoint flow {
@@ -128,10 +143,42 @@ class jun_coverage;
     x_snoop_resp: cross cp_snoop, cp_resp;
   endgroup
 
+  // A CopyBack way taken at the pass, by what its data did with it
+  covergroup cg_copy_back_fill;
+    cp_fill: coverpoint fill {
+      bins clean = {COPY_BACK_FILL_CLEAN};
+      bins dirty = {COPY_BACK_FILL_DIRTY};
+      bins undone = {COPY_BACK_FILL_UNDONE};
+    }
+  endgroup
+
+  // Ordered reads, which owe a ReadReceipt from allocation, by SLC outcome
+  covergroup cg_ordered_read;
+    cp_opcode: coverpoint ordered_opcode {
+      bins read_no_snp = {READ_NO_SNP};
+      bins read_once = {READ_ONCE};
+    }
+    cp_source: coverpoint ordered_source {
+      bins hit = {ORDERED_SLC_HIT};
+      bins fill = {ORDERED_SLC_FILL};
+      bins miss = {ORDERED_SLC_MISS};
+    }
+    x_opcode_source: cross cp_opcode, cp_source;
+  endgroup
+
   function new();
     cg_pass = new();
     cg_exclusive = new();
     cg_snoop = new();
+    cg_copy_back_fill = new();
+    cg_ordered_read = new();
+  endfunction
+
+  function void sample_copy_back_fill(int resp);
+    if (resp == RESP_UD_PD) fill = COPY_BACK_FILL_DIRTY;
+    else if (resp inside {RESP_UC, RESP_SC}) fill = COPY_BACK_FILL_CLEAN;
+    else fill = COPY_BACK_FILL_UNDONE;
+    cg_copy_back_fill.sample();
   endfunction
 
   function void sample_exclusive(int opcode, int outcome);
@@ -171,5 +218,14 @@ class jun_coverage;
     else slc_state = txn.slc_at_pass == SLC_ST_DIRTY ? LINE_SLC_DIRTY : LINE_SLC_CLEAN;
     choice = choice_of(txn);
     cg_pass.sample();
+    if (txn.req.opcode inside {READ_NO_SNP, READ_ONCE} &&
+        txn.req.order inside {ORDER_REQUEST, ORDER_ENDPOINT}) begin
+      ordered_opcode = int'(txn.req.opcode);
+      if (txn.allocates) ordered_source = ORDERED_SLC_FILL;
+      else if (!txn.slc_hit_at_pass) ordered_source = ORDERED_SLC_MISS;
+      else if (!txn.slc_maybe_at_pass) ordered_source = ORDERED_SLC_HIT;
+      else return;  // a copy that may be gone, and no fill shows which
+      cg_ordered_read.sample();
+    end
   endfunction
 endclass

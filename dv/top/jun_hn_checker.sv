@@ -268,6 +268,11 @@ module jun_hn_checker
   ))
   else $error("APB setup phase not followed by its access phase");
 
+  a_apb_setup_first :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $rose(penable) |->
+      $past(psel && !penable))
+  else $error("APB access phase without its setup phase");
+
   // COVER POINTS
 
   c_retry :

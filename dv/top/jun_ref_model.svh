@@ -371,18 +371,21 @@ class jun_ref_model;
   endfunction
 
   // SLC CAPACITY
-  // Victim choice is not modelled. Once a set has held more valid lines than it has
-  // ways, any clean line of it may have been dropped silently, and the flows accept
+  // Victim choice is not modelled. Once a set has held more valid or held lines than it
+  // has ways, any clean line of it may have been dropped silently, and the flows accept
   // both outcomes for it. Dirty victims show up as writes and are followed exactly.
 
   function int slc_set_of(line_addr_t line);
     return int'(line[SLC_SET_W-1:0]);
   endfunction
 
-  // A pass that allocates takes its way at once, ahead of the data that fills it
+  // A pass that allocates takes its way at once, ahead of the data that fills it. A pass
+  // that hit keeps its way until the release, also after its flow invalidated the copy
+  // (CleanInvalid, MakeInvalid, a write-through) or while a CMO writes the dirty data
+  // down, and no allocation can take it meanwhile.
   function bit way_taken(tb_line_state state);
     return state.queue.size() > 0 && state.queue[0].passed && !state.queue[0].finished &&
-        state.queue[0].allocates;
+        (state.queue[0].allocates || state.queue[0].slc_hit_at_pass);
   endfunction
 
   function void refresh_slc_set(line_addr_t line);
@@ -395,11 +398,14 @@ class jun_ref_model;
     occupied = 0;
     foreach (members[index])
     if (slc_valid(lines[members[index]]) || way_taken(lines[members[index]])) occupied++;
-    if (occupied <= cfg.slc_ways) return;
+    if (occupied < cfg.slc_ways) return;
+
+    // A request waiting on a dirty line of a full set can be overtaken by a later request
+    // of another line whose pass allocates, and that pass may evict the dirty line first
     foreach (members[index]) begin
       tb_line_state member;
       member = lines[members[index]];
-      if (member.slc == SLC_ST_CLEAN) member.slc_maybe = 1;
+      if (member.slc == SLC_ST_CLEAN && occupied > cfg.slc_ways) member.slc_maybe = 1;
       if (member.slc == SLC_ST_DIRTY && !(member.queue.size() > 0 && member.queue[0].passed))
         member.evict_maybe = 1;
     end
@@ -778,6 +784,9 @@ class jun_ref_model;
       state.late.delete();
       state.late_owner.delete();
     end
+    // A new head behind a finished transaction is judged on the set as it is now, because
+    // every refresh while the last one held the line left the dirty copy unmarked
+    if (!evidence && state.slc == SLC_ST_DIRTY) refresh_slc_set(line);
     if (!evidence && state.slc == SLC_ST_DIRTY && state.evict_maybe) return;
     if (!evidence && sf_victim_maybe(state)) return;
     if (earlier_unresolved(state.queue[0])) return;
@@ -1615,9 +1624,12 @@ class jun_ref_model;
       txn.events[EV_WRITE_DOWN_DONE] = 1;
       return;
     end
+    // Data that hit the clean copy is put by a place pass, which writes it downstream if
+    // the copy was evicted in between, whatever the allocation register says. Only a
+    // first pass that missed allocates, so the write may go down either way.
     if (state.slc_maybe) begin
-      place_on_maybe(txn, state, line, merge_line(dirty_bytes, txn.own_line), txn.alloc_if_miss,
-                     DOWN_WRITE, ev(EV_DATA));
+      place_on_maybe(txn, state, line, merge_line(dirty_bytes, txn.own_line), 0, DOWN_WRITE,
+                     ev(EV_DATA));
       txn.events[EV_WRITE_DOWN_DONE] = 1;
       return;
     end
@@ -1821,6 +1833,7 @@ class jun_ref_model;
     bit dirty;
     bit clean;
     drop_stale_maybe(state);
+    if (txn.copy_back_allocates && coverage != null) coverage.sample_copy_back_fill(resp);
     dirty = resp == RESP_UD_PD;
     clean = resp inside {RESP_UC, RESP_SC};
     if (!(resp inside {RESP_I, RESP_SC, RESP_UC, RESP_UD_PD})) dirty = 0;
@@ -1836,9 +1849,9 @@ class jun_ref_model;
             SLC_ST_DIRTY;
         state.slc_data = merge_line(home_data(state), txn.own_line);
       end else if (state.slc_maybe) begin
-        place_on_maybe(txn, state, merge_line(home_data(state), txn.own_line), txn.own_line,
-                       txn.owner_at_pass && line_full(txn.own_line
-                       ) && txn.regs.alloc.copy_back && allocatable(txn), DOWN_WRITE, ev(EV_DATA));
+        // As for a write, a place pass that misses writes the data downstream
+        place_on_maybe(txn, state, merge_line(home_data(state), txn.own_line), txn.own_line, 0,
+                       DOWN_WRITE, ev(EV_DATA));
       end else if (txn.owner_at_pass && line_full(
               txn.own_line
           ) && txn.regs.alloc.copy_back && allocatable(
@@ -2545,6 +2558,7 @@ class jun_ref_model;
     if (item == null) begin
       // Eviction of a dirty SLC line, or a reissue
       if (observe_victim_write(flit, down)) return 1;
+      show_line(line);
       fail($sformatf(
            "SN %s line %h matches no transaction%s%s",
            flit.opcode.name(),
@@ -2596,6 +2610,56 @@ class jun_ref_model;
     touched.push_back(line);
     progress(txn);
     return 1;
+  endfunction
+
+  // One line of model state, for +watch_line=LINE and failure reports
+  function string line_summary(line_addr_t line);
+    tb_line_state state;
+    string queue;
+    if (!lines.exists(line)) return $sformatf("line %h: not seen", line);
+    state = lines[line];
+    queue = "";
+    foreach (state.queue[index]) begin
+      queue = {queue, " [", state.queue[index].describe()};
+      if (state.queue[index].passed) queue = {queue, " passed"};
+      queue = {queue, "]"};
+    end
+    return $sformatf(
+        "line %h: SLC %s maybe %0d evict_maybe %0d presence %h owner %0d/%0d in_victim %0d victim_write_due %0d/%0d wait_sn_txn %0d late %0d queue%s",
+        line, state.slc.name(), state.slc_maybe, state.evict_maybe, state.presence,
+        state.owner_valid, state.owner, state.in_victim, state.victim_write_due,
+        state.victim_write_optional, state.wait_sn_txn, state.late.size(), queue);
+  endfunction
+
+  // Model state of a line and its SLC set, printed after a failure on the line
+  function void show_line(line_addr_t line);
+    tb_line_state state;
+    line_addr_t members[$];
+    if (quiet || !lines.exists(line)) return;
+    state = lines[line];
+    $display("  %s", line_summary(line));
+    foreach (state.queue[index]) begin
+      tb_txn txn;
+      txn = state.queue[index];
+      $display("  queue %0d: %s passed %0d finished %0d SF %s SLC at pass %s maybe %0d, allocates %0d/%0d, events %b",
+               index, txn.describe(), txn.passed, txn.finished, txn.sf_class.name(),
+               txn.slc_at_pass.name(), txn.slc_maybe_at_pass, txn.allocates, txn.alloc_if_miss,
+               txn.events);
+      foreach (txn.expected[item])
+      $display("    %s done %0d optional %0d needs %b group %0d", txn.expected[item].name,
+               txn.expected[item].done, txn.expected[item].optional, txn.expected[item].needs,
+               txn.expected[item].group);
+    end
+    foreach (unresolved[index])
+    if (unresolved[index].line == line)
+      $display("  unresolved: %s retry_expected %0d", unresolved[index].describe(),
+               unresolved[index].retry_expected);
+    members = slc_members[slc_set_of(line)];
+    foreach (members[index])
+    if (slc_valid(lines[members[index]]) || way_taken(lines[members[index]]))
+      $display("  SLC set member %h: %s maybe %0d evict_maybe %0d taken %0d", members[index],
+               lines[members[index]].slc.name(), lines[members[index]].slc_maybe,
+               lines[members[index]].evict_maybe, way_taken(lines[members[index]]));
   endfunction
 
   // A request of the line has arrived and not yet passed
@@ -3023,7 +3087,11 @@ class jun_ref_model;
         txn.read_line = poisoned_line();
         set_event(txn, EV_READ_DONE);
       end
-      default: sn_failure(down, ERR_SN_TIMEOUT);
+      default: begin
+        // As after NDERR or DERR, the line's next pass no longer waits for this write
+        sn_failure(down, ERR_SN_TIMEOUT);
+        release_waiting_pass(down);
+      end
     endcase
 
     // A silent SN sent no Persist, so Home owes it unless the Persist notice came

@@ -5,6 +5,7 @@ class tb_settings;
   int rn_count = 16;
   int credit_percent = 100;  // chance a free TX credit is given each cycle
   int rx_latency_max = 4;  // mesh cycles before a flit reaches Home
+  int direct_latency_min = 1;
   int direct_latency_max = 16;
   int rn_delay_max = 8;  // RN think time before data, CompAck or snoop answer
   int sn_latency_min = 4;
@@ -46,6 +47,13 @@ class tb_random;
   endfunction
 endclass
 
+// A stop flag that forked loops poll. Verilator passes a join_none process its own
+// copy of a task's local variable that the process only reads, so a flag set by
+// another process is kept in an object and reached through its handle.
+class tb_flag;
+  bit value;
+endclass
+
 // A data fault a test asks for: bad parity bytes and RespErr DERR per beat, poisoned words
 typedef struct {
   logic [BE_W-1:0] parity_flip[2];
@@ -63,6 +71,7 @@ class tb_fault;
   int sn_txn_id = -1;
   bit on_sn_rxdat;
   int cycle;
+  int wait_start = -1;  // silent SN: latest cycle its wait on the SN can have begun
   tb_rn_request request;  // affected request, when the injector knows it
   bit matched;
   string kind;  // class of the injection, for the mix of the recovery run
@@ -356,7 +365,7 @@ class jun_mesh_model;
   task automatic send_direct(tb_direct_message message);
     int start;
     start = epoch;
-    repeat (tb_random::range(1, settings.direct_latency_max)) @(vif.cb);
+    repeat (tb_random::range(settings.direct_latency_min, settings.direct_latency_max)) @(vif.cb);
     if (epoch != start) return;
     if (message.to_rn < 0) sn.receive_direct(message);
     else if (message.to_rn < rns.size()) rns[message.to_rn].receive_direct(message);
@@ -433,6 +442,7 @@ class jun_rn_model;
   tb_data_fault_t snoop_fault[line_addr_t];  // taken by the next snoop data of the line
   bit drop_before_data[line_addr_t];  // silent drop before CopyBack data
   int comp_ack_delay;  // extra cycles before each CompAck
+  bit snoop_keeps_shared;  // a sharing snoop of a UD line always leaves SC
   tb_bad_snoop bad_snoop[line_addr_t];  // misbehaving answer for the next snoop of a line
 
   function new(int id, jun_cfg_t cfg, tb_settings settings, jun_mesh_model mesh,
@@ -522,6 +532,8 @@ class jun_rn_model;
 
   function void receive_rsp(rsp_flit_t flit);
     tb_rn_request request;
+    int start;
+    start = mesh.epoch;
     if (flit.opcode == PCRD_GRANT) begin
       grant(int'(flit.pcrd_type));
       return;
@@ -542,7 +554,7 @@ class jun_rn_model;
         request.dbid = flit.dbid;
         request.data_target = cfg.hn_node_id;
         fork
-          send_write_data(request);
+          send_write_data(request, start);
         join_none
       end
       COMP_DBID_RESP: begin
@@ -552,7 +564,7 @@ class jun_rn_model;
         request.data_target = cfg.hn_node_id;
         request.resp_err = flit.resp_err;
         fork
-          send_write_data(request);
+          send_write_data(request, start);
         join_none
       end
       COMP: begin
@@ -631,6 +643,7 @@ class jun_rn_model;
 
   function void send_comp_ack(tb_rn_request request, int txn_id, int target);
     rsp_flit_t ack;
+    int start;
     if (request.comp_ack_sent) return;
     request.comp_ack_sent = 1;
     ack = '0;
@@ -639,28 +652,29 @@ class jun_rn_model;
     ack.src_id = NODE_ID_W'(id);
     ack.txn_id = TXN_ID_W'(txn_id);
     ack.opcode = COMP_ACK;
+    start = mesh.epoch;
     fork
       begin
         repeat (tb_random::range(0, settings.rn_delay_max) + comp_ack_delay) @(vif.cb);
-        mesh.send_rsp(ack);
+        if (mesh.epoch == start) mesh.send_rsp(ack);
       end
     join_none
   endfunction
 
-  // Write data, WriteDataCancel or CopyBack data after a DBID response
-  task automatic send_write_data(tb_rn_request request);
+  // Write data, WriteDataCancel or CopyBack data after a DBID response. The epoch is taken
+  // where the response arrived, because a reset in that time step can run before this
+  // task starts.
+  task automatic send_write_data(tb_rn_request request, int start);
     dat_flit_t header;
     dat_flit_t beats[2];
     line_addr_t line;
     op_info_t info;
     tb_direct_message direct;
     bit combined_ack;
-    int start;
     info = op_info(request.flit.opcode);
     line = line_of(request.flit.addr);
     if (info.flow == FLOW_WRITE_ZERO || request.data_sent) return;
     // A reset during the delay drops the write, as it drops the messages in the mesh
-    start = mesh.epoch;
     repeat (tb_random::range(0, settings.rn_delay_max)) @(vif.cb);
     if (mesh.epoch != start) return;
     if (info.flow == FLOW_COPY_BACK && drop_before_data.exists(line)) begin
@@ -756,6 +770,8 @@ class jun_rn_model;
 
   function void receive_direct(tb_direct_message message);
     tb_rn_request request;
+    int start;
+    start = mesh.epoch;
     if (message.is_data) begin
       dat_flit_t beat;
       beat = line_to_beat(message.data.header, message.data.line, 0);
@@ -772,7 +788,7 @@ class jun_rn_model;
         request.dbid = message.rsp.dbid;
         request.data_target = cfg.sn_node_id;
         fork
-          send_write_data(request);
+          send_write_data(request, start);
         join_none
       end
       PERSIST: request.persist_seen = 1;
@@ -869,12 +885,14 @@ class jun_rn_model;
   // SNOOPS
 
   function void receive_snoop(snp_flit_t flit);
+    int start;
+    start = mesh.epoch;
     fork
-      answer_snoop(flit);
+      answer_snoop(flit, start);
     join_none
   endfunction
 
-  task automatic answer_snoop(snp_flit_t flit);
+  task automatic answer_snoop(snp_flit_t flit, int start);
     rn_state_e current;
     line_addr_t line;
     rsp_flit_t rsp;
@@ -891,6 +909,7 @@ class jun_rn_model;
       return;
     end
     repeat (tb_random::range(0, settings.rn_delay_max)) @(vif.cb);
+    if (mesh.epoch != start) return;
     line = flit.line_addr;
     current = line_state(line);
     with_data = 0;
@@ -901,8 +920,8 @@ class jun_rn_model;
         if (flit.opcode == SNP_MAKE_INVALID) resp = RESP_I;
         else begin
           with_data = 1;
-          resp = (flit.opcode inside {SNP_UNIQUE, SNP_CLEAN_INVALID} || tb_random::chance(50)) ?
-              RESP_I_PD : RESP_SC_PD;
+          resp = (flit.opcode inside {SNP_UNIQUE, SNP_CLEAN_INVALID} ||
+                  (!snoop_keeps_shared && tb_random::chance(50))) ? RESP_I_PD : RESP_SC_PD;
         end
       end
       RN_UDP: begin
@@ -1251,7 +1270,8 @@ class jun_sn_model;
   endtask
 
   // Logs a fault the SN injects, with the request it hits when that is known
-  function void note_fault(err_type_e err_type, req_flit_t request, bit on_sn_rxdat);
+  function void note_fault(err_type_e err_type, req_flit_t request, bit on_sn_rxdat,
+                           int wait_start = -1);
     tb_fault fault;
     fault = new();
     fault.err_type = err_type;
@@ -1260,6 +1280,7 @@ class jun_sn_model;
     fault.sn_txn_id = request.txn_id;
     fault.on_sn_rxdat = on_sn_rxdat;
     fault.cycle = mesh.cycle;
+    if (err_type == ERR_SN_TIMEOUT) fault.wait_start = wait_start >= 0 ? wait_start : mesh.cycle;
     case (err_type)
       ERR_SN_NDERR: fault.kind = "sn_nderr";
       ERR_SN_DERR: fault.kind = "sn_derr";
@@ -1295,7 +1316,9 @@ class jun_sn_model;
     logic [1:0] resp_err;
     line_addr_t line;
     int start;
+    int received;
     start = mesh.epoch;
+    received = mesh.cycle;
     line = line_of(request.addr);
     silent = tb_random::chance(settings.sn_silent_percent);
     resp_err = pick_error();
@@ -1345,14 +1368,14 @@ class jun_sn_model;
     if (hold) repeat (hold_cycles) @(vif.cb);
     if (late) begin
       // Home aborts the wait, then the answer reaches a dead slot
-      note_fault(ERR_SN_TIMEOUT, request, 0);
+      note_fault(ERR_SN_TIMEOUT, request, 0, received);
       if (scoreboard != null) scoreboard.sn_silent(request.txn_id, 0);
       repeat (late_cycles) @(vif.cb);
       if (mesh.epoch != start) return;
     end
     if (silent) begin
       silent_count++;
-      note_fault(ERR_SN_TIMEOUT, request, 0);
+      note_fault(ERR_SN_TIMEOUT, request, 0, received);
       if (scoreboard != null) scoreboard.sn_silent(request.txn_id, 0);
       return;
     end
@@ -1491,6 +1514,8 @@ class jun_sn_model;
 
   function void receive_home_data(dat_flit_t beat);
     tb_data_msg_t message;
+    int start;
+    start = mesh.epoch;
     assembly[beat.txn_id] =
         beat_to_line(beat, assembly.exists(beat.txn_id) ? assembly[beat.txn_id] : '0);
     beats[beat.txn_id]++;
@@ -1500,25 +1525,27 @@ class jun_sn_model;
     assembly.delete(beat.txn_id);
     beats.delete(beat.txn_id);
     fork
-      finish_write(message, 0);
+      finish_write(message, 0, start);
     join_none
   endfunction
 
   function void receive_direct(tb_direct_message message);
+    int start;
+    start = mesh.epoch;
     fork
-      finish_write(message.data, 1, message.parity_flip);
+      finish_write(message.data, 1, start, message.parity_flip);
     join_none
   endfunction
 
-  // Data in: parity checked on direct data, memory written, Comp sent
-  task automatic finish_write(tb_data_msg_t message, bit direct,
+  // Data in: parity checked on direct data, memory written, Comp sent. Data that arrived
+  // before a reset in the same time step is dropped with the reset's other messages.
+  task automatic finish_write(tb_data_msg_t message, bit direct, int start,
                               logic [BE_W-1:0] parity_flip[2] = '{default: '0});
     tb_sn_write write;
     line_addr_t line;
     rsp_flit_t comp;
     bit fault;
-    int start;
-    start = mesh.epoch;
+    if (mesh.epoch != start) return;
     // Home cancels a late CompDBIDResp, which the SN ignores for Write Zero
     if (!direct && message.header.opcode == WRITE_DATA_CANCEL &&
         zero_dbids.exists(message.header.txn_id)) begin

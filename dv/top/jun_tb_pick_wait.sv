@@ -24,25 +24,22 @@ module jun_tb_pick_wait
   // entries, then eviction queue entries.
   logic [Requesters-1:0] requesting;
   logic [    Groups-1:0] group_busy;
-  logic [    CountW-1:0] busy_groups;
 
   always_comb begin
     requesting = '0;
     requesting[TRACKER_MAX-1:0] = entry_ready | second_request;
     requesting[TRACKER_MAX+:CFG.sf_victim_depth] = victim_request;
     requesting[TRACKER_MAX+SF_VICTIM_MAX+:CFG.evict_depth] = putback_request;
-    busy_groups = '0;
     for (int group = 0; group < Groups; group++) begin
       group_busy[group] = requesting[group*GroupSize+:GroupSize] != '0;
-      busy_groups += CountW'(group_busy[group]);
     end
   end
 
   // WAIT PER ENTRY
-  // The bound is taken with the most groups seen during the wait, the loosest
-  // reading of G while the group count moves.
+  // G counts the groups that held a requester in any cycle of the wait.
   logic [TRACKER_MAX-1:0][CountW-1:0] wait_cycles;  // ready cycles before this one
-  logic [TRACKER_MAX-1:0][CountW-1:0] wait_groups;
+  logic [TRACKER_MAX-1:0][Groups-1:0] wait_groups;
+  logic [TRACKER_MAX-1:0][Groups-1:0] groups_met;
   logic [TRACKER_MAX-1:0][CountW-1:0] groups_seen;
   logic [TRACKER_MAX-1:0][CountW-1:0] bound;
   logic [TRACKER_MAX-1:0]             overdue;
@@ -53,7 +50,11 @@ module jun_tb_pick_wait
 
   always_comb begin
     for (int entry = 0; entry < TRACKER_MAX; entry++) begin
-      groups_seen[entry] = wait_groups[entry] > busy_groups ? wait_groups[entry] : busy_groups;
+      groups_met[entry] = wait_groups[entry] | group_busy;
+      groups_seen[entry] = '0;
+      for (int group = 0; group < Groups; group++) begin
+        groups_seen[entry] += CountW'(groups_met[entry][group]);
+      end
       bound[entry] = CYCLES_PER_GROUP * groups_seen[entry];
       overdue[entry] = entry_ready[entry] && !reported[entry] && wait_cycles[entry] + 1 > bound[entry];
     end
@@ -75,7 +76,7 @@ module jun_tb_pick_wait
           reported[entry] <= 1'b0;
         end else begin
           wait_cycles[entry] <= wait_cycles[entry] + 1;
-          wait_groups[entry] <= groups_seen[entry];
+          wait_groups[entry] <= groups_met[entry];
           if (overdue[entry]) reported[entry] <= 1'b1;
         end
         if (entry_ready[entry] && request_pick[entry] && wait_cycles[entry] != '0) begin

@@ -4,9 +4,16 @@ package jun_tb_pkg;
 
   int unsigned bound_check_errors;  // raised by checkers bound into the design
 
+  // SLC request port waits, from the checker bound into jun_wflow_down
+  int unsigned slc_waits;
+  int unsigned slc_waits_full_bank;  // grants after the requester's bank showed no room
+  int unsigned slc_wait_longest;  // cycles
+  int unsigned slc_wait_most_passes;  // grants into the bank ahead of one requester
+
   `include "jun_tb_types.svh"
   `include "jun_ref_model.svh"
   `include "jun_tb_backdoor.svh"
+  `include "jun_tb_pass_log.svh"
   `include "jun_coverage.svh"
   `include "jun_tb_agents.svh"
   `include "jun_scoreboard.svh"

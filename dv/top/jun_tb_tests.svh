@@ -53,7 +53,11 @@ class jun_env;
   task automatic monitor();
     bit trace;
     int idle_cycles;
+    line_addr_t watched;
+    bit watching;
+    string watched_state;
     trace = $test$plusargs("trace");
+    watching = $value$plusargs("watch_line=%h", watched);
     forever begin
       @(vif.mon);
       cycle++;
@@ -75,6 +79,10 @@ class jun_env;
       if (vif.mon.txrsp_flit_valid || vif.mon.txdat_flit_valid || vif.mon.txsnp_flit_valid ||
           vif.mon.sn_txreq_flit_valid || vif.mon.sn_txdat_flit_valid)
         last_progress = cycle;
+      if (watching && model.line_summary(watched) != watched_state) begin
+        watched_state = model.line_summary(watched);
+        $display("%0d MODEL  %s", cycle, watched_state);
+      end
     end
   endtask
 
@@ -245,6 +253,14 @@ class jun_env;
     apb_busy = 1;
   endtask
 
+  // The access phase is driven only after an edge that saw the setup phase on the bus. A thread
+  // woken at an edge by a flag set in the clocking event had its setup drive applied an edge
+  // late in Verilator, while its next wait ended on time, so psel and penable rose together and
+  // the read returned the data of an idle cycle.
+  task automatic await_setup_edge();
+    do @(vif.cb); while (!(vif.psel && !vif.penable));
+  endtask
+
   function automatic void apb_release();
     apb_busy       = 0;
     apb_idle_time  = $realtime;
@@ -258,7 +274,7 @@ class jun_env;
     vif.cb.pwrite <= 1'b1;
     vif.cb.paddr <= addr;
     vif.cb.pwdata <= data;
-    @(vif.cb);
+    await_setup_edge();
     vif.cb.penable <= 1'b1;
     do @(vif.cb); while (!vif.cb.pready);
     vif.cb.psel <= 1'b0;
@@ -279,7 +295,7 @@ class jun_env;
     vif.cb.penable <= 1'b0;
     vif.cb.pwrite <= 1'b0;
     vif.cb.paddr <= addr;
-    @(vif.cb);
+    await_setup_edge();
     vif.cb.penable <= 1'b1;
     do @(vif.cb); while (!vif.cb.pready);
     data   = vif.cb.prdata;
@@ -537,6 +553,7 @@ class jun_tests;
       "copy_back_resp_i_miss": copy_back_resp_i_miss();
       "parity_rxdat": parity_rxdat();
       "poison_snoop_data": poison_snoop_data();
+      "poison_clean_copy_back": poison_clean_copy_back();
       "recovery": recovery(transactions(4000), 64);
       "recovery_sn_choices": begin
         env.settings.sn_all_choices = 1;
@@ -557,6 +574,7 @@ class jun_tests;
       "late_dbid_newer_write": late_dbid_newer_write();
       "sf_lost_owner_copy_back": sf_lost_owner_copy_back();
       "dirty_victim_parked": dirty_victim_parked();
+      "sf_victim_write_silent": sf_victim_write_silent();
       "silent_sn_after_dbid_messages": silent_sn_after_dbid_messages();
       "silent_sn_write_def": silent_sn_write_def();
       "write_zero_sn_error": write_zero_sn_error();
@@ -568,9 +586,10 @@ class jun_tests;
       "random_small": random_traffic(transactions(2000), 16);
       "random_set_pressure": begin
         set_pressure = 4;
-        random_traffic(2000, 64);
+        random_traffic(transactions(2000), 64);
       end
       "reset_mid_traffic": reset_mid_traffic();
+      "reset_direct_dbid": reset_direct_dbid();
       "latency": latency();
       "bandwidth": bandwidth();
       "random_carried", "reset_first_cycle", "reset_carried_traffic": reach.run(name);
@@ -941,7 +960,7 @@ class jun_tests;
     tb_sn_failure_log log;
     tb_record_sweep sweep;
     bit dropped[line_addr_t];
-    bit observing;
+    tb_flag observing;
     int parked;
     int reissue_failed_at[line_addr_t];
     logic [31:0] status;
@@ -955,9 +974,10 @@ class jun_tests;
 
     // Failures as Home sees them, in arrival order
     log = new();
-    observing = 1;
+    observing = new();
+    observing.value = 1;
     fork
-      while (observing) begin
+      while (observing.value) begin
         @(env.vif.mon);
         log.observe(env.cycle, env.vif.mon.sn_txreq_flit_valid, env.vif.mon.sn_txreq_flit,
                     env.vif.mon.sn_rxrsp_flit_valid, env.vif.mon.sn_rxrsp_flit);
@@ -1009,7 +1029,7 @@ class jun_tests;
     repeat (100) @(env.vif.cb);
     sweep_timed(sweep);
     env.apb_read(REG_IRQ_STATUS, status, slverr);
-    observing = 0;
+    observing.value = 0;
     check_failure_records(log, sweep, dropped, status);
 
     // A dropped line whose reissue failed ahead of a parked line's
@@ -1427,6 +1447,48 @@ class jun_tests;
     request(1, READ_ONCE, line_address(600));
   endtask
 
+  // Resets that fall in the time step where the SN's direct DBIDResp reaches the writer.
+  // The write data that answer would start belongs to the old epoch and must never
+  // reach the SN. The SN answers after a fixed 12 edges and the direct path after a
+  // fixed latency, so the model reset lands on the delivery edge. The path is longer
+  // than the reset, so the delivery waits on the clock from before the reset starts,
+  // which is the order the race needs in an event-ordered simulator. The rounds vary
+  // the path and start the reset off the edge in half of them.
+  task automatic reset_direct_dbid();
+    localparam int SnLatency = 12;
+    mode_t mode;
+    mode = MODE_RESET;
+    mode.dwt = 1;
+    env.settings.sn_fixed_latency = 1;
+    env.settings.sn_latency_min = SnLatency;
+    for (int round = 0; round < 8; round++) begin
+      int path;
+      path = 9 + round / 2;
+      env.settings.direct_latency_min = path;
+      env.settings.direct_latency_max = path;
+      set_mode(mode);
+      fork
+        begin
+          fork
+            write_line(round, WRITE_NO_SNP_FULL, line_address(520 + round));
+          join_none
+          @(env.vif.cb iff (env.vif.cb.sn_txreq_flit_valid && env.vif.cb.sn_txreq_flit.do_dwt));
+          if (round % 2 == 1) #1;
+          repeat (SnLatency + path - 8) @(env.vif.cb);
+          disable fork;
+        end
+      join
+      env.reset();
+      env.wait_init_done();
+      repeat (100) @(env.vif.cb);
+    end
+    env.settings.direct_latency_min = 1;
+    env.settings.direct_latency_max = 16;
+    set_mode(mode);
+    write_line(0, WRITE_NO_SNP_FULL, line_address(530));
+    request(1, READ_NO_SNP, line_address(530));
+  endtask
+
   // TARGETS
 
   task automatic latency();
@@ -1468,7 +1530,7 @@ class jun_tests;
     localparam real Target = 0.9;
     logic [ADDR_W-1:0] dirty[8][$];
     logic [ADDR_W-1:0] written[8][$];  // written back, oldest first
-    bit measured;
+    tb_flag measured;
     int limit;
     int write_backs;
     int warm[2];
@@ -1508,19 +1570,20 @@ class jun_tests;
     warm[1] = checks.cover_count("write_back_full_slc_misses");
     write_backs = 0;
 
+    measured = new();
     fork
       begin
         // Window opens with the first RXREQ flit
         wait (env.vif.mon.rxreq_flit_valid);
         reach.measure_bandwidth(20000, figure);
-        measured = 1;
+        measured.value = 1;
       end
       begin
         for (int rn = 0; rn < 8; rn++)
         for (int worker = 0; worker < Workers; worker++)
         fork
           automatic int node = rn;
-          while (!measured) begin
+          while (!measured.value) begin
             logic [ADDR_W-1:0] victim;
             victim = dirty[node].pop_front();
             request(node, WRITE_BACK_FULL, victim);
@@ -1730,6 +1793,78 @@ class jun_tests;
     count_records(ERR_POISON, poisoned_beats);
   endtask
 
+  // A sharing snoop takes the owner's dirty line, with a poisoned word, ahead of the owner's
+  // CopyBack. The CopyBack data then comes with Resp SC and is dropped, so the poisoned copy
+  // at Home must reach memory or stay in the SLC poisoned, whether the CMO reaches Home or
+  // memory.
+  task automatic poison_clean_copy_back();
+    req_opcode_e copy_backs[$] = '{WRITE_BACK_FULL_CLEAN_SH, WRITE_CLEAN_FULL_CLEAN_SH,
+                                   WRITE_BACK_FULL_CLEAN_SH_PER_SEP, WRITE_BACK_FULL};
+    req_opcode_e reads[$] = '{READ_CLEAN, READ_SHARED};
+    tb_data_fault_t fault;
+    mode_t mode;
+    int clean_beats;
+    int poisoned_beats;
+    int variants;
+    clean_beats = 0;
+    poisoned_beats = 0;
+    variants = 0;
+    fork
+      count_clean_copy_back_beats(clean_beats);
+      count_poisoned_beats(poisoned_beats);
+    join_none
+    env.rns[0].snoop_keeps_shared = 1;
+    foreach (copy_backs[copy_back])
+    for (int variant = 0; variant < 4; variant++) begin
+      logic [ADDR_W-1:0] addr;
+      addr = line_address(980 + variants);
+      env.drain();
+      mode = MODE_RESET;
+      mode.observer = variant[0];
+      set_mode(mode);
+      make_dirty(0, addr);
+      fault = no_fault();
+      fault.poison[5] = 1'b1;
+      env.rns[0].snoop_fault[line_of(addr)] = fault;
+      fork
+        request(1, reads[variant/2], addr);
+        begin
+          wait_for_request(1, addr);
+          request(0, copy_backs[copy_back], addr);
+        end
+      join
+      request(2, READ_ONCE, addr);
+      variants++;
+      env.drain();
+      env.sweep_records();
+    end
+    env.rns[0].snoop_keeps_shared = 0;
+    set_mode(MODE_RESET);
+    if (clean_beats != 2 * variants)
+      env.error($sformatf("%0d clean CopyBack beats, expected %0d", clean_beats, 2 * variants));
+    else env.scoreboard.checks++;
+    if (poisoned_beats < variants)
+      env.error($sformatf("%0d poisoned beats on RXDAT, expected %0d or more", poisoned_beats,
+                          variants));
+    count_records(ERR_POISON, poisoned_beats);
+  endtask
+
+  // Returns once an RN's request for the line has been seen at RXREQ
+  task automatic wait_for_request(int rn, logic [ADDR_W-1:0] addr);
+    do @(env.vif.mon);
+    while (!(env.vif.mon.rxreq_flit_valid && env.vif.mon.rxreq_flit.src_id == NODE_ID_W'(rn) &&
+             line_of(env.vif.mon.rxreq_flit.addr) == line_of(addr)));
+  endtask
+
+  task automatic count_clean_copy_back_beats(ref int beats);
+    forever begin
+      @(env.vif.mon);
+      if (env.vif.mon.rxdat_flit_valid && env.vif.mon.rxdat_flit.opcode == COPY_BACK_WR_DATA &&
+          env.vif.mon.rxdat_flit.resp inside {RESP_UC, RESP_SC})
+        beats++;
+    end
+  endtask
+
   // SF DOUBLE-BIT ERROR
 
   task automatic sf_double_bit();
@@ -1778,6 +1913,7 @@ class jun_tests;
     env.drain();
     env.polling = 0;
     repeat (200) @(env.vif.cb);
+    check_late_sn_timeouts();
     check_fault_log(label);
   endtask
 

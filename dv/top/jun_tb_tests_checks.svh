@@ -406,16 +406,17 @@ class jun_check_tests;
   task automatic sf_victim_accepted_round(int index);
     logic [ADDR_W-1:0] lines[$];
     int back_invalidations;
-    bit counting;
+    tb_flag counting;
     for (int way = 0; way <= cfg.sf_ways; way++)
       lines.push_back(line_address(index) + ADDR_W'(way) * 64 * ADDR_W'(cfg.sf_sets));
     for (int way = 0; way < cfg.sf_ways; way++) tests.request(way, READ_SHARED, lines[way]);
     env.drain();
 
     back_invalidations = 0;
-    counting = 1;
+    counting = new();
+    counting.value = 1;
     fork
-      while (counting) begin
+      while (counting.value) begin
         @(env.vif.mon);
         if (env.vif.mon.txsnp_flit_valid && env.vif.mon.txsnp_flit.txn_id >= 64)
           back_invalidations++;
@@ -437,7 +438,7 @@ class jun_check_tests;
       end
     join
     env.drain();
-    counting = 0;
+    counting.value = 0;
     check(back_invalidations == 1, $sformatf("SF set of line %h: %0d back-invalidations, expected 1",
                                              line_of(lines[0]), back_invalidations));
   endtask

@@ -39,6 +39,9 @@ class jun_cover_tests;
       "poisoned_line_flows": poisoned_line_flows();
       "sf_state_choices": sf_state_choices();
       "imprecise_set_choices": imprecise_set_choices();
+      "write_unique_self_allocate": write_unique_self_allocate();
+      "copy_back_clean_fill": copy_back_clean_fill();
+      "ordered_read_stream": ordered_read_stream();
       default: found = 0;
     endcase
   endtask
@@ -863,5 +866,239 @@ class jun_cover_tests;
     base.set_mode(MODE_RESET);
     env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
     for (int way = 0; way < 6; way++) base.request(6, READ_ONCE, sf_set_line(97, way));
+  endtask
+
+  // ALLOCATION FROM THE ONLY RN PRESENT
+
+  // The SF names the requester alone and the SLC misses, which the stimulus must reach
+  function void expect_self_miss(int rn, logic [ADDR_W-1:0] addr);
+    tb_line_state state;
+    logic [RN_MAX-1:0] only;
+    state = env.model.line_state(line_of(addr));
+    only = '0;
+    only[rn] = 1'b1;
+    check(state.presence == only && state.slc == SLC_ST_INVALID && !state.slc_maybe,
+          $sformatf("line %h: presence %h, SLC %s before the write of RN%0d", line_of(addr),
+                    state.presence, state.slc.name(), rn));
+  endfunction
+
+  // WriteUniqueFull and WriteUniqueFullStash from an RN that dropped its copy silently,
+  // once as the named owner and once as the last sharer, on lines the SLC does not
+  // hold. The SF is Self, so the pass snoops no one and allocates under write_unique.
+  // Later reads must then hit the SLC copy.
+  task automatic write_unique_self_allocate();
+    mode_t mode;
+    alloc_policy_t alloc;
+    alloc = ALLOC_RESET;
+    alloc.read_fill = 0;
+    env.apb_write(REG_ALLOC, 32'(alloc));
+    for (int round = 0; round < 2; round++) begin
+      int first;
+      first = 400 + 10 * round;
+      mode = MODE_RESET;
+      mode.rsp_combined = round == 0;
+      base.set_mode(mode);
+
+      // Owner of a copy it dropped
+      base.request(1, READ_UNIQUE, line(first));
+      env.rns[1].state.delete(line_of(line(first)));
+      expect_self_miss(1, line(first));
+      base.write_line(1, WRITE_UNIQUE_FULL, line(first));
+
+      // Last sharer, after the other sharer's Evict
+      base.request(2, READ_SHARED, line(first + 1));
+      base.request(3, READ_SHARED, line(first + 1));
+      base.request(3, EVICT, line(first + 1));
+      env.rns[2].state.delete(line_of(line(first + 1)));
+      expect_self_miss(2, line(first + 1));
+      base.write_line(2, WRITE_UNIQUE_FULL, line(first + 1));
+
+      // Stash form, from the owner
+      base.request(4, READ_CLEAN, line(first + 2));
+      env.rns[4].state.delete(line_of(line(first + 2)));
+      expect_self_miss(4, line(first + 2));
+      base.write_line(4, WRITE_UNIQUE_FULL_STASH, line(first + 2));
+      env.drain();
+    end
+    base.set_mode(MODE_RESET);
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+    for (int round = 0; round < 2; round++)
+    for (int index = 0; index < 3; index++) base.request(5, READ_ONCE, line(400 + 10 * round + index));
+  endtask
+
+  // CLEAN COPYBACK DATA ALLOCATED
+
+  // Way-th line of a second SLC set
+  function logic [ADDR_W-1:0] fill_set_line(int way);
+    return base.base + ADDR_W'(290 + 512 * way) * 64;
+  endfunction
+
+  // Owner's clean copy written back by a CopyBack on an SLC miss
+  task automatic clean_copy_back(int rn, req_opcode_e opcode, logic [ADDR_W-1:0] addr,
+                                 bit cah = 0);
+    tb_line_state state;
+    state = env.model.line_state(line_of(addr));
+    check(state.owner_valid && state.owner == rn && state.slc == SLC_ST_INVALID &&
+              env.rns[rn].line_state(line_of(addr)) inside {RN_UC, RN_SC},
+          $sformatf("line %h: RN%0d in %s, owner named %0b, SLC %s before its %s", line_of(addr), rn,
+                    env.rns[rn].line_state(line_of(addr)).name(), state.owner_valid,
+                    state.slc.name(), opcode.name()));
+    base.request(rn, opcode, addr, '0, 0, 0, cah);
+  endtask
+
+  // CopyBacks of clean data from the named owner miss the SLC and allocate under
+  // copy_back, so the data's Resp UC or SC must leave the way clean. A CMO to memory on
+  // half of the lines then sends nothing but the CMO, a read of every line hits, and
+  // clean fills of the set evict them without a write.
+  task automatic copy_back_clean_fill();
+    mode_t mode;
+    alloc_policy_t alloc;
+    req_opcode_e opcodes[5] = '{WRITE_BACK_FULL, WRITE_EVICT_FULL, WRITE_CLEAN_FULL,
+                                WRITE_EVICT_OR_EVICT, WRITE_BACK_FULL_CLEAN_SH};
+    int ways;
+    bit from_shared;
+    alloc = ALLOC_RESET;
+    alloc.read_fill = 0;
+    env.apb_write(REG_ALLOC, 32'(alloc));
+
+    // From UC, the CMO form with its CMO at Home, and CAH under CAH_ALWAYS_DATA
+    foreach (opcodes[index]) begin
+      base.request(1 + index, READ_UNIQUE, fill_set_line(index));
+      clean_copy_back(1 + index, opcodes[index], fill_set_line(index));
+    end
+    base.request(6, READ_UNIQUE, fill_set_line(5));
+    clean_copy_back(6, WRITE_BACK_FULL, fill_set_line(5), 1);
+    ways = 6;
+
+    // From SC, an owner that a SnpOnce left in SC is still named. The RN picks its
+    // answer, so lines are tried until one answer leaves SC. The others stay out of the
+    // SLC, because read fills are off and clean snoop data is not allocated.
+    from_shared = 0;
+    for (int tries = 0; tries < 20 && !from_shared; tries++) begin
+      logic [ADDR_W-1:0] addr;
+      addr = fill_set_line(ways++);
+      base.request(7, READ_UNIQUE, addr);
+      base.request(8, READ_ONCE, addr);
+      if (env.rns[7].line_state(line_of(addr)) == RN_SC) begin
+        clean_copy_back(7, WRITE_BACK_FULL, addr);
+        from_shared = 1;
+      end else if (env.rns[7].line_state(line_of(addr)) == RN_UC) begin
+        base.request(7, EVICT, addr);
+      end
+    end
+    check(from_shared, "no SnpOnce left the owner in SC in 20 tries");
+    env.drain();
+
+    // CMO to memory on the even lines
+    mode = MODE_RESET;
+    mode.observer = 1;
+    base.set_mode(mode);
+    for (int way = 0; way < ways; way += 2) base.request(9, CLEAN_SHARED, fill_set_line(way));
+    env.drain();
+    base.set_mode(MODE_RESET);
+
+    // Reads hit, then clean fills of the set evict the copies
+    for (int way = 0; way < ways; way++) base.request(10, READ_ONCE, fill_set_line(way));
+    env.drain();
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+    for (int way = 0; way < 2 * cfg.slc_ways; way++)
+      base.request(11, READ_ONCE, fill_set_line(100 + way));
+    env.drain();
+    for (int way = 0; way < ways; way++) base.request(12, READ_ONCE, fill_set_line(way));
+  endtask
+
+  // ORDERED READS
+
+  // Finished ordered reads. A class member, because Verilator 5.052 cannot write a
+  // task's own queue from a process the task forked.
+  tb_rn_request ordered_done[$];
+
+  task automatic ordered_read(int rn, req_opcode_e opcode, logic [ADDR_W-1:0] addr,
+                              order_e order);
+    req_flit_t flit;
+    tb_rn_request request;
+    flit = env.rns[rn].make_request(opcode, addr);
+    flit.order = order;
+    env.rns[rn].transact_request(flit, '0, 0, request);
+    ordered_done.push_back(request);
+  endtask
+
+  // Ordered ReadNoSnp and ReadOnce on lines with no request ahead of them, so that
+  // each ReadReceipt is owed from allocation while the pass follows at once. The
+  // lines hit the SLC, fill it or miss without a fill. First one read at a time, then
+  // 128 reads at once from eight RNs. A slow SN keeps the misses in the tracker, so
+  // that some reads are retried and entries are taken again as soon as they are freed.
+  task automatic ordered_read_stream();
+    localparam int Burst = 128;
+    alloc_policy_t alloc;
+    req_opcode_e opcodes[2] = '{READ_NO_SNP, READ_ONCE};
+    int next;
+    int latency_min;
+    int latency_max;
+    int retried;
+    next = 500;
+    ordered_done.delete();
+    latency_min = env.settings.sn_latency_min;
+    latency_max = env.settings.sn_latency_max;
+
+    // One at a time
+    foreach (opcodes[op])
+    for (int source = 0; source < 3; source++)
+    for (int order = 0; order < 2; order++) begin
+      logic [ADDR_W-1:0] addr;
+      addr = line(next++);
+      alloc = ALLOC_RESET;
+      alloc.read_fill = source != 2;
+      env.apb_write(REG_ALLOC, 32'(alloc));
+      if (source == 0) base.request(0, opcodes[op], addr);
+      ordered_read(1 + order, opcodes[op], addr, order ? ORDER_ENDPOINT : ORDER_REQUEST);
+    end
+
+    // Eight RNs at once, half of the lines held by the SLC, with and without read fills
+    for (int round = 0; round < 2; round++) begin
+      int first;
+      first = next;
+      alloc = ALLOC_RESET;
+      alloc.read_fill = round == 0;
+      env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+      for (int index = 0; index < Burst; index += 2)
+        base.request(0, opcodes[(index / 2) % 2], line(first + index));
+      env.drain();
+      env.apb_write(REG_ALLOC, 32'(alloc));
+      env.settings.sn_latency_min = 300;
+      env.settings.sn_latency_max = 400;
+      next += Burst;
+      fork
+        begin
+          for (int rn = 0; rn < 8; rn++)
+          for (int index = 0; index < Burst / 8; index++) begin
+            fork
+              automatic int requester = 1 + rn;
+              automatic int number = first + Burst / 8 * rn + index;
+              automatic int pick = index;
+              ordered_read(requester, opcodes[(number - first) / 2 % 2], line(number),
+                           pick % 3 == 0 ? ORDER_ENDPOINT : ORDER_REQUEST);
+            join_none
+          end
+          wait fork;
+        end
+      join
+      env.drain();
+      env.settings.sn_latency_min = latency_min;
+      env.settings.sn_latency_max = latency_max;
+    end
+
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+    check(ordered_done.size() == 12 + 2 * Burst,
+          $sformatf("%0d of %0d ordered reads finished", ordered_done.size(), 12 + 2 * Burst));
+    retried = 0;
+    foreach (ordered_done[index]) begin
+      retried += ordered_done[index].retried;
+      check(ordered_done[index].receipts == 1,
+            $sformatf("%s of line %h: %0d ReadReceipts", ordered_done[index].flit.opcode.name(),
+                      line_of(ordered_done[index].flit.addr), ordered_done[index].receipts));
+    end
+    $display("ordered_read_stream: %0d of %0d ordered reads retried", retried, ordered_done.size());
+    check(retried > 0, "no ordered read was retried, so the bursts did not fill the tracker");
   endtask
 endclass

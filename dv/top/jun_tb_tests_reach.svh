@@ -16,7 +16,7 @@ class jun_reach_tests;
 
   task automatic run(string name);
     case (name)
-      "random_carried": random_carried(2000, 64);
+      "random_carried": random_carried(tests.transactions(2000), 64);
       "reset_first_cycle": reset_first_cycle();
       "reset_carried_traffic": reset_carried_traffic();
       default: env.error($sformatf("no test named %s", name));
@@ -319,7 +319,7 @@ class jun_reach_tests;
     int credit_count[5];
     bit tx_early;
     bit pready_seen[8];
-    bit watching;
+    tb_flag watching;
     logic [31:0] data;
     bit slverr;
 
@@ -330,10 +330,11 @@ class jun_reach_tests;
     first_credit = '{default: -1};
     credit_count = '{default: 0};
     tx_early = 0;
-    watching = 1;
+    watching = new();
+    watching.value = 1;
     fork
       // Port sampling, edge 1 being the first edge with rst_n high
-      while (watching) begin
+      while (watching.value) begin
         logic [4:0] credit;
         @(env.vif.cb);
         if (!env.vif.rst_n) continue;
@@ -390,7 +391,7 @@ class jun_reach_tests;
     check(data == WDOG_TICK_RESET && !slverr, $sformatf(
           "WDOG_TICK written after the sweep reads %h", data));
     repeat (4 * cfg.link_depth + 32) @(env.vif.cb);
-    watching = 0;
+    watching.value = 0;
 
     // pready low before edge 3 and high from it
     check(!pready_seen[1] && !pready_seen[2] && !pready_seen[3],

@@ -827,6 +827,45 @@
     else env.scoreboard.checks++;
   endtask
 
+  // SILENT SN RECORDS
+
+  localparam int WdogTickReset = 16;
+  localparam int WdogLimitReset = 128;
+  localparam int RecordReadable = 16;  // cycles from detection to a readable record
+
+  // Last cycle at which the record of a silent SN wait may still be missing, with the
+  // watchdog at its reset values
+  function int sn_timeout_deadline(tb_fault fault);
+    return fault.wait_start + WdogLimitReset * WdogTickReset + RecordReadable;
+  endfunction
+
+  // A silent SN wait whose requester already has its completion (a Write Zero with EWA
+  // set, say) keeps nothing live at the ports, so the drain can end before the watchdog
+  // aborts the wait. Each record still due is read at its deadline. Polling must be
+  // stopped, because the reads here and a poll would share the APB port.
+  task automatic check_late_sn_timeouts();
+    tb_fault due[$];
+    foreach (env.mesh.fault_log.faults[index])
+    if (env.mesh.fault_log.faults[index].err_type == ERR_SN_TIMEOUT &&
+        sn_timeout_deadline(env.mesh.fault_log.faults[index]) > env.mesh.cycle)
+      due.push_back(env.mesh.fault_log.faults[index]);
+
+    // Earliest deadline first
+    while (due.size() != 0) begin
+      int next;
+      bit scratch[int];
+      next = 0;
+      foreach (due[index]) if (due[index].wait_start < due[next].wait_start) next = index;
+      while (env.mesh.cycle < sn_timeout_deadline(due[next])) @(env.vif.cb);
+      env.sweep_records();
+      if (!env.take_record(due[next], scratch))
+        env.error($sformatf("no ERR_SN_TIMEOUT record for line %h by cycle %0d, %0d cycles after its wait began",
+                            due[next].line, env.mesh.cycle, env.mesh.cycle - due[next].wait_start));
+      else env.scoreboard.checks++;
+      due.delete(next);
+    end
+  endtask
+
   // FAULT LOG CHECK
 
   // Every fault left its record, and every request it hit ended within 4,096 cycles
@@ -1308,6 +1347,45 @@
     write_line(4, WRITE_UNIQUE_FULL, {line, 6'b0});
     read_outcome(5, {line, 6'b0}, 0, "parked victim after a full write");
     for (int way = 0; way <= 16; way++) request(6, READ_ONCE, victim_set_line(way));
+  endtask
+
+  // The downstream write of a dirty SF victim meets a silent SN once. The aborted write is
+  // sent again and succeeds, and a later request to the line must find the victim gone.
+  task automatic sf_victim_write_silent();
+    alloc_policy_t alloc;
+    logic [ADDR_W-1:0] lines[$];
+    line_addr_t victim;
+    int silent;
+    short_watchdog();
+    alloc = ALLOC_RESET;
+    alloc.read_fill = 0;
+    env.apb_write(REG_ALLOC, 32'(alloc));
+    for (int way = 0; way <= 16; way++)
+      lines.push_back(line_address(520) + ADDR_W'(way) * 64 * ADDR_W'(cfg.sf_sets));
+    for (int way = 0; way < 16; way++) make_dirty(way, lines[way]);
+    env.drain();
+    for (int way = 0; way < 16; way++) env.sn.line_fault[line_of(lines[way])] = SN_FAULT_SILENT;
+    request(0, READ_SHARED, lines[16]);
+    env.drain();
+
+    // drain does not wait for the reissue of a victim's write
+    repeat (1000) @(env.vif.cb);
+    silent = 0;
+    for (int way = 0; way < 16; way++) begin
+      if (!env.sn.line_fault.exists(line_of(lines[way]))) begin
+        silent++;
+        victim = line_of(lines[way]);
+      end
+      env.sn.line_fault.delete(line_of(lines[way]));
+    end
+    if (silent != 1) begin
+      env.error($sformatf("%0d SF victim writes met the silent SN, expected 1", silent));
+      return;
+    end
+    env.scoreboard.checks++;
+    expect_records(ERR_SN_TIMEOUT, victim, 1);
+    for (int way = 0; way <= 16; way++) request(way + 1, READ_ONCE, lines[way]);
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
   endtask
 
   // A DWT write whose SN sends the direct DBIDResp and its notice, then nothing: Home

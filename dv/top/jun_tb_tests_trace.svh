@@ -27,6 +27,8 @@ class jun_trace_tests;
       "partial_write_dropped_copy": partial_write_dropped_copy();
       "invalidated_dropped_copy": invalidated_dropped_copy();
       "read_behind_dropped_copy": read_behind_dropped_copy();
+      "full_write_dropped_copy": full_write_dropped_copy();
+      "clean_invalid_holds_way": clean_invalid_holds_way();
       "victim_write_after_drain": victim_write_after_drain();
       default: found = 0;
     endcase
@@ -157,5 +159,87 @@ class jun_trace_tests;
     for (int way = 1; way <= cfg.slc_ways; way++)
       base.write_line(way, WRITE_UNIQUE_FULL, set_line(5, way));
     base.request(1, CLEAN_SHARED, set_line(5, 0));
+  endtask
+
+  // A set full of clean lines, then a full write to each with its data late, beside
+  // fills of as many new lines. A write that hit its clean copy is put by a place pass,
+  // and where a fill evicted the copy in between, that pass writes the data downstream
+  // although write_unique allocation is on.
+  task automatic full_write_dropped_copy();
+    int delay;
+    int written_down;
+    fill_set(8, 0, cfg.slc_ways);
+    env.drain();
+    delay = env.settings.rn_delay_max;
+    env.settings.rn_delay_max = 200;
+    // The outer fork keeps the wait fork off the environment's own threads
+    fork
+      begin
+        for (int way = 0; way < cfg.slc_ways; way++)
+        fork
+          automatic int index = way;
+          base.write_line(index, WRITE_UNIQUE_FULL, set_line(8, index));
+        join_none
+        repeat (20) @(env.vif.cb);
+        for (int way = cfg.slc_ways; way < 2 * cfg.slc_ways; way++)
+        fork
+          automatic int index = way;
+          base.request(index, READ_ONCE, set_line(8, index));
+        join_none
+        wait fork;
+      end
+    join
+    env.settings.rn_delay_max = delay;
+    env.drain();
+
+    // A written line that the model holds as gone took the place pass's miss path
+    written_down = 0;
+    for (int way = 0; way < cfg.slc_ways; way++)
+      if (env.model.line_state(line_of(set_line(8, way))).slc == SLC_ST_INVALID) written_down++;
+    $display("full_write_dropped_copy: %0d of %0d writes went downstream from a place pass",
+             written_down, cfg.slc_ways);
+    if (written_down == 0) env.error("no write met a dropped clean copy at its place pass");
+    else env.scoreboard.checks++;
+  endtask
+
+  // Fifteen clean lines and one dirty line fill a set. A CleanInvalidPoPA of the dirty
+  // line writes it down slowly, and a fill of a new line arrives meanwhile. The CMO
+  // holds its way until its write is done, so the fill evicts a clean line, and a read
+  // of each clean line then finds one of them gone.
+  task automatic clean_invalid_holds_way();
+    int misses;
+    bit watching;
+    fill_set(9, 0, cfg.slc_ways - 1);
+    base.write_line(cfg.slc_ways - 1, WRITE_UNIQUE_FULL, set_line(9, cfg.slc_ways - 1));
+    env.drain();
+    env.sn.line_fault[line_of(set_line(9, cfg.slc_ways - 1))] = SN_FAULT_HOLD;
+    fork
+      base.request(0, CLEAN_INVALID_POPA, set_line(9, cfg.slc_ways - 1));
+      begin
+        wait_sn_request(set_line(9, cfg.slc_ways - 1));
+        base.request(1, READ_ONCE, set_line(9, cfg.slc_ways));
+      end
+    join
+    env.drain();
+
+    // Reads of the clean lines, counting those that go to the SN
+    misses = 0;
+    watching = 1;
+    fork
+      while (watching) begin
+        @(env.vif.mon);
+        if (env.vif.mon.sn_txreq_flit_valid && env.vif.mon.sn_txreq_flit.opcode == READ_NO_SNP)
+          for (int way = 0; way < cfg.slc_ways - 1; way++)
+            if (line_of(env.vif.mon.sn_txreq_flit.addr) == line_of(set_line(9, way))) misses++;
+      end
+      begin
+        for (int way = 0; way < cfg.slc_ways - 1; way++) base.request(2, READ_ONCE, set_line(9, way));
+        env.drain();
+        watching = 0;
+      end
+    join
+    $display("clean_invalid_holds_way: %0d clean lines read from the SN", misses);
+    if (misses == 0) env.error("the fill evicted no clean line while the CMO held its way");
+    else env.scoreboard.checks++;
   endtask
 endclass

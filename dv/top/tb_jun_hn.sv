@@ -181,7 +181,77 @@ module tb_jun_hn;
       .request_pick(request_pick)
   );
 
+  bind jun_sn jun_tb_sn_slots #(
+      .CFG(CFG)
+  ) u_sn_slots (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .req_valid          (req_valid),
+      .req_ready          (req_ready),
+      .req                (req),
+      .req_txn_id         (req_txn_id),
+      .evict_write_ready  (evict_write_ready),
+      .evict_write_index  (evict_write_index),
+      .evict_write_line   (evict_write_line),
+      .evict_write_reissue(evict_write_reissue),
+      .open_valid         (open_valid),
+      .open_resend        (open_resend),
+      .open_slot          (alloc_slot),
+      .open_txn           (u_issue.open_txn),
+      .owner_release_valid(owner_release_valid),
+      .owner_release_entry(owner_release_entry),
+      .rsp_take           (rsp_take),
+      .rsp_slot           (rsp_slot),
+      .rsp                (rsp_q),
+      .dat_take           (dat_take),
+      .dat_slot           (dat_slot),
+      .dat                (dat_q),
+      .send_take_valid    (send_take_valid),
+      .send_take_slot     (send_take_slot),
+      .sent_hits          (sent_hits),
+      .abort_taken        (abort_taken),
+      .report_valid       (report_valid),
+      .report_slot        (report_slot),
+      .put_back_valid     (put_back_valid),
+      .put_back_slot      (put_back_slot_q),
+      .put_back_owner     (put_back_owner),
+      .put_back_line      (put_back_line),
+      .put_back_done      (put_back_done),
+      .slot_free          (slot_free),
+      .info               (info_q),
+      .free_slots         (free_slots),
+      .done_valid         (done_valid),
+      .done_owner         (done_owner),
+      .done_aborted       (done_aborted),
+      .done_put_back      (done_put_back),
+      .retry_valid        (retry_valid),
+      .retry_owner        (retry_owner),
+      .evict_done_valid   (evict_done_valid),
+      .evict_done_index   (evict_done_index),
+      .dbuf_read_valid    (dbuf_read_valid),
+      .dbuf_read_line     (dbuf_read_line),
+      .dbuf_write_valid   (dbuf_write_valid),
+      .dbuf_write         (dbuf_write)
+  );
+
+  bind jun_wflow_down jun_tb_slc_wait #(
+      .CFG(CFG)
+  ) u_slc_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slc_wants(slc_wants),
+      .slc_grant(slc_grant),
+      .slc_take(slc_take),
+      .entry_slc_set(entry_slc_set),
+      .victim_set(victim_set),
+      .slc_bank_room(slc_bank_room)
+  );
+
   jun_tb_ram_backdoor u_ram_backdoor ();
+  jun_tb_pass_watch u_pass_watch (
+      .clk  (clk),
+      .rst_n(bus.rst_n)
+  );
   jun_tb_covers #(
       .CFG(CFG)
   ) u_covers (
@@ -287,10 +357,16 @@ module tb_jun_hn;
         finish();
       end
       if (env.busy() && env.cycle - env.last_progress > IDLE_LIMIT) begin
+        // A request the model has not yet seen accepted is not live in the model, so the RNs'
+        // own count is given too
+        int unanswered;
+        unanswered = 0;
+        foreach (env.rns[rn]) unanswered += env.rns[rn].outstanding.size();
         env.error($sformatf(
-                  "watchdog: no progress for %0d cycles with work open, %0d transactions live",
+                  "watchdog: no progress for %0d cycles with work open, %0d transactions live, %0d requests unanswered at the RNs",
                   IDLE_LIMIT,
-                  env.model.live_count() + env.model.downstream_live_count()
+                  env.model.live_count() + env.model.downstream_live_count(),
+                  unanswered
                   ));
         finish();
       end
