@@ -176,7 +176,8 @@ def main():
     parser.add_argument("--sets", required=True, help="lint sets whose lists name the units")
     parser.add_argument("--covers", default="dv/top/jun_hn_checker.sv",
                         help="file of the test plan's cover properties")
-    parser.add_argument("--covergroups", default="cg_pass cg_exclusive cg_snoop")
+    parser.add_argument("--covergroups",
+                        default="cg_pass cg_exclusive cg_snoop cg_copy_back_fill cg_ordered_read")
     parser.add_argument("--out", type=Path, required=True, help="folder for merged data and reports")
     parser.add_argument("results", nargs="+", type=Path, help="result files of the runs")
     args = parser.parse_args()
@@ -296,15 +297,8 @@ def main():
     if below:
         report.append(f"units below 90% of lines or branches: {' '.join(below)}")
     # VERDICT
-    # Bins alone short of the plan are told apart from every other failure, so CI can
-    # report that known shortfall while it still fails on the rest.
-    if missing or missed or below:
-        verdict = "coverage: FAIL"
-    elif bins_missed:
-        verdict = "coverage: FAIL, cover bins only"
-    else:
-        verdict = "coverage: PASS"
-    report.append(verdict)
+    failed = missing or missed or bins_missed or below
+    report.append("coverage: FAIL" if failed else "coverage: PASS")
     print("\n".join(report))
     (args.out / "summary.txt").write_text("\n".join(report) + "\n")
 
@@ -333,7 +327,7 @@ def main():
                 mark = " excluded" if bin_name in excluded_bins[group] else ""
                 out.write(f"{bin_name} {count}{mark}\n")
     (args.out / "bins_missed.txt").write_text("".join(f"{line}\n" for line in bins_missed))
-    if missing or missed or bins_missed or below:
+    if failed:
         sys.exit(1)
 
 
