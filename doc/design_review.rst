@@ -335,8 +335,12 @@ to 3.
        bound its wait. ReadUnique data came up to 380 cycles after the request,
        against 145 with the whole-line reads alone.
      - low
-     - None. A bound on the wait needs an age rule at the port.
-     - top-level ``bandwidth``, ``random`` and ``random_small`` (passing)
+     - Each SLC data bank keeps its own round-robin order, whose pointer moves only
+       on grants into that bank, and a round robin over the banks with room picks
+       one. While a requester waits, each other requester enters its bank at most
+       once (microarchitecture, SLC data request port).
+     - top-level ``slc_bank_wait`` (passing; failed on the earlier RTL), and the
+       wait checker in every top-level test
    * - C1 to C4
      - A fill beat and a write fetch in one dbuf bank, a data bank read and write in
        one cycle, a WriteBackFull while its line's CompData drains, and a full queue

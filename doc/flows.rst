@@ -1162,8 +1162,10 @@ matters when the CopyBack data comes with Resp I because another RN took the lin
 first. When it reaches memory, dirty CopyBack data and
 any dirty copy at Home go downstream without DWT, with the same downstream choices
 as Immediate Write with CMO (non-persist) or Immediate Write with Persist CMO
-(persist). If nothing dirty is to be written, the CMO goes downstream alone. It is
-CleanShared, CleanInvalid or CleanInvalidPoPA, CleanSharedPersist for Persist from
+(persist). CopyBack data with Resp UC, SC or I is dropped, as the Resp table of the
+CopyBack flows says, so after a snoop took the line the downstream write carries Home's
+dirty copy with its poison. If nothing dirty is to be written, the CMO goes downstream
+alone. It is CleanShared, CleanInvalid or CleanInvalidPoPA, CleanSharedPersist for Persist from
 Home, or CleanSharedPersistSep for Persist from the SN. A CopyBack answered with Comp
 alone brings no data, so its CMO goes downstream after the CompAck, behind any dirty
 SLC copy.

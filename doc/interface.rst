@@ -1218,15 +1218,32 @@ line and, in an ordered write stream, every older write of the stream has
 passed. Entries, SF victim buffer entries and eviction queue entries that want
 a pass are numbered 0 to 79 in that order and grouped by eight. The turn goes
 round the groups that hold a requester, and within a group round its members.
-The requester that holds the turn is picked in the first cycle in which no
-pass in P1 to P3 conflicts with it. Other requesters may take the cycles in
-which it waits.
+The requester that holds the turn keeps it until it is picked, which is in the
+first cycle in which no pass in P1 to P3 conflicts with it. Other requesters
+may take the cycles in which it waits, but one that starts to want a pass
+meanwhile does not take the turn, even if it comes earlier in the round.
 
 A ready entry is picked for P0 within 48 x *G* cycles of becoming ready, where
-*G* is the number of groups that hold a requester. This is at most 480 cycles
-in the default build. The bound allows six cycles per turn: a conflicting pass
-holds the turn for at most three cycles, and a pass taken in its first two
-cycles can hold it three more.
+*G* is the number of groups that hold a requester in any cycle of the wait.
+This is at most 480 cycles in the default build. The bound allows eight turns
+per group and six cycles per turn: a conflicting pass holds the turn for at
+most three cycles, and a pass taken in its first two cycles can hold it three
+more.
+
+SN slot report
+--------------
+
+An SN request holds its slot from the cycle it is accepted until its
+completion is reported, and a direct read holds it further until its tracker
+entry is released. The request has finished once every message it waits for
+has arrived and its write data, if any, has left on SN TXDAT, or once its wait
+is aborted. A finished request is reported within ``sn_slots`` + 1 cycles of
+finishing, which is 33 cycles in the default build. The bound allows two
+cycles for the request's Comp event, which reaches the flow sequencer before
+the report, and one turn of the reports round the slots. The report frees the
+slot in the next cycle, unless the request is a direct read whose entry is
+still live, a failed write of Home's data that goes again or a second failure
+that waits for its put-back.
 
 Errors, containment and recovery
 ================================
@@ -1433,6 +1450,10 @@ stays poisoned until a write replaces all eight of its bytes.
   buffer keeps the poison of each byte's source until the line leaves it. The
   dbuf unit test checks merges against a byte-level model and fails unless such
   a merge occurs.
+* Data that the flow drops is no source of a merge. CopyBack data with Resp UC,
+  SC or I that Home does not keep replaces no byte held at Home, so a poisoned
+  word of Home's dirty copy stays poisoned when the owner's clean CopyBack data
+  arrives after a snoop took the line. Faults on dropped data are only logged.
 * Write data or snoop data that an RN sends with RespErr DERR or NDERR is
   treated as poisoned in every word of the beat that has an enabled byte.
 * A poison bit on a word with no enabled byte is ignored and not logged, in the
@@ -1524,6 +1545,12 @@ as the other RN waits:
   [7:0] and 2 (snoop response) in bits [9:8].
 * It sets ``IRQ_STATUS`` bit 15 (RN_TIMEOUT), and ``irq_err`` rises if
   ``IRQ_ENABLE`` bit 15 is set.
+
+Waits on an RN, back-invalidations included, are timed one cycle late. The slice
+sees the begin, the end and each tick boundary of such a wait one cycle after it
+occurs, so the wait counts the same tick boundaries and ends at the same count as
+stated above. Its end is detected, and ``IRQ_STATUS`` bit 15 is set, in the cycle
+after the tick boundary that ends it.
 
 The limit must exceed the longest legal wait. For a direct write, the wait for
 the SN's Comp includes the requester's time to send its data to the SN. The

@@ -214,8 +214,12 @@ PK when:
 
 The pass in P3 writes before the candidate reads and is not compared. The
 round-robin turn stays with a held requester until it is picked, and the lowest
-eligible requester takes the cycle meanwhile. The turn is kept in two levels,
-over groups of eight and within the group.
+eligible requester takes the cycle meanwhile. A requester that starts to want a
+pass in that time does not take the turn, even if it comes earlier in the
+round. The turn arbiters see the requests through a mask register with one bit
+per requester, which holds the waiting holder alone, or all ones when no holder
+waits. The turn is kept in two levels, over groups of eight and within the
+group.
 
 While the init sweep runs it owns PK and picks one set a cycle, for the larger
 of ``sf_sets`` and ``slc_sets``. ``jun_slc_data`` sweeps its own rows in
@@ -666,6 +670,13 @@ abort. A DWT write without a DBIDResp SnNotice gets DBIDResp from Home, and its 
 is taken and dropped before Comp. A CMO that waited on the aborted request is not
 sent afterwards.
 
+An abort taken after a write's data has started leaves its beats on their way to
+SN TXDAT, where they wait for credits as long as the SN holds them. The slot
+meanwhile serves new requests, and its generation can come round to the aborted
+write's. The slot therefore starts write data only once no beat of an earlier
+write of the slot is still on its way, and a last beat counts as sent only for a
+write whose data has started.
+
 ``jun_sn`` sends a failed write of Home's data again from its own slot
 (``SLOT_RESEND``) with a new generation, a failed write being one that ends with
 RespErr DERR or NDERR or whose wait was aborted. The resend is the write alone,
@@ -832,8 +843,9 @@ jun_sn, jun_ras and jun_regs
    * - ``rn_wait_start``, ``rn_wait_stop``
      - wflow to ras
      - per entry, three kinds (data, CompAck, snoop)
-     - Pulses. A wait past the limit is recorded as RN_TIMEOUT and is not
-       aborted.
+     - Pulses. ``jun_ras_wdog`` registers them, with its tick and limits,
+       before its RN timers. A wait past the limit is recorded as RN_TIMEOUT
+       and is not aborted.
    * - ``type_resp_err``
      - ras to pass, wflow
      - ``resp_err_e`` per error type
@@ -910,8 +922,8 @@ eviction-queue entries.
      - Contents
    * - RXDAT (port 0)
      - jun_snp
-     - Own write data or a Write Zero line (source OWN), or snoop data (source
-       SNOOP, line = snoop TxnID)
+     - Own write data or a Write Zero line (source OWN), CopyBack data that its
+       Resp drops (source DROP), or snoop data (source SNOOP, line = snoop TxnID)
    * - SN RXDAT (port 1)
      - jun_sn
      - Memory read data (source FILL, line = slot owner)
@@ -933,6 +945,10 @@ Merge and visibility:
 * Each byte keeps a rank: empty, FILL, SNOOP, OWN. A beat takes a byte when it
   enables it and its rank is at least the stored rank, so equal ranks let the
   later beat win. Ports in one cycle apply in port order.
+* A DROP beat takes no byte. It is only checked for parity and poison, which
+  are logged. The wflow sends CopyBack data as DROP unless it carries UD_PD, or
+  carries UC or SC into a way allocated for it, so that clean data never
+  replaces a dirty or poisoned byte held at Home.
 * The line's ranks are cleared in the cycle after its entry is allocated.
 * A beat offered at cycle *t* is merged at *t* + 1, held in the push register
   at *t* + 2 and queued for its bank from *t* + 3. A read taken at *t* + 2 or
@@ -1005,6 +1021,84 @@ order, so a read queued behind a write to the same line sees that write.
 The owner of a line keeps it until the SLC write of that line completes
 (``done_valid``), so a line is never cleared or reallocated while its fetch is
 queued or in flight.
+
+SLC data request port
+---------------------
+
+The request port of ``jun_slc_data`` is shared by the eviction reads of
+``jun_slc_tag`` and the flow requests of ``jun_wflow``. Eviction reads win the mux
+in ``jun_hn``, because the eviction queue must drain for replayed passes to get in,
+and a request that is not taken keeps the port.
+
+On the flow side ``jun_wflow_down`` has 72 requesters, the 64 tracker entries
+followed by the 8 SF victim-buffer lines, and picks in two stages:
+
+* Each data bank keeps a round-robin order over the requesters whose SLC set
+  falls in it. The bank's pointer moves only on grants into that bank.
+* A round robin over the four banks picks one of those that have a requester and
+  show room (``bank_room``).
+
+The grant goes to the first requester of the picked bank. A grant that is not
+taken in its cycle is held, its grant vector and request fields in registers
+that bypass the arbiters, and it then goes on without room, because an eviction
+read can fill its bank after the grant. The pointers move when a grant is made,
+not when it is taken. No other grant can pass a held one, so the order is the
+same, and the ready of ``jun_slc_data`` reaches neither the pointers nor the
+arbiters' requests.
+
+The room flag keeps one full bank queue from holding the port for the other three.
+A requester whose bank is full is not dropped from its bank's order, so it keeps
+its place, and the next free slot of the bank goes to the first requester in that
+order. Its wait is therefore bounded in grants:
+
+* While a requester waits, each other requester enters its bank at most once, so
+  at most 71 flow grants (requesters less one) go into its bank ahead of it.
+* A bank that has a requester and shows room is passed over by at most three
+  grants into other banks (banks less one).
+
+The bound is given in grants, not cycles, because the time a bank takes to free
+a slot depends on its own service (write line fetches and return registers), not
+on the port. Eviction reads come on top and are not counted. ``jun_wflow_down``
+asserts the first bound for every requester, and the fairness assertion of
+``jun_rr_arb`` checks the second in the bank round robin. In every top-level test
+the testbench checker ``jun_tb_slc_wait`` fails the run when one requester enters
+a bank twice during another's wait for it.
+
+An earlier build had one round robin over all requesters, with the room flag
+masking the request of every requester whose bank was full. The pointer then
+passed over a blocked requester whenever grants went elsewhere, and a free slot
+went to whichever requester of the bank came first after the pointer at that
+moment, so the wait had no bound. In the two-stage pick the room flag feeds only
+the four-bank round robin, after the per-bank picks, so it drives less logic than
+when it masked all 72 requests. The earlier arbiter also moved its pointer on the
+take, so the path from the room flag through the pick, the request fields and
+the bank queue's ready came back into the pointer enables. In whole-build
+synthesis (``make synth TOP=jun_hn``, raw slack) that loop missed the clock by
+139 ps and the bank queue writes of ``jun_slc_data`` met it by 22 ps. As built,
+the per-bank pointers meet it by 328 ps and the queue writes by 107 ps, and
+``jun_wflow`` has 241 registers more (four pointers, the bank pointer and the
+held request fields, against one pointer).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Run
+     - One round robin, room mask
+     - Per-bank orders, as built
+   * - ``bandwidth``, beats a cycle
+     - 0.979 (seed 1)
+     - 0.979, 0.978 and 0.981 (seeds 1 to 3)
+   * - ``bandwidth``, ReadUnique data after the request, average and worst
+     - 48.9 and 380 cycles (seed 1)
+     - 46.8 and 114, 47.5 and 146, 49.1 and 140 cycles
+   * - ``bandwidth``, longest wait at the port and most grants into the bank
+       ahead of one requester
+     - 340 cycles and 84 grants, 206 checker errors (seed 1)
+     - 88 to 102 cycles and 20 to 24 grants, no error
+   * - ``slc_bank_wait``, the same
+     - 627 cycles and 208 grants, 646 checker errors (seed 1)
+     - 164 to 168 cycles and 58 to 60 grants (seeds 1 to 3), no error
 
 Write-back bandwidth
 --------------------

@@ -171,7 +171,8 @@ Checks
    * - Every injected fault logged with its type, line, source and SN TxnID
      - ``recovery``, ``env.take_record`` over the records read by the poller
    * - Credits granted in RetryAck order, within 64 grants
-     - model, ``observe_grant``
+     - model, ``observe_grant``, and ``grant_within_queue_depth`` in
+       ``jun_rxreq_retry`` for every retry that enters the queue directly
    * - Flit only with a credit, at most 15 credits out, receive depth
      - checker, ``a_flit_with_credit``, ``a_credits_bounded``, ``a_receive_depth``
    * - Legal opcodes and fields on TXRSP, TXDAT, TXSNP, SN TXREQ and SN TXDAT
@@ -180,13 +181,23 @@ Checks
      - checker and scoreboard
    * - Outputs quiet in reset, APB zero wait states
      - checker
+   * - Every APB access phase after a setup phase with the same address (the
+       testbench's own driving)
+     - checker, ``a_apb_stable``, ``a_apb_setup_first``
    * - A ready tracker entry picked within 48 x *G* cycles (Pick wait in the
        interface specification)
      - ``jun_tb_pick_wait``, bound to ``jun_pocq_pick`` in every top-level run.
-       *G* is the most groups of eight that held a requester during the wait. A
-       failure counts as a test error. It prints the longest wait at the end. In
-       ``random_tracker_pressure`` on seeds 1 to 3 the longest wait was 9 cycles,
-       against bounds of 96 to 192 cycles.
+       *G* is the number of groups of eight that held a requester in any cycle
+       of the wait. A failure counts as a test error. It prints the longest wait
+       at the end. In ``random_tracker_pressure`` on seeds 1 to 3 the longest
+       waits were 9, 5 and 5 cycles, against bounds of 144, 240 and 192 cycles.
+   * - At the SLC data request port, no requester enters a bank twice while another
+       waits for that bank, so at most 71 grants go into the bank ahead of it
+       (microarchitecture, SLC data request port)
+     - ``jun_tb_slc_wait``, bound to ``jun_wflow_down`` in every top-level run. A
+       failure counts as a test error. It prints the longest wait and the most
+       grants into a bank ahead of one requester at the end. ``jun_wflow_down``
+       asserts the 71-grant bound itself.
 
 Cover points
 ============
@@ -210,11 +221,17 @@ would fill a clean copy that may have been dropped is sampled when it finishes
 instead, because only the design's memory read, or its absence, shows whether it
 allocated.
 
-Two smaller covergroups go with ``cg_pass``. ``cg_exclusive``
+Four smaller covergroups go with ``cg_pass``. ``cg_exclusive``
 crosses the opcode of an exclusive access with its outcome (load, passing store,
 failing store), and ``cg_snoop`` crosses each snoop type with the data its answer
 carried and with its Resp. The crosses are plain, and the bins that no flow can
 reach (a read with DWT, for example) are taken out by the exclusions below.
+``cg_copy_back_fill`` is sampled when the data of a CopyBack that took a way at its
+pass arrives, and counts the way filled clean (Resp UC or SC), filled dirty (UD_PD)
+or undone (I). ``cg_ordered_read`` crosses the opcode of an ordered ReadNoSnp or
+ReadOnce with its SLC outcome (hit, fill, miss without a fill). A read on a clean
+copy that may have been dropped and that does not fill is not sampled there,
+because no message shows whether it hit.
 
 Verilator counts all of these in the coverage run below, the cover properties as
 user points and the covergroups bin by bin, in the same data files as the line
@@ -305,9 +322,13 @@ the figures. Its model read the poison policy in a call whose argument order is
 not defined, and the coverage build's order gave it the policy of the wrong edge.
 That is fixed, the test passes in the coverage build on seed 1 and it is back in
 ``COVERAGE_UNITS``, but the coverage run has not been repeated. ``bandwidth`` and ``mode_sweep`` were stopped after more than two minutes
-each, so ``COVERAGE_TOP_TESTS`` leaves them out. ``dbuf_bit_flip`` and
-``direct_data_faults`` fail in Verilator only (README, known issues) and are out of
-the figures. The other 72 top-level runs and the five unit runs passed:
+each, so ``COVERAGE_TOP_TESTS`` left them out. ``bandwidth`` has ended in Verilator
+since and passed in the coverage build on seed 1 in 118 s, so it is back in the
+list, but not in the figures below. ``mode_sweep`` passed there in 368 s and stays
+out. ``dbuf_bit_flip`` and ``direct_data_faults`` then failed in Verilator and are
+out of the figures. They pass there since the testbench race below was fixed and are
+back in ``COVERAGE_TOP_TESTS``. The other 72 top-level runs and the five unit runs
+passed:
 
 .. list-table::
    :header-rows: 1
@@ -423,6 +444,29 @@ properties, ``cg_exclusive`` 22 of 22, ``cg_snoop`` 71 of 71 and ``cg_pass`` 279
 296. The 17 bins missed are the poisoned-line bins above, so the target still fails
 on cover bins alone until ``poisoned_line_flows`` passes in the coverage build.
 
+Once ``poisoned_line_flows`` passed in the coverage build, the release run missed one
+bin of ``cg_pass``, an Immediate write that allocates while the SF names only the
+requester (``immediate_x_allocate_x_self_only``). The flows allow it. An RN drops a
+clean copy silently and the SF keeps its bit, so its WriteUniqueFull then finds the
+SF Self, and with the SLC missing, ``write_unique`` set and ``dwt`` clear the pass
+allocates. The closing run above had hit it, but no directed test sent that write.
+On the testbench and RTL of that run, every top-level test of its list but
+``bandwidth`` and ``mode_sweep`` ran in the simulator on seed 1 without such a pass,
+and so did the random and recovery tests of the release. The earlier hit therefore
+came from random choices of that Verilator run (traffic, RN delays or initial state),
+which the simulator does not repeat, and we did not trace it to one test.
+``write_unique_self_allocate`` now sends the write directly.
+
+The bins are no longer reported apart from the other shortfalls, so a bin neither hit
+nor excluded fails ``make coverage`` and CI. The last ``make JOBS=3 coverage`` passed
+all 117 runs (111 top-level, six unit) and gave 4,200 of 4,264 lines (98.5%) and
+1,660 of 1,723 branches (96.3%), every unit at 96.6% of lines and 93.5% of branches
+or more. Cover points were 410 of 410: the seven cover properties, ``cg_pass`` 296 of
+296, ``cg_exclusive`` 22 of 22, ``cg_snoop`` 71 of 71, ``cg_copy_back_fill`` 3 of 3
+and ``cg_ordered_read`` 11 of 11. ``immediate_x_allocate_x_self_only`` was hit six
+times, all by ``write_unique_self_allocate``, and ``copy_back_clean_fill`` filled the
+seven ways counted clean in ``cg_copy_back_fill``.
+
 The random and reset tests, ``own_write_fail``, ``rn_timeout``, ``ram_flip_sweep``
 and the ``slc_scrub`` unit test failed in Verilator in an earlier run and pass now. ``rn_timeout`` and ``ram_flip_sweep`` met a testbench race. A thread
 of the test that started an APB access in the time step in which another thread had
@@ -432,6 +476,17 @@ same step, and Verilator applied the two threads' drives out of order, which lef
 thread set it idle. The others pass without a change of ours. The ``dbuf`` unit
 test failed in the coverage build alone, from the argument order of a call in its
 model, and passes there since that call was split.
+
+``dbuf_bit_flip`` and ``direct_data_faults`` met a second APB race in Verilator.
+The test thread was woken at a clock edge by a flag that the response thread set in
+the clocking event, and Verilator applied its clocking-block drive of ``psel`` an
+edge late while its next wait on the clocking block ended on time. ``psel`` and
+``penable`` then rose together, jun_regs registered the read data of an idle cycle,
+and the first read of the sweep saw record 0 as free. The slice wrote the record
+correctly in both tests. The APB tasks now drive the access phase only after an
+edge at which the bus shows the setup phase, and the checker asserts that every
+access phase follows a setup phase (``a_apb_setup_first``), which fails both tests
+in Verilator without the wait.
 
 Run time
 --------
@@ -621,6 +676,36 @@ Flows and Home choices
        WriteUniqueFullCleanShPerSep and an allocating WriteUniqueZero.
      - one SF_UE record per line, responses, snoops to all other RNs, memory
      - Snoop filter errors, CopyBack with CMO, Write Zero
+     - P
+   * - ``write_unique_self_allocate``
+     - With read fills off, WriteUniqueFull and WriteUniqueFullStash allocating
+       under write_unique on lines the SF names only the requester for, once as the
+       owner of a copy it dropped silently and once as the last sharer after the
+       other sharer's Evict, with combined and separate responses
+     - the SF and SLC state before each write, responses, no snoop, data of later
+       reads from the SLC, memory
+     - SLC allocation, Immediate Write
+     - P
+   * - ``copy_back_clean_fill``
+     - With read fills off, clean copies written back by their named owner on SLC
+       misses under copy_back: WriteBackFull, WriteEvictFull, WriteCleanFull,
+       WriteEvictOrEvict, WriteBackFullCleanSh with its CMO at Home and WriteBackFull
+       with CAH, all from UC, and WriteBackFull from an owner that a SnpOnce left in
+       SC. Then CleanShared with the observer set on half of the lines, a read of
+       every line, and twice as many clean fills of the set as it has ways.
+     - owner and SLC state before each CopyBack, the CleanShared sent downstream
+       alone, reads served from the SLC, evictions without a write, memory
+     - SLC allocation, CopyBack
+     - P
+   * - ``ordered_read_stream``
+     - Ordered ReadNoSnp and ReadOnce (request and endpoint order) on lines with no
+       request ahead of them, which hit the SLC, fill it or miss it without a fill,
+       first one at a time and then 128 at once from eight RNs against an SN that
+       answers in 300 to 400 cycles, with and without read fills, so that the tracker
+       fills and entries are taken again as soon as they are freed
+     - exactly one ReadReceipt per read, at least one read retried, responses, data
+       sources, memory
+     - Read and dataless flows, SLC allocation
      - P
 
 Exclusive accesses
@@ -881,6 +966,21 @@ change.
      - the read behind the dropped line waits for its write to go down and misses
      - SLC allocation, Ordering
      - P
+   * - ``full_write_dropped_copy``
+     - A set full of clean lines, then WriteUniqueFull to each line with the write
+       data up to 200 cycles late, beside ReadOnce fills of 16 new lines of the set
+     - a write whose clean copy a fill evicted before its place pass goes down from
+       that pass, with ``write_unique`` allocation on, and at least one does
+     - SLC allocation
+     - P
+   * - ``clean_invalid_holds_way``
+     - Fifteen clean lines and one dirty line in a set, then CleanInvalidPoPA of the
+       dirty line with its write held 300 cycles at the SN and a ReadOnce fill of a
+       new line meanwhile, then a ReadOnce of each clean line
+     - the CMO keeps its way until its write is done, so the fill evicts a clean
+       line and one read goes to the SN, which the model accepts
+     - SLC allocation
+     - P
    * - ``victim_write_after_drain``
      - A set of dirty lines, then CleanShared on a line only an RN holds dirty, as
        the last request
@@ -985,6 +1085,15 @@ Errors and recovery
      - poison carried to CompData and kept at Home, one POISON record a beat
      - Poison (I)
      - P
+   * - ``poison_clean_copy_back``
+     - A sharing snoop takes the owner's dirty line with a poisoned word ahead of
+       its CopyBack (three CopyBack-with-CMO forms and WriteBackFull, ReadClean
+       and ReadShared, observer set and clear), so the CopyBack data comes with
+       Resp SC
+     - the poisoned word reaches memory or stays in the SLC, 32 clean CopyBack
+       beats, one POISON record a poisoned beat
+     - CopyBack with CMO, Poison (I)
+     - P
    * - ``poison_policy``
      - Each of the four ``POISON_POLICY`` values on SN read data with bad parity and
        with DERR
@@ -1084,6 +1193,14 @@ Errors and recovery
      - as ``victim_write_fail``, and every later read answered
      - Failed downstream writes, Poisoned SLC lines (I)
      - P
+   * - ``sf_victim_write_silent``
+     - A dirty SF victim that misses the SLC, whose downstream write meets a silent
+       SN once under a short watchdog
+     - one SN_TIMEOUT record on the victim line, the reissue taken, and a read of
+       every line of the set answered after it (the victim buffer entry leaves;
+       before the fix it kept waiting for a Comp that a resent write never reports)
+     - Failed downstream writes, Watchdog (I)
+     - P
    * - ``own_write_fail``
      - A WriteNoSnpFull that Home writes down itself fails twice after OK
      - line parked poisoned, POISON RespErr until a full write
@@ -1160,13 +1277,17 @@ Errors and recovery
        snoop data and SN requests, and SRAM flips in every array. A background
        poller reads and frees the records. The SN answers with NDERR, DERR or
        silence on every kind of request, WriteNoSnpZero and DWT writes included.
-     - every fault recorded. A fault hits the request it was injected on and every
-       request open on its line at that cycle, which covers snoop data and victim
-       writes. Each request hit ends within 4,096 cycles of the later of its
-       acceptance and the fault, with RespErr OK, EXOKAY, the mapped ``POISON``
-       value or the mapped value of an SN fault that hit it. A request that no
-       fault hit carries DERR or NDERR only as the mapped ``POISON`` value after a
-       fault on its line. No PROTOCOL or RN_TIMEOUT record.
+     - every fault recorded. A silent SN wait whose requester already has its
+       completion (a Write Zero with EWA set) keeps nothing live at the ports, so
+       after the drain each SN_TIMEOUT record still due is read at the last cycle
+       it may be missing, 2,048 + 16 cycles after its wait began. A fault hits the
+       request it was injected on and every request open on its line at that
+       cycle, which covers snoop data and victim writes. Each request hit ends
+       within 4,096 cycles of the later of its acceptance and the fault, with
+       RespErr OK, EXOKAY, the mapped ``POISON`` value or the mapped value of an
+       SN fault that hit it. A request that no fault hit carries DERR or NDERR
+       only as the mapped ``POISON`` value after a fault on its line. No PROTOCOL
+       or RN_TIMEOUT record.
      - Recovery bound (I), Error records (I), RespErr of a completion (I)
      - P
    * - ``recovery_sn_choices``
@@ -1188,6 +1309,29 @@ Errors and recovery
        victim buffer.
      - as ``recovery``, and at least one back-invalidation
      - Recovery bound (I)
+     - P
+   * - ``random_set_flips``
+     - ``random_sf_pressure`` traffic of 2,000 requests, with single and double
+       flips of SF ways and of one SLC tag copy in turn, made while the traffic
+       runs. Each flip falls on a line of its own in one of the traffic's sets, which
+       the test then reads. A testbench module logs the pass in P0 at every edge, so
+       the test knows the first pass to read the flipped row after the flip, and it
+       takes the first write of the row from the RAM backdoor. One SF set is made
+       imprecise on the quiet slice first, and the double SF flips stay in it,
+       because the reference model classes a request when it is accepted and a set
+       that turned imprecise under traffic would change the class of requests
+       already accepted.
+     - A flip whose row a pass reads first leaves exactly one record on that pass's
+       line (SF_CE or SLC_TAG corrected, SF_UE deferred, never both tag copies),
+       and the requests open on that line and the read of the flipped line end
+       within 4,096 cycles with RespErr OK or EXOKAY. A flip whose row is first
+       written by a pass that read it before the flip (three edges before for the
+       SF, four to seven for the tags) leaves no record, and so does a tag flip
+       whose first reader took the row from the held slot of such a write. Where
+       the first tag write may be of a pass from before or after the flip, either
+       outcome is taken. No other record is written. Fails unless every kind of flip
+       was found by a pass of another line.
+     - Errors, containment and recovery (I), Recovery bound (I)
      - P
    * - ``register_fields``
      - ``VERSION``, ``CONFIG0`` and ``CONFIG1`` read once, ``IRQ_ENABLE`` written
@@ -1288,6 +1432,19 @@ Random, reset and targets
        fails if no back-invalidation is seen.
      - all flows
      - P
+   * - ``slc_bank_wait``
+     - 256 lines of one SLC data bank and 64 of each other bank are written back
+       into the SLC. Then four threads per RN read (ReadOnce) and write
+       (WriteUniqueFull, one in four) lines of the loaded bank, so its queue is
+       full most of the time, and one thread per RN reads lines of the other banks.
+       3,000 requests, RN think time zero. No requester may enter a bank twice
+       while another waits for it (``jun_tb_slc_wait``), so at most 71 grants go
+       into a bank during one wait, and the run must see grants after a full bank
+       and at least four grants into a bank during one wait. With the earlier
+       single SLC arbiter it failed on seed 1 with 646 checker errors and 208
+       grants into the bank during one wait.
+     - System level cache
+     - P
    * - ``random_carried``
      - As ``random``, without CMOs, Write Zero, WriteDataCancel, mode changes or
        non-snoopable lines. It is the random test of the configurations below.
@@ -1296,6 +1453,14 @@ Random, reset and targets
    * - ``reset_mid_traffic``
      - Reset at a random cycle under random traffic, then a write and a read as soon
        as the init sweep ends.
+     - Reset and initialization (I)
+     - P
+   * - ``reset_direct_dbid``
+     - Eight DWT writes, each cut by a reset whose model reset falls on the edge
+       where the SN's direct DBIDResp reaches the writer (fixed SN and direct-path
+       latencies). The SN model must never get that write's data. Before the
+       testbench took the reset epoch where the answer arrived, every round failed
+       with "write data for DBID N with no write waiting".
      - Reset and initialization (I)
      - P
    * - ``reset_first_cycle``
@@ -1505,28 +1670,85 @@ only, and do not decide the result.
 Soak
 ----
 
-``make soak`` runs ``random``, ``random_small`` and ``random_tracker_pressure``
-(``SOAK_TESTS``) at the default build on seeds 1 to 20 (``SOAK_SEEDS``), with
-``+transactions=N`` lengthening each run to ``SOAK_TRANSACTIONS`` requests. It
-prints one line per run and a closing count, and fails on any failed run. It is
-not part of CI.
+``make soak`` runs every random test of ``TOP_PASSING`` and the two tests that
+reset under random traffic (``SOAK_TESTS``) at the default build on seeds 1 to 20
+(``SOAK_SEEDS``). The random tests are ``random``, ``random_small``,
+``random_carried``, ``random_set_pressure``, ``random_sf_pressure``,
+``random_tracker_pressure``, ``random_tracker_set_pressure``, ``recovery``,
+``recovery_sn_choices``, ``recovery_sf_pressure`` and ``random_set_flips``, and
+``+transactions=N`` sets each of them to ``SOAK_TRANSACTIONS`` requests. The reset
+tests ``reset_mid_traffic`` and ``reset_carried_traffic`` keep their own length.
+The soak prints one line per run and a closing count, and fails on any failed run.
+It is not part of CI.
+
+Three failures of the first soak were testbench faults:
+
+- ``reset_mid_traffic`` seed 6. The SN's direct DBIDResp reached its writer in the
+  time step of the model reset, and the write-data task it starts read the new
+  epoch, so the data reached the SN model after the reset. The RN and SN models now
+  take the epoch where a message arrives, and drop a snoop answer or CompAck whose
+  wait spans a reset. ``reset_direct_dbid`` covers it.
+- ``random_tracker_set_pressure`` seed 16. A MakeUnique arrived on a dirty line
+  while its SLC set was exactly full. The model passed it at once as a hit, but a
+  later request of another line passed first in the slice, allocated and evicted
+  the line. The model now passes a request on a dirty line only on evidence once
+  the set is full, not only once it is over-full.
+- ``random_tracker_set_pressure`` seed 10. A ReadUnique waited behind a
+  transaction that held a dirty line of an over-full set. The model marks a dirty
+  line as a possible victim only while no pass holds it, and did not look again
+  when the ReadUnique became the head, so it passed it as a hit after the line was
+  evicted. The set is now counted again when a new head meets a dirty line.
+
+Both seeds fail at the soak's commit with either model change alone and pass with
+both. At later commits the RTL timing changes move the traffic, and neither seed
+reaches the case. No directed test covers the two model cases yet.
+
+The 260 runs are meant to take about 90 minutes on three jobs. With the machine
+loaded by other work, a run of ``random`` took about 30 ms a transaction, so
+``SOAK_TRANSACTIONS`` is 2,000, the own length of most of the random tests. The
+random tests then gain seeds but not length, and ``recovery``,
+``random_tracker_pressure`` and their variants run shorter than in CI. On a quieter
+machine a larger value (``make soak SOAK_TRANSACTIONS=N``) lengthens them all.
 
 ``make top-verilator`` builds the top-level testbench in Verilator and runs every
 test of ``TOP_PASSING`` on seed 1, with every register started from a random value
 (``+verilator+rand+reset+2``). The tests of ``TOP_VERILATOR_KNOWN_FAIL`` fail in
 Verilator alone. They run too and are reported, but do not decide the target.
 
-In its last run, with the list as it then stood, 72 tests passed. ``dbuf_bit_flip``
+In an earlier run, with the list as it then stood, 72 tests passed. ``dbuf_bit_flip``
 and ``direct_data_faults`` failed as listed, ``bandwidth`` ran past the 600 s limit
-and ``victim_write_fail`` failed, and these two have joined the list since.
-``victim_write_fail`` has left it again, as it passed in Verilator on seeds 1 to 3
-in a later run. ``bandwidth`` is not slow in Verilator but does not end. Its
-measurement is over at cycle 30,453, as in the simulator, and the worker threads
-go on issuing requests after it. In ``dbuf_bit_flip`` and ``direct_data_faults``
-the record is written, but the test's first APB read of it returns it as not
-valid. It fails in the simulator too on seeds 4 and 6 (README, known
-issues), so its earlier failure was no Verilator fault. Every other test of
-``TOP_PASSING`` passes in both simulators on seed 1.
+and ``victim_write_fail`` failed, and these two joined the list. ``victim_write_fail``
+left it again, as it passed in Verilator on seeds 1 to 3 in a later run.
+``dbuf_bit_flip`` and ``direct_data_faults`` failed from a testbench race of the APB
+tasks (Verilator failures above), pass in Verilator on seeds 1 to 3 since it was
+fixed, and have left the list. ``victim_write_fail`` failed in the simulator too on
+seeds 4 and 6 (README, known issues), so its earlier failure was no Verilator fault.
+
+``bandwidth`` did not end in Verilator. Its measurement was over at cycle 30,453, as
+in the simulator, but the worker threads went on issuing requests after it. They
+poll a stop flag that another process sets, and Verilator hands a join_none process
+its own copy of a task's local variable that the process only reads, so the workers
+never saw the flag. Flags polled by forked loops are now ``tb_flag`` objects, which
+every process reaches through its handle.
+
+Tests also read counts that the cover properties of ``jun_tb_covers`` keep in their
+action blocks, and Verilator drops every cover property unless it builds with
+``--coverage-user``. The top-level build therefore always has that option. Without
+it every such count read 0, so ``tag_write_slot`` and ``sf_victim_slc_meet`` failed
+in Verilator on seed 1 and the bandwidth run's tracker occupancy read 0.0.
+
+After both changes we ran every test of ``TOP_PASSING`` on seed 1 on one build, two
+at a time, in 22 minutes. Of the 110 tests outside ``TOP_VERILATOR_KNOWN_FAIL``, 109
+passed, ``bandwidth`` among them at 0.980 beats a cycle. ``random_tracker_set_pressure``
+failed in the reference model at 52,355 ns (an SN ReadNoSnp that matches no
+transaction). A build of the sources before these changes fails the same way at the
+same time, and the test passes in the simulator on seed 1. It is not traced. The two
+listed tests still fail.
+
+A ``make top-verilator`` run with the APB tasks waiting for the setup phase, but
+built without ``--coverage-user``, passed 108 of 111 tests. ``sf_victim_slc_meet``
+and ``tag_write_slot`` failed there on the dropped cover properties above, and
+``random_tracker_set_pressure`` as before.
 
 Unit tests
 ==========
@@ -1546,7 +1768,9 @@ built in Verilator as well.
        a request (``SLC_LINE_READ`` clear). Both mark ports are driven. The model
        also keeps poison per word beside the byte rule, and the run fails unless
        some merge gives the two different words (Poison, the example of a
-       poisoned byte overwritten by a later source).
+       poisoned byte overwritten by a later source). About one RXDAT beat of
+       source OWN in ten is sent as DROP, which the model merges nowhere and
+       logs, and the run fails unless a DROP beat met a byte the line held.
    * - ``dbuf_line``
      - ``dbuf`` with ``SLC_LINE_READ`` set, as ``jun_hn`` builds it. Each SLC read
        takes line and beat 0 and must return both beats together two cycles later,
@@ -1585,7 +1809,8 @@ built in Verilator as well.
      - Directed flows through ``jun_sn`` against a scripted subordinate: CMOs alone,
        persist CMOs, combined writes with CMO from Home and with DWT, writes that
        fail once or twice, eviction writes that fail, direct reads released before
-       and after completion, and a flood of cancels.
+       and after completion, a flood of cancels, and write data of an aborted
+       write that waits on SN TXDAT while its slot's generation comes round.
 
 Formal
 ======
@@ -1602,22 +1827,51 @@ Yosys takes only immediate assertions, so the properties are written that way in
 the harness. The same property is written again as concurrent SVA at the end of
 the unit, where the unit and top-level tests run it in the simulator.
 
-The harnesses set their size in the configuration struct they pass to the unit.
-``jun_pkg`` is read unchanged, so the port arrays keep their 64 slots. ``jun_pocq``
-holds the entries past the configured depth at zero, and ``jun_rxreq_retry`` keeps
-credits and overflow counts only for the pairs of the configured RNs, so those
-slots stay clear, which the helper invariants below include.
+The SN jobs are the exception. Their shadow and properties sit in the checker
+``jun_tb_sn_slots``, which the harness instantiates and the top-level testbench
+binds into ``jun_sn``, so every top-level test runs them in the simulator. The
+checker writes each property once as an expression and asserts it as an
+immediate assertion for the formal tools and as concurrent SVA for the
+simulator.
 
-The tracker harness drives ``jun_pocq`` with 8 entries, 4 SF and SLC sets in 2
-banks and ``init_sets`` 1, so the init sweep is one pass and ends in cycle 5. The
-SF victim buffer and the eviction queue are idle in this job, and the pass outcome
-comes back in P3 with a free replay bit. wflow releases only passed entries and
-asks for at most one second pass between a pass and the release.
+The harnesses share one small configuration, ``FV_CFG`` in ``fv_cfg_pkg``: two RNs,
+8 tracker entries, SF and SLC of 4 sets in 2 banks, one SF victim buffer entry, one
+eviction queue entry, a link buffer of 2 and ``init_sets`` 1. The exclusive monitor
+job widens it to 4 monitor entries. ``jun_pkg`` is read unchanged, so the port
+arrays keep their 64 slots. ``jun_pocq`` holds the entries past the configured depth
+at zero, and ``jun_rxreq_retry`` keeps credits and overflow counts only for the
+pairs of the configured RNs, so those slots stay clear, which the helper invariants
+below include.
 
-The retry harness drives ``jun_rxreq_retry`` alone, configured for two RNs, with a
-grant queue of four pairs (``QUEUE_DEPTH``, 64 in the shipped build). One pair,
-chosen freely in the reset cycle, is followed, so its properties stand for every
-pair. A credit is used only while its pair holds one, as ``jun_rxreq`` checks.
+The tracker harness drives ``jun_pocq`` with this configuration, so the init sweep
+is one pass and ends in cycle 5. The SF victim buffer and the eviction queue are
+idle in this job, and the pass outcome comes back in P3 with a free replay bit.
+wflow releases only passed entries and asks for at most one second pass between a
+pass and the release.
+
+The retry harness drives ``jun_rxreq_retry`` alone, configured for two RNs, with
+the grant queue depth (``QUEUE_DEPTH``, 64 in the shipped build) set by the job. One
+pair, chosen freely in the reset cycle, is followed, so its properties stand for
+every pair. A credit is used only while its pair holds one, as ``jun_rxreq``
+checks, and the followed pair is granted only while it holds fewer credits than
+the tracker has entries, because ``jun_rxreq`` grants only while an entry is free.
+The fairness jobs keep no more retries pending than the queue holds. One RetryAck
+of the followed pair, picked freely, is then watched. ``rxreq_retry_fair`` follows
+it to the grant of its pair that answers it in RetryAck order, counting the pair's
+retries ahead of it. ``rxreq_retry_fair64`` follows its own entry through the queue
+to the grant that takes it from the head, which is the same grant because the queue
+keeps push order.
+
+The pick harness drives ``jun_pocq_pick`` alone with the shared configuration
+widened to the requesters of the default build (``fv_cfg_pick``): 64 tracker
+entries, 8 SF victim buffer entries and 8 eviction queue entries, 80 requesters in
+10 groups. It follows ``jun_pocq``: a ready entry stays ready until its first pass
+is picked, a second pass, SF victim or put-back request is held until granted, a
+requester's line changes only while it asks for nothing, and nothing asks before
+``init_done``. A direct load of any line may be offered in any cycle. Lines differ
+in their two low bits, four sets in two banks. One ready entry, chosen freely in the
+reset cycle, is watched, with its wait and the groups that held a requester in any
+cycle of the wait.
 
 The reservation harness drives the whole of ``jun_rxreq`` with 8 tracker entries,
 two RNs (SrcID 2 is an unknown source), a link buffer of 2 and a grant queue of 4
@@ -1630,22 +1884,70 @@ keeps at most 11 retries pending and flits on the link, which keeps the unit's
 counts from wrapping. The harness clamps the fields by the rule of QoS
 reservations in the interface specification, on its own.
 
-Every job closes a proof. The jobs that close by induction (``smtbmc`` with
-Bitwuzla, one step) carry helper invariants on the unit's internal state, named
-``h_*`` in the harness and read by hierarchical name. Each is proved with the
-property, so none is assumed.
+The SN harness drives the whole of ``jun_sn`` with two slots, an eviction queue
+of two and link buffers of two. The flow sequencer offers ReadNoSnp (direct or
+through Home), WriteNoSnpFull and WriteNoSnpPtl (with or without DWT),
+WriteNoSnpZero, CleanShared, CleanSharedPersistSep, WriteNoSnpFullCleanSh and
+WriteNoSnpFullCleanShPerSep, from tracker entries 0 to 2 and SF victim line 64, on
+four lines, and holds each until it is taken. The eviction queue sends one write
+per entry at a time. The subordinate sends any response or read data beat, with
+any TxnID, opcode, Resp and RespErr, whenever it holds a credit, and returns up to
+two credits on each TX link. Owner releases, watchdog aborts, put-back answers,
+the data buffer's ready signals and the poison mode are free. The shadow keeps
+each slot's phase (free, out, held for its owner, owing a second attempt,
+parked), owner, line, generation, the messages it waits for by the flows
+specification, those it has taken, its worst RespErr and its abort, and decides
+each report's outcome from them. It follows the events where ``jun_sn`` joins its
+parts (a slot opened, a message taken, write data started and sent, an abort
+taken, a report made) and checks the unit's outputs and slot table against them.
+
+In the simulator the checker runs in every top-level test at 32 slots. With it,
+``silent_sn_dwt``, ``silent_sn_dmt``, ``silent_sn_after_dbid``,
+``victim_write_fail``, ``recovery_sn_choices``, ``flow_writes``,
+``late_dbid_dead_slot``, ``put_back_queue_full`` and ``random_set_pressure`` ran on
+seeds 1 to 3 and passed, and each run prints the requests opened, the reports and
+the longest report wait (3 cycles at most, in ``recovery_sn_choices`` and
+``random_set_pressure``, against the bound of 33).
+
+Every job but the cover job closes a proof. The jobs that close by induction
+(``smtbmc`` with Bitwuzla, one step unless the table gives more) carry helper
+invariants on the unit's internal state, named ``h_*`` in the harness and read by
+hierarchical name. Each is proved with the property. ``pocq_pick_wait`` assumes the
+two properties that ``pocq_pick_turn`` proves on the same harness, and nothing
+else.
 
 * In the retry and reservation jobs they state that the grant queue holds only
   pairs of configured RNs and its pointers agree with its count, that the pending
   count of each class equals its retries in the queue and the overflow, that the
   per-pair credits add up to the class credits, and that the unit's class counts
   equal the shadow counts, one cycle late for a release.
+* In the SN jobs they state that each slot's state, generation, expected and
+  received messages, RespErr, abort, put-back and release bits follow the
+  shadow and its stored request agrees with what it expects, that the put-back
+  request names a parked slot, and that the output queue's pointers agree with
+  its count and the beats it and the buffer read hold fit its room. For the write data sequencer they state that it holds at most one
+  write of a slot, first beat ahead of last, exactly while it marks the slot in
+  flight, and that once an attempt's data has started every beat of the slot is
+  of that attempt. ``sn_report_bound`` adds that a Comp waiting for the write's
+  data belongs to an unaborted write of Home's data, and that at most one slot
+  holds a late Comp event, which goes out within a cycle.
 * In the tracker job they state that each entry's valid bit and phase follow the
   shadow and its first pass sits in the pipeline at most once, that an entry with
   an older live entry on its line waits on the youngest of them and only the
   youngest is the line tail, that the same holds for the older writes of a stream
   that have not passed, that age is a strict order on the live entries, and that
   the entries past the configured depth are clear.
+* In the fairness jobs they state that the overflow stays empty, the queue count
+  equals the retries pending, and the watched RetryAck sits at its place in the
+  queue, its place and the grants since it came adding up to less than the queue
+  depth.
+* In ``pocq_pick_wait`` they state that each round-robin pointer marks the
+  requesters above the last one served, that the cycles of the wait are at most
+  six per turn served plus those of the present turn, that the turns served are at
+  most *G* per visit of the watched entry's group plus the other groups served
+  since, which lie between that group and the group pointer, that the visits and
+  the members still ahead of the entry in its group are at most seven, and that a
+  held turn belongs to a requester ahead of the entry once a turn has been served.
 
 .. list-table::
    :header-rows: 1
@@ -1684,12 +1986,21 @@ property, so none is assumed.
      - ``grant_owed``, ``head_is_pending``, ``retries_all_counted``,
        ``credit_in_range``
    * - ``rxreq_retry_fair``
-     - as ``rxreq_retry``, at most 4 retries pending
-     - The properties above, and with no more retries pending than the queue
-       holds, every owed grant waits in the queue and a retry gets its credit
-       within 4 grants, its own included.
+     - ``jun_rxreq_retry`` for 2 RNs, queue of 8, at most 8 retries pending
+     - Every owed grant waits in the queue, and a retry gets its credit, the
+       grant of its pair that answers it in RetryAck order, within 8 grants, its
+       own included.
      - prove, induction
-     - the retry fairness measure of the top-level tests (64 grants); no SVA
+     - ``grant_within_queue_depth``
+   * - ``rxreq_retry_fair64``
+     - ``jun_rxreq_retry`` for 2 RNs, queue of 64 as shipped, at most 64 retries
+       pending
+     - Every owed grant waits in the queue, and the queue entry of a RetryAck is
+       granted within 64 grants, its own included, and that grant goes to its
+       pair. 63 is not enough at a queue of 64 in the same way that 3 is not at a
+       queue of 4 (reached at step 8).
+     - prove, induction
+     - ``grant_within_queue_depth``
    * - ``rxreq_reserve``
      - ``jun_rxreq`` with 8 entries, 2 RNs, link buffer of 2, grant queue of 4
      - The tracker is never asked for an entry it does not have. For every class,
@@ -1709,13 +2020,76 @@ property, so none is assumed.
      - prove, induction
      - ``a_entry_by_alloc``, ``a_entry_by_release``, ``a_line_serial``,
        ``a_stream_order``
+   * - ``sn_slots``
+     - ``jun_sn`` with 2 slots, eviction queue of 2, link buffers of 2
+     - A new request takes the lowest free slot under the slot's generation and is
+       given that TxnID, and only a slot owing a second attempt sends again. A slot
+       is free exactly while the shadow's is, so every slot taken is freed once, at
+       its report or at its owner's release, and the free count follows a cycle
+       later. A held slot keeps its owner and line. A response or read data beat
+       is taken only by a slot waiting for it, under its generation, and each
+       message once. Write data starts once an attempt, after the DBID, is read
+       from the owner's buffer line and leaves once, and read data is written to
+       the owner's line. A report is of a finished slot and reaches its owner with
+       the outcome of the specification (completion, eviction completion, first
+       failure or park), and a parked line is offered for put-back with its owner
+       and line.
+     - prove, induction of 4 steps
+     - ``a_open_free``, ``a_open_lowest``, ``a_txn_id_given``, ``a_again_owed``,
+       ``a_slot_free``, ``a_slot_owner``, ``a_free_count``, ``a_rsp_live``,
+       ``a_beat_live``, ``a_send_once``, ``a_sent_once``, ``a_abort_live``,
+       ``a_read_own_line``, ``a_fill_own_line``, ``a_report_finished``,
+       ``a_report_outcome``, ``a_put_back_parked`` in ``jun_tb_sn_slots``
+   * - ``sn_report_bound``
+     - as ``sn_slots``
+     - The properties above, and a finished request is reported within
+       ``sn_slots`` + 1 cycles (3 here), the bound of SN slot report in the
+       interface specification.
+     - prove, induction of 8 steps
+     - ``a_report_bound`` in ``jun_tb_sn_slots``
 
-All jobs ran in ``make formal`` with ``JOBS=2`` and passed, in 6 minutes 56 seconds
-of wall time and 6 minutes 20 seconds of processor time, on a machine loaded to
-about 75 runnable processes on 8 cores (``common`` 29 s, ``rxreq_excl`` 132 s,
-``rxreq_retry`` 112 s, ``rxreq_retry_fair`` 13 s, ``rxreq_reserve`` 143 s,
-``pocq_tracker`` 321 s). With one job per core the wall time is that of the longest
-job. ``pocq_tracker`` alone took 114 s on a lighter load.
+   * - ``pocq_cover``
+     - as ``pocq_tracker``
+     - The stimulus fills all 8 entries (step 14), replays a pass (step 10) and
+       gives a released entry out again (step 12).
+     - cover, depth 15
+     - none, the covers show the reach of the tracker stimulus
+   * - ``pocq_pick_turn``
+     - ``jun_pocq_pick`` with 64 entries, 8 SF victim and 8 eviction entries, 4
+       sets in 2 banks
+     - A requester that waited with the turn keeps it while it asks, and the
+       requester holding the turn is picked within six cycles of taking it.
+     - prove, induction of 8 steps
+     - ``a_turn_kept``, ``a_turn_hold``
+   * - ``pocq_pick_wait``
+     - as ``pocq_pick_turn``, so *G* is 1 to 10
+     - A ready entry is picked within 48 x *G* cycles of becoming ready, *G*
+       counting the groups that held a requester in any cycle of the wait (Pick
+       wait in the interface specification).
+     - prove, induction
+     - ``jun_tb_pick_wait``
+
+The jobs were last run in two groups, each with the six older jobs and without the
+other group's new jobs. The SN group ran in ``make formal`` with ``JOBS=2`` and
+passed, in 10 minutes 8 seconds of wall time, on a machine shared with other runs
+(``common`` 65 s, ``rxreq_excl`` 259 s, ``rxreq_retry`` 102 s, ``rxreq_retry_fair`` 9 s,
+``rxreq_reserve`` 182 s, ``pocq_tracker`` 509 s, ``sn_slots`` 16 s,
+``sn_report_bound`` 34 s). ``sn_slots`` took 29 to 48 s and ``sn_report_bound`` 43 s
+in single runs beside other jobs. The pick group passed in
+``FORMAL_TIMEOUT=1500 make formal JOBS=3``, all ten of its jobs in 8 minutes 43
+seconds of wall time and 9 minutes 36 seconds of processor time, on a machine loaded
+to 43 to 55 runnable processes on 8 cores (``common`` 30 s, ``rxreq_excl`` 244 s,
+``rxreq_reserve`` 212 s, ``rxreq_retry`` 206 s, ``rxreq_retry_fair`` 9 s,
+``rxreq_retry_fair64`` 58 s, ``pocq_tracker`` 430 s, ``pocq_cover`` 185 s,
+``pocq_pick_turn`` 71 s, ``pocq_pick_wait`` 43 s). In an earlier run at a load of 55
+to 72, ``pocq_tracker`` and ``pocq_cover`` (then still writing VCD traces) reached
+the default limit of 600 s. At a load of 12 to 20 the six older jobs took 8 s to
+122 s each (``pocq_tracker`` 122 s). With one job per core the wall time is that of
+the longest job.
+
+PDR on an early form of ``sn_slots``, before the fault below was fixed, had proved
+16 of its assertions after 14 minutes and was stopped, so the SN jobs run by
+induction as well.
 
 PDR on ``pocq_tracker`` ran 10 minutes without closing, and the retry and
 reservation jobs did not close by PDR in 7 to 15 minutes either. The induction
@@ -1726,31 +2100,76 @@ where the unit decides them, as the harness does, and both read the loaded
 reservation. The harness also counts the RN's own credits, from the PCrdGrants it
 receives, only to keep its requests legal.
 
-Each induction job was run against a copy of its unit with one fault put in by
-hand, and the job failed. ``rxreq_reserve`` failed when a release gave back a
-reserved entry before a pool entry, and the same fault gave a counterexample within
-18 cycles in a bounded run. Both retry jobs failed when a grant and a credit use in
-one cycle added a credit, and a bounded run of ``rxreq_retry`` gave a
+The tracker, retry and reservation jobs were each run against a copy of the unit
+with one fault put in by hand, and the job failed. ``rxreq_reserve`` failed when a
+release gave back a reserved entry before a pool entry, and the same fault gave a
+counterexample within 18 cycles in a bounded run. ``rxreq_retry`` failed when a
+grant and a credit use in one cycle added a credit, and a bounded run of it gave a
 counterexample at cycle 4. In the unit test, ``reserve_kept`` fired when the clamp
 left out the fields above a class.
 ``pocq_tracker`` failed when an entry became ready with its line predecessor still
 live, and a bounded run gave a counterexample to the same-line serialization at
 cycle 12. Earlier, its bounded form failed ``a_alloc_fresh`` when the lowest free
-entry was computed with a wrong carry. The faults are not kept.
+entry was computed with a wrong carry. ``sn_slots`` failed on three copies of
+``jun_sn``: with a slot choice that took the highest free slot (``a_open_lowest``, a
+counterexample at step 2), with a direct read freed at its owner's release without
+its generation moving on (``h_slots``, at step 7 of a bounded run of depth 14), and
+with a response match that ignored the generation (``a_rsp_live``, at step 5 of a
+bounded run). With the first fault the simulator failed ``flow_writes`` on
+``a_open_lowest``. A bounded run with the report bound lowered to one cycle found a
+wait of two cycles at step 14. With the bound lowered to two cycles the induction
+failed but the base case of 8 steps passed, so whether a wait of three cycles can
+be reached with two slots is not shown. The faults are not kept.
+
+The first induction of ``sn_slots`` failed on the write data sequencer, in a state
+where beats of an aborted write still waited on SN TXDAT when the slot's generation
+had come round to theirs. The unit test ``sn`` then showed it to be a real fault
+(``stale_write_data``): the next write of that TxnID took the old last beat for its
+own and sent its Comp event a cycle before its own last beat left, which with the
+data buffer busy lets the owner release the buffer line before it is read.
+``jun_sn`` now starts a slot's write data only when no beat of an earlier write of
+the slot is on its way, and counts a last beat only for a write whose data has
+started (microarchitecture, section on the SN and flow sequencer ports). The unit
+test fails without the change.
+
+The pick jobs found a fault. Before the turn was kept, a requester that started to
+want a pass earlier in the round took the turn from a held one, which could then be
+picked as the lowest eligible without the turn moving. On that design a bounded run
+of the ``pocq_pick_turn`` harness fails ``a_turn_kept`` at step 8, and a bounded run
+of the pick-wait property with the harness at 8 entries (depth 62) gave a wait past
+48 cycles at *G* = 1, failing at step 55, with entries 6 down to 0 taking the turn
+from one another while the watched entry 7 waited. The six-cycle turn is not shown
+tight: with the turn held to five cycles, a bounded run of 20 steps found no
+counterexample. A sixth cycle needs passes on three sets of the holder's bank, and
+the harness has two sets per bank. A bounded run of the pick harness with the wait
+held to 16 cycles fails at step 23, at 8 entries and at the default requesters, so
+long waits are reached. The fairness jobs were not run against a unit fault. Their
+bound was shown tight instead: with one grant fewer allowed, a bounded run at a
+queue of 4 fails at step 8. In the unit test of ``jun_rxreq``,
+``grant_within_queue_depth`` fired when its bound was cut to 2 grants.
 
 ``jun_dbuf`` has no line allocator. Each buffer line belongs to a fixed owner (tracker
 entry *e* is line *e*, then the SF victim buffer entries and the eviction queue
 entries), so a line is lost or shared only if its owner is, and the tracker job
-shows that no entry is given out twice.
+shows that no entry is given out twice. ``jun_sn`` holds lines only by the owner
+number of a slot, and the SN jobs show that a slot keeps its owner, reads its write
+data from and writes its read data to that line only, and offers a parked line for
+put-back once, with its owner and line.
 
-Not proved: the pick-wait bound of the interface specification (the bound is
-checked in simulation only, by ``jun_tb_pick_wait``), the SN slots of ``jun_sn``
-(no harness is written: the slot state is spread over ``jun_sn`` and its issue,
-receive and slot submodules), the 64-grant bound at the shipped queue size, the
-SF victim buffer and eviction-queue waits of the tracker, the held-way records,
-monitor replacement when full, and the link credit units. The cover job of the
-tracker was dropped because its covers took over 10 minutes at this size, so the
-reach of the tracker stimulus is not shown by a cover.
+Not proved: the SN report bound beyond two slots (``jun_tb_sn_slots`` checks it at
+32 slots in every top-level test), the progress of a write sent again and of a
+parked line, which wait on SN TXREQ credits and on the SLC, the SN's Comp events to
+the flow sequencer, its WriteDataCancel messages and error records, and the fields
+of the requests and data it sends, the pick-wait bound with the default set and
+bank counts (the harness has 4 sets in 2 banks, where as in the default build two
+passes on one set always share a bank), the per-pair grant order at the shipped
+queue of 64 (``rxreq_retry_fair64`` follows the RetryAck's own entry and relies on
+the queue keeping push order, which ``entries_in_order`` of ``jun_fifo_head`` checks
+in simulation, while the count of the pair's retries ahead closed at 8 but not
+within 25 minutes at 64), the retry bound while retries wait in the overflow (the
+specification states none), the SF victim buffer and eviction-queue waits of the
+tracker, the held-way records, monitor replacement when full, and the link credit
+units.
 
 Not yet covered
 ===============
@@ -1761,7 +2180,6 @@ Not yet covered
   or victim write with nothing waiting behind it) is checked for its record only.
 * The RN model sends no TagOp Match writes or ordered reads outside the directed
   tests. It accepts ReadReceipt and CompData in either order.
-* Clean CopyBack data allocated under ``copy_back`` and later evicted is not directed.
 * ``flow_writes`` with ``+backpressure`` is in no Makefile list.
 * Saturation of the corrected-error counters at 0xFFFF is not run, because it takes
   65,535 faults of one class.
