@@ -402,6 +402,15 @@ $(BUILD)/lint/%.slang.result: FORCE
 $(BUILD)/elab/%.result: FORCE
 	@dv/run_test.sh --expect "" "elab $*" $(basename $@) $(call elab_cmd,$(*F),rtl/$(*D).f)
 
+# The wall-clock limit only guards against a stuck simulator, since every test has
+# its own cycle watchdog. The bandwidth run (20,000 busy cycles) and mode_sweep (every
+# run-time mode in turn) take most of the default limit on a loaded machine, so they
+# get three times as long.
+LONG_TEST_TIMEOUT ?= 1800
+LONG_TESTS ?= bandwidth mode_sweep
+$(foreach test,$(LONG_TESTS),$(BUILD)/top/$(test)/%.result $(BUILD)/verilator-top/$(test)/%.result): \
+  TEST_TIMEOUT = $(LONG_TEST_TIMEOUT)
+
 $(BUILD)/top/%.result: FORCE
 	@dv/run_test.sh "top $(*D) seed $(seed_of)" $(basename $@) \
 	  $(call sim_cmd,dv/top/files.f,tb_jun_hn,$(seed_of)) +test=$(*D) $(TOP_PLUSARGS)
