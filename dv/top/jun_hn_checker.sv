@@ -124,6 +124,14 @@ module jun_hn_checker
     else $error("channel %s: more credits than receive buffer places", link_e'(channel));
   end
 
+  // The mesh and SN models hold link_depth places on each transmit channel of the slice
+  for (genvar channel = LINK_TXRSP; channel <= LINK_SN_TXDAT; channel++) begin : g_transmit
+    a_partner_depth :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) credits[channel] <=
+        CREDIT_W'(CFG.link_depth))
+    else $error("channel %s: more credits than the partner's buffer places", link_e'(channel));
+  end
+
   // QUIET IN RESET
 
   // A simulator that starts every flop at a random value can give the reset

@@ -4,6 +4,7 @@ class jun_scoreboard;
   jun_ref_model  model;
   jun_rn_model   rns                                               [$];
   jun_sn_model   sn;
+  jun_mesh_model mesh;
   tb_sf_backdoor sf_backdoor;
   tb_ram_flipper flipper;  // sets it flipped are left out of the quiet-line check
   bit            netlist;  // no SF rows to read, so the SF invariants are left out
@@ -432,7 +433,7 @@ class jun_scoreboard;
 
   function int total_errors();
     int total;
-    total = errors + model.errors + sn.errors;
+    total = errors + model.errors + sn.errors + mesh.errors;
     foreach (rns[rn]) total += rns[rn].errors;
     return total;
   endfunction

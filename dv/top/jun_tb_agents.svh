@@ -98,6 +98,41 @@ typedef class jun_rn_model;
 typedef class jun_sn_model;
 typedef class jun_scoreboard;
 
+// LINK DRIVES
+// Every flit and credit return that the models send is driven by one of three loops, right
+// after the loop's own wait on the clocking block, and checked at the port at the next edge.
+// In Verilator a clocking-block drive from a thread woken at the edge by a flag or event set
+// there, or forked there, is applied an edge late, which can drop or repeat a flit or credit.
+
+typedef struct packed {
+  logic      rxreq_valid;
+  req_flit_t rxreq;
+  logic      rxrsp_valid;
+  rsp_flit_t rxrsp;
+  logic      rxdat_valid;
+  dat_flit_t rxdat;
+} tb_rx_drive_t;
+
+typedef struct packed {
+  logic txrsp;
+  logic txdat;
+  logic txsnp;
+} tb_tx_credit_t;
+
+typedef struct packed {
+  logic      txreq_credit;
+  logic      txdat_credit;
+  logic      rxrsp_valid;
+  rsp_flit_t rxrsp;
+  logic      rxdat_valid;
+  dat_flit_t rxdat;
+} tb_sn_drive_t;
+
+// Whether a port shows the valid or credit pulse driven at the last edge, and its flit
+function automatic bit drive_landed(logic port_valid, logic driven_valid, bit same_flit = 1);
+  return port_valid === driven_valid && (!driven_valid || same_flit);
+endfunction
+
 // MESH
 
 class jun_mesh_model;
@@ -140,6 +175,7 @@ class jun_mesh_model;
   int rxdat_credits_held;  // credits held, summed over cycles
   int epoch;  // moves on at each reset, which drops older messages
   int cycle;
+  int errors;
   tb_fault_log fault_log = new();
   tb_rn_request requests_by_line[line_addr_t][$];  // every request sent, for the fault checks
   int rn_fault_turn;  // recovery run: kind of the next random fault
@@ -178,80 +214,117 @@ class jun_mesh_model;
 
   // One flit a cycle on each of Home's receive channels, each against a credit
   task automatic drive_rx();
+    tb_rx_drive_t drive;
+    tb_rx_drive_t last;
+    bit driven;
+    rsp_flit_t rsp;
+    dat_flit_t dat;
     vif.cb.rxreq_flit_valid <= 1'b0;
     vif.cb.rxrsp_flit_valid <= 1'b0;
     vif.cb.rxdat_flit_valid <= 1'b0;
     forever begin
-      req_flit_t req;
-      rsp_flit_t rsp;
-      dat_flit_t dat;
       @(vif.cb);
+      if (driven) check_rx(last);
+      drive = '0;
 
       // Nothing goes while rst_n is low, which also covers the edge of the release
-      if (!vif.rst_n) begin
-        vif.cb.rxreq_flit_valid <= 1'b0;
-        vif.cb.rxrsp_flit_valid <= 1'b0;
-        vif.cb.rxdat_flit_valid <= 1'b0;
-        continue;
+      if (vif.rst_n) begin
+        if (vif.cb.rxreq_credit_return) rxreq_credits++;
+        if (vif.cb.rxrsp_credit_return) rxrsp_credits++;
+        if (vif.cb.rxdat_credit_return) rxdat_credits++;
+        if (rxreq_credits == 0 && rxreq_pending > 0) rxreq_credit_waits++;
+        if (rxdat_credits == 0 && rxdat_queue.num() > 0) rxdat_credit_waits++;
+        if (rxdat_queue.num() == 0) rxdat_empty++;
+        rxdat_credits_held += rxdat_credits;
+        if (rxreq_credits > 0 && next_req(drive.rxreq)) begin
+          drive.rxreq_valid = 1'b1;
+          rxreq_credits--;
+          rxreq_flits++;
+        end
+        if (rxrsp_credits > 0 && rxrsp_queue.try_get(rsp)) begin
+          drive.rxrsp_valid = 1'b1;
+          drive.rxrsp = rsp;
+          rxrsp_credits--;
+        end
+        if (rxdat_credits > 0 && rxdat_queue.try_get(dat)) begin
+          drive.rxdat_valid = 1'b1;
+          drive.rxdat = dat;
+          rxdat_credits--;
+          rxdat_beats++;
+        end
       end
-      if (vif.cb.rxreq_credit_return) rxreq_credits++;
-      if (vif.cb.rxrsp_credit_return) rxrsp_credits++;
-      if (vif.cb.rxdat_credit_return) rxdat_credits++;
-      vif.cb.rxreq_flit_valid <= 1'b0;
-      vif.cb.rxrsp_flit_valid <= 1'b0;
-      vif.cb.rxdat_flit_valid <= 1'b0;
-      if (rxreq_credits == 0 && rxreq_pending > 0) rxreq_credit_waits++;
-      if (rxdat_credits == 0 && rxdat_queue.num() > 0) rxdat_credit_waits++;
-      if (rxdat_queue.num() == 0) rxdat_empty++;
-      rxdat_credits_held += rxdat_credits;
-      if (rxreq_credits > 0 && next_req(req)) begin
-        vif.cb.rxreq_flit_valid <= 1'b1;
-        vif.cb.rxreq_flit <= req;
-        rxreq_credits--;
-        rxreq_flits++;
-      end
-      if (rxrsp_credits > 0 && rxrsp_queue.try_get(rsp)) begin
-        vif.cb.rxrsp_flit_valid <= 1'b1;
-        vif.cb.rxrsp_flit <= rsp;
-        rxrsp_credits--;
-      end
-      if (rxdat_credits > 0 && rxdat_queue.try_get(dat)) begin
-        vif.cb.rxdat_flit_valid <= 1'b1;
-        vif.cb.rxdat_flit <= dat;
-        rxdat_credits--;
-        rxdat_beats++;
-      end
+
+      vif.cb.rxreq_flit_valid <= drive.rxreq_valid;
+      vif.cb.rxrsp_flit_valid <= drive.rxrsp_valid;
+      vif.cb.rxdat_flit_valid <= drive.rxdat_valid;
+      if (drive.rxreq_valid) vif.cb.rxreq_flit <= drive.rxreq;
+      if (drive.rxrsp_valid) vif.cb.rxrsp_flit <= drive.rxrsp;
+      if (drive.rxdat_valid) vif.cb.rxdat_flit <= drive.rxdat;
+      last   = drive;
+      driven = 1;
     end
   endtask
 
-  // Gives TX credits with random backpressure, and delivers what Home sends
+  function void check_rx(tb_rx_drive_t last);
+    if (!drive_landed(vif.rxreq_flit_valid, last.rxreq_valid, vif.rxreq_flit === last.rxreq))
+      error("RXREQ port differs from the drive of the last edge");
+    if (!drive_landed(vif.rxrsp_flit_valid, last.rxrsp_valid, vif.rxrsp_flit === last.rxrsp))
+      error("RXRSP port differs from the drive of the last edge");
+    if (!drive_landed(vif.rxdat_flit_valid, last.rxdat_valid, vif.rxdat_flit === last.rxdat))
+      error("RXDAT port differs from the drive of the last edge");
+  endfunction
+
+  // Gives TX credits with random backpressure, and delivers what Home sends. The mesh is
+  // reset with the slice and gives no credit while rst_n is low. A credit given at the edge
+  // of the release was kept or cleared by reset() depending on which thread ran first.
   task automatic serve_tx();
+    tb_tx_credit_t credit;
+    tb_tx_credit_t last;
+    bit driven;
     vif.cb.txrsp_credit_return <= 1'b0;
     vif.cb.txdat_credit_return <= 1'b0;
     vif.cb.txsnp_credit_return <= 1'b0;
     forever begin
       @(vif.cb);
       cycle++;
-      if (vif.cb.txrsp_flit_valid) begin
-        txrsp_given--;
-        txrsp_flits++;
-        if (vif.cb.txrsp_flit.opcode == RETRY_ACK) retry_acks++;
-        if (vif.cb.txrsp_flit.opcode == PCRD_GRANT) grants++;
-        deliver_rsp(vif.cb.txrsp_flit);
+      if (driven) check_tx(last);
+      credit = '0;
+      if (vif.rst_n) begin
+        if (vif.cb.txrsp_flit_valid) begin
+          txrsp_given--;
+          txrsp_flits++;
+          if (vif.cb.txrsp_flit.opcode == RETRY_ACK) retry_acks++;
+          if (vif.cb.txrsp_flit.opcode == PCRD_GRANT) grants++;
+          deliver_rsp(vif.cb.txrsp_flit);
+        end
+        if (vif.cb.txdat_flit_valid) begin
+          txdat_given--;
+          deliver_dat(vif.cb.txdat_flit);
+        end
+        if (vif.cb.txsnp_flit_valid) begin
+          txsnp_given--;
+          deliver_snp(vif.cb.txsnp_flit);
+        end
+        credit.txrsp = give(txrsp_given);
+        credit.txdat = give(txdat_given);
+        credit.txsnp = give(txsnp_given);
       end
-      if (vif.cb.txdat_flit_valid) begin
-        txdat_given--;
-        deliver_dat(vif.cb.txdat_flit);
-      end
-      if (vif.cb.txsnp_flit_valid) begin
-        txsnp_given--;
-        deliver_snp(vif.cb.txsnp_flit);
-      end
-      vif.cb.txrsp_credit_return <= give(txrsp_given);
-      vif.cb.txdat_credit_return <= give(txdat_given);
-      vif.cb.txsnp_credit_return <= give(txsnp_given);
+      vif.cb.txrsp_credit_return <= credit.txrsp;
+      vif.cb.txdat_credit_return <= credit.txdat;
+      vif.cb.txsnp_credit_return <= credit.txsnp;
+      last   = credit;
+      driven = 1;
     end
   endtask
+
+  function void check_tx(tb_tx_credit_t last);
+    if (!drive_landed(vif.txrsp_credit_return, last.txrsp))
+      error("TXRSP credit return differs from the drive of the last edge");
+    if (!drive_landed(vif.txdat_credit_return, last.txdat))
+      error("TXDAT credit return differs from the drive of the last edge");
+    if (!drive_landed(vif.txsnp_credit_return, last.txsnp))
+      error("TXSNP credit return differs from the drive of the last edge");
+  endfunction
 
   // At most link_depth credits out, well inside the limit of 15
   function bit give(ref int given);
@@ -370,6 +443,11 @@ class jun_mesh_model;
     if (message.to_rn < 0) sn.receive_direct(message);
     else if (message.to_rn < rns.size()) rns[message.to_rn].receive_direct(message);
   endtask
+
+  function void error(string text);
+    errors++;
+    $error("mesh: %s", text);
+  endfunction
 endclass
 
 // REQUEST NODE
@@ -1173,48 +1251,69 @@ class jun_sn_model;
     memory[line] = merged;
   endfunction
 
+  // Credit returns are driven low in reset too, since a pulse left high from before the reset
+  // would reach the slice at the release unknown to the model.
   task automatic run();
+    tb_sn_drive_t drive;
+    tb_sn_drive_t last;
+    bit driven;
+    rsp_flit_t rsp;
+    dat_flit_t dat;
     vif.cb.sn_txreq_credit_return <= 1'b0;
     vif.cb.sn_txdat_credit_return <= 1'b0;
     vif.cb.sn_rxrsp_flit_valid <= 1'b0;
     vif.cb.sn_rxdat_flit_valid <= 1'b0;
     forever begin
-      rsp_flit_t rsp;
-      dat_flit_t dat;
       @(vif.cb);
-      if (!vif.rst_n) begin
-        vif.cb.sn_rxrsp_flit_valid <= 1'b0;
-        vif.cb.sn_rxdat_flit_valid <= 1'b0;
-        continue;
+      if (driven) check_drive(last);
+      drive = '0;
+      if (vif.rst_n) begin
+        if (vif.cb.sn_rxrsp_credit_return) rsp_credits++;
+        if (vif.cb.sn_rxdat_credit_return) dat_credits++;
+        if (vif.cb.sn_txreq_flit_valid) begin
+          txreq_given--;
+          fork
+            handle_request(vif.cb.sn_txreq_flit);
+          join_none
+        end
+        if (vif.cb.sn_txdat_flit_valid) begin
+          txdat_given--;
+          receive_home_data(vif.cb.sn_txdat_flit);
+        end
+        drive.txreq_credit = give(txreq_given);
+        drive.txdat_credit = give(txdat_given);
+        if (rsp_credits > 0 && rsp_queue.try_get(rsp)) begin
+          drive.rxrsp_valid = 1'b1;
+          drive.rxrsp = rsp;
+          rsp_credits--;
+        end
+        if (dat_credits > 0 && dat_queue.try_get(dat)) begin
+          drive.rxdat_valid = 1'b1;
+          drive.rxdat = dat;
+          dat_credits--;
+        end
       end
-      if (vif.cb.sn_rxrsp_credit_return) rsp_credits++;
-      if (vif.cb.sn_rxdat_credit_return) dat_credits++;
-      if (vif.cb.sn_txreq_flit_valid) begin
-        txreq_given--;
-        fork
-          handle_request(vif.cb.sn_txreq_flit);
-        join_none
-      end
-      if (vif.cb.sn_txdat_flit_valid) begin
-        txdat_given--;
-        receive_home_data(vif.cb.sn_txdat_flit);
-      end
-      vif.cb.sn_txreq_credit_return <= give(txreq_given);
-      vif.cb.sn_txdat_credit_return <= give(txdat_given);
-      vif.cb.sn_rxrsp_flit_valid <= 1'b0;
-      vif.cb.sn_rxdat_flit_valid <= 1'b0;
-      if (rsp_credits > 0 && rsp_queue.try_get(rsp)) begin
-        vif.cb.sn_rxrsp_flit_valid <= 1'b1;
-        vif.cb.sn_rxrsp_flit <= rsp;
-        rsp_credits--;
-      end
-      if (dat_credits > 0 && dat_queue.try_get(dat)) begin
-        vif.cb.sn_rxdat_flit_valid <= 1'b1;
-        vif.cb.sn_rxdat_flit <= dat;
-        dat_credits--;
-      end
+      vif.cb.sn_txreq_credit_return <= drive.txreq_credit;
+      vif.cb.sn_txdat_credit_return <= drive.txdat_credit;
+      vif.cb.sn_rxrsp_flit_valid <= drive.rxrsp_valid;
+      vif.cb.sn_rxdat_flit_valid <= drive.rxdat_valid;
+      if (drive.rxrsp_valid) vif.cb.sn_rxrsp_flit <= drive.rxrsp;
+      if (drive.rxdat_valid) vif.cb.sn_rxdat_flit <= drive.rxdat;
+      last   = drive;
+      driven = 1;
     end
   endtask
+
+  function void check_drive(tb_sn_drive_t last);
+    if (!drive_landed(vif.sn_txreq_credit_return, last.txreq_credit))
+      error("SN TXREQ credit return differs from the drive of the last edge");
+    if (!drive_landed(vif.sn_txdat_credit_return, last.txdat_credit))
+      error("SN TXDAT credit return differs from the drive of the last edge");
+    if (!drive_landed(vif.sn_rxrsp_flit_valid, last.rxrsp_valid, vif.sn_rxrsp_flit === last.rxrsp))
+      error("SN RXRSP port differs from the drive of the last edge");
+    if (!drive_landed(vif.sn_rxdat_flit_valid, last.rxdat_valid, vif.sn_rxdat_flit === last.rxdat))
+      error("SN RXDAT port differs from the drive of the last edge");
+  endfunction
 
   function bit give(ref int given);
     if (given >= cfg.link_depth) return 0;

@@ -37,6 +37,7 @@ class jun_env;
     model.coverage = coverage;
     scoreboard = new(model);
     scoreboard.sn = sn;
+    scoreboard.mesh = mesh;
     sn.scoreboard = scoreboard;
     mesh.sn = sn;
     for (int rn = 0; rn < cfg.rn_count; rn++) begin
