@@ -296,6 +296,12 @@ module jun_wflow_down
   assert property (slc_hold_q |-> (slc_wants & slc_held_q) != '0)
   else $error("jun_wflow_down: held SLC requester stopped wanting the port");
 
+  a_slc_grant_requested :
+  assert property ((slc_grant & ~slc_wants) == '0 && $onehot0(
+      slc_grant
+  ) && slc_req_valid == (slc_grant != '0))
+  else $error("jun_wflow_down: SLC grant %h outside the requests %h", slc_grant, slc_wants);
+
   a_slc_grant_has_room :
   assert property (slc_req_valid && !slc_hold_q |-> slc_bank_room[slc_bank_of(
       slc_req_set[SlcBankWidth-1:0]
@@ -346,6 +352,30 @@ module jun_wflow_down
     slc_wait_bank_q <= slc_requester_bank;
   end
 
+  // Each requester also records the others that entered its bank during its wait, from the
+  // first cycle of its request, and a second entry of one of them fails.
+  logic [Requesters-1:0][Requesters-1:0] slc_entered_q;
+  logic [Requesters-1:0][Requesters-1:0] slc_entered;
+  logic [Requesters-1:0]                 slc_take_in_bank;
+
+  always_comb begin
+    for (int r = 0; r < Requesters; r++) begin
+      slc_entered[r] = (slc_waiting_q[r] && slc_wants[r]
+                        && slc_wait_bank_q[r] == slc_requester_bank[r]) ? slc_entered_q[r] : '0;
+      slc_take_in_bank[r] = slc_take && slc_wants[r] && slc_take_bank == slc_requester_bank[r];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slc_entered_q <= '0;
+    end else begin
+      for (int r = 0; r < Requesters; r++) begin
+        slc_entered_q[r] <= slc_entered[r] | (slc_take_in_bank[r] ? slc_grant : '0);
+      end
+    end
+  end
+
   for (genvar r = 0; r < Requesters; r++) begin : gen_slc_wait
     a_slc_wait_bounded :
     assert property (!slc_waiting_q[r] || slc_passed_q[r] < PassWidth'(Requesters))
@@ -353,6 +383,10 @@ module jun_wflow_down
       $error(
           "jun_wflow_down: SLC requester %0d passed over by %0d grants into its bank", r, Requesters
       );
+
+    a_slc_enter_once :
+    assert property (!slc_take_in_bank[r] || (slc_grant & slc_entered[r]) == '0)
+    else $error("jun_wflow_down: a requester entered the bank twice while requester %0d waited", r);
   end
   // verilator lint_on SYNCASYNCNET
 `endif
