@@ -105,6 +105,34 @@ module jun_link_rx #(
   credits_conserved :
   assert property (32'(owed_q) + 32'(buffer_count) <= DEPTH)
   else $error("jun_link_rx: %0d owed and %0d buffered exceed depth", owed_q, buffer_count);
+
+  // Every buffer place is owed, on its way, held by the transmitter or filled. The transmitter
+  // holds the credits returned less the flits received.
+  logic [31:0] partner_credits_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partner_credits_q <= '0;
+    end else begin
+      partner_credits_q <= partner_credits_q + 32'(credit_return) - 32'(flit_valid);
+    end
+  end
+
+  credits_accounted :
+  assert property (32'(owed_q) + 32'(credit_return) + partner_credits_q + 32'(buffer_count)
+                   == DEPTH)
+  else
+    $error(
+        "jun_link_rx: %0d owed, %0d on the link and %0d buffered for a depth of %0d",
+        owed_q,
+        partner_credits_q + 32'(credit_return),
+        buffer_count,
+        DEPTH
+    );
+
+  owed_credit_sent :
+  assert property (enable && owed_q != '0 |=> credit_return)
+  else $error("jun_link_rx: owed credit held back while enabled");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -74,6 +74,24 @@ module jun_link_tx #(
   send_needs_credit :
   assert property (send |-> credits_q != '0)
   else $error("jun_link_tx: flit sent without a credit");
+
+  // Credits held are those returned less those spent since reset
+  logic [31:0] returned_less_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      returned_less_sent_q <= '0;
+    end else begin
+      returned_less_sent_q <= returned_less_sent_q + 32'(credit_return) - 32'(send);
+    end
+  end
+
+  credits_counted :
+  assert property (32'(credits_q) == returned_less_sent_q)
+  else
+    $error(
+        "jun_link_tx: %0d credits held, %0d returned and not spent", credits_q, returned_less_sent_q
+    );
   // verilator lint_on SYNCASYNCNET
 `endif
 
