@@ -51,4 +51,11 @@ package fv_cfg_pkg;
     return cfg;
   endfunction
 
+  function automatic jun_cfg_t fv_cfg_slc_banks(input int unsigned banks);
+    jun_cfg_t cfg;
+    cfg = FV_CFG;
+    cfg.slc_data_banks = banks;
+    return cfg;
+  endfunction
+
 endpackage
