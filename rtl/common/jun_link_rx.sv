@@ -133,6 +133,10 @@ module jun_link_rx #(
   owed_credit_sent :
   assert property (enable && owed_q != '0 |=> credit_return)
   else $error("jun_link_rx: owed credit held back while enabled");
+
+  credit_after_enable :
+  assert property (credit_return |-> $past(enable))
+  else $error("jun_link_rx: credit returned while not enabled");
   // verilator lint_on SYNCASYNCNET
 `endif
 
