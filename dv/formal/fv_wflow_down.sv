@@ -222,6 +222,37 @@ module fv_wflow_down (
     end
   end
 
+`ifdef FV_COVER
+  // REACH
+  // Grants taken into the watched requester's bank during its wait, up to 7
+  logic [2:0] passed_q;
+  logic [2:0] passed_before;
+  logic       passed_now;
+
+  assign passed_before = wait_goes_on ? passed_q : '0;
+  assign passed_now = wants[watched_q] && slc_take && !slc_grant[watched_q]
+      && take_bank == bank_of[watched_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_q <= '0;
+    end else begin
+      passed_q <= (passed_now && passed_before != '1) ? passed_before + 1'b1 : passed_before;
+    end
+  end
+
+  always_comb begin
+    if (reset_done_q && rst_n) begin
+      c_asks_again : cover (entered_before && wants[other_q] && bank_of[other_q] == wait_bank_q);
+      c_behind_held : cover (wait_goes_on && held_q && !held_grant_q[watched_q]
+                             && held_set_q[1:0] == wait_bank_q);
+      c_bank_full : cover (entered_before && !bank_room[wait_bank_q]);
+      c_taken_after : cover (entered_before && slc_take && slc_grant[watched_q]);
+      c_four_ahead : cover (passed_before >= 3'd4 && slc_take && slc_grant[watched_q]);
+    end
+  end
+`endif
+
   // PROPERTIES
   always_comb begin
     if (reset_done_q && rst_n) begin
