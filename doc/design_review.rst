@@ -339,8 +339,8 @@ to 3.
        on grants into that bank, and a round robin over the banks with room picks
        one. While a requester waits, each other requester enters its bank at most
        once (microarchitecture, SLC data request port).
-     - top-level ``slc_bank_wait`` (passing; failed on the earlier RTL), and the
-       wait checker in every top-level test
+     - top-level ``slc_bank_wait`` (passing; failed on the earlier RTL), the
+       wait checker in every top-level test, and the proof ``slc_port_wait``
    * - C1 to C4
      - A fill beat and a write fetch in one dbuf bank, a data bank read and write in
        one cycle, a WriteBackFull while its line's CompData drains, and a full queue

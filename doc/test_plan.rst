@@ -1909,7 +1909,32 @@ seeds 1 to 3 and passed, and each run prints the requests opened, the reports an
 the longest report wait (3 cycles at most, in ``recovery_sn_choices`` and
 ``random_set_pressure``, against the bound of 33).
 
-Every job but the cover job closes a proof. The jobs that close by induction
+The SLC port harness drives ``jun_wflow_down`` alone with four data banks, as in
+the default build (``fv_cfg_slc_banks``). The port has 72 requesters (64 tracker
+entries and 8 SF victim buffer lines) in every configuration, so the job runs at
+the unit's shipped size. A requester may raise or drop its request and change its
+set, way and write bit in any cycle, except that a requester whose grant was not
+taken keeps asking until it is, as in ``jun_wflow``. The ready and the bank room
+flags are free, which stands for the eviction reads that win the port in
+``jun_hn`` and for any bank service time. The SN request side is idle. Two
+requesters, chosen freely in the reset cycle, are watched. The wait of the first
+starts in the first cycle of its request and ends when the request drops, is taken
+or names another bank, and the harness notes when the second enters that bank
+during the wait.
+
+The link harness drives ``jun_tx`` at the shared configuration with free response
+requests, CompData requests, RetryAcks, snoops and data buffer ready, and plays the
+mesh on TXRSP, TXDAT and TXSNP. The mesh gives a credit in any cycle in which it
+would then hold at most 15 of the slice's credits, as the link layer of the
+interface specification allows. Four receivers run beside it: ``jun_link_rx`` with
+the head register, as on RXREQ, and ``jun_link_rx_stage``, as on the other receive
+channels, each at a depth of 8 (the default ``link_depth``) and of 15 (the
+largest). Their partners send a flit in any cycle in which they hold a credit, and
+enable and the pops are free. The TXSNP valid is a free input of ``jun_tx``, so the
+proof holds for ``jun_link_tx`` at 15 credits in any unit, SN TXREQ and SN TXDAT
+included.
+
+Every job but the two cover jobs closes a proof. The jobs that close by induction
 (``smtbmc`` with Bitwuzla, one step unless the table gives more) carry helper
 invariants on the unit's internal state, named ``h_*`` in the harness and read by
 hierarchical name. Each is proved with the property. ``pocq_pick_wait`` assumes the
@@ -1941,6 +1966,14 @@ else.
   equals the retries pending, and the watched RetryAck sits at its place in the
   queue, its place and the grants since it came adding up to less than the queue
   depth.
+* In ``slc_port_wait`` they state that each bank's pointer marks the requesters
+  above its last grant, that a held grant is the last one made into its bank and
+  its fields sit in the port's registers, and that while the watched requester
+  waits after the other entered its bank, the bank's order reaches the watched one
+  first and the other holds no grant into that bank.
+* In ``link_credits`` they state that each receiver's count equals the flits the
+  harness counts in it, and that the head register is full whenever the tail
+  behind it holds a flit.
 * In ``pocq_pick_wait`` they state that each round-robin pointer marks the
   requesters above the last one served, that the cycles of the wait are at most
   six per turn served plus those of the present turn, that the turns served are at
@@ -2068,9 +2101,55 @@ else.
        wait in the interface specification).
      - prove, induction
      - ``jun_tb_pick_wait``
+   * - ``slc_port_wait``
+     - ``jun_wflow_down`` with its 72 requesters and 4 data banks, as shipped
+     - A grant is one-hot and goes only to a requester that asks, and a new grant
+       only to a bank with room. A grant not taken keeps its request unchanged.
+       While a requester waits for a bank, every other requester enters that bank
+       at most once, so fewer than 72 grants enter it ahead of the waiting one
+       (SLC data request port in the microarchitecture).
+     - prove, induction
+     - ``a_slc_grant_requested``, ``a_slc_grant_has_room``,
+       ``a_slc_request_held``, ``a_slc_enter_once``, with the count in
+       ``a_slc_wait_bounded``
+   * - ``slc_port_cover``
+     - as ``slc_port_wait``
+     - The watched requester waits behind a held grant into its bank, waits on a
+       full bank after the other entered it, and sees the other ask for the bank
+       again (each at step 2), and it is taken after four grants entered its bank
+       ahead of it (step 5).
+     - cover, depth 10
+     - none, the covers show the reach of the port stimulus
+   * - ``link_credits``
+     - ``jun_tx`` at the shared configuration with 15 credits a link,
+       ``jun_link_rx`` and ``jun_link_rx_stage`` at depths of 8 and 15
+     - A flit reaches the mesh only on a credit it gave. A TX count never exceeds
+       15 and equals the credits given less the flits sent, so none is lost or
+       made. A receiver's partner never holds more than the depth, every flit finds
+       room, and each buffer place is a credit owed, a credit on its way, one the
+       partner holds or a waiting flit, so at rest the partner holds the whole
+       depth. An owed credit goes out in the next cycle while enabled, and none goes
+       out before enable.
+     - prove, induction
+     - ``send_needs_credit``, ``no_credit_overflow`` and ``credits_counted`` in
+       ``jun_link_tx``, ``flit_needs_credit``, ``credits_conserved``,
+       ``credits_accounted``, ``owed_credit_sent`` and ``credit_after_enable`` in
+       ``jun_link_rx``
 
-The jobs were last run in two groups, each with the six older jobs and without the
-other group's new jobs. The SN group ran in ``make formal`` with ``JOBS=2`` and
+All 15 jobs last passed together in ``make formal JOBS=2``, in 8 minutes 3 seconds
+of wall time and 9 minutes 32 seconds of processor time, on a machine loaded to 37
+to 50 runnable processes on 8 cores (``common`` 23 s, ``rxreq_excl`` 88 s,
+``rxreq_reserve`` 114 s, ``rxreq_retry`` 175 s, ``rxreq_retry_fair`` 6 s,
+``rxreq_retry_fair64`` 44 s, ``pocq_tracker`` 230 s, ``pocq_cover`` 101 s,
+``pocq_pick_turn`` 49 s, ``pocq_pick_wait`` 25 s, ``sn_slots`` 20 s,
+``sn_report_bound`` 39 s, ``slc_port_wait`` 20 s, ``slc_port_cover`` 22 s,
+``link_credits`` 5 s). Run alone, ``slc_port_wait`` took 19 s of processor time,
+``slc_port_cover`` 17 s and ``link_credits`` 3 s. An earlier run of the 14 jobs
+without ``slc_port_cover``, at a load of 46 to 89, passed in 17 minutes 8 seconds,
+with ``pocq_tracker`` at 540 s of the 600 s limit.
+
+Before that, the jobs were run in two groups, each with the six older jobs and
+without the other group's new jobs. The SN group ran in ``make formal`` with ``JOBS=2`` and
 passed, in 10 minutes 8 seconds of wall time, on a machine shared with other runs
 (``common`` 65 s, ``rxreq_excl`` 259 s, ``rxreq_retry`` 102 s, ``rxreq_retry_fair`` 9 s,
 ``rxreq_reserve`` 182 s, ``pocq_tracker`` 509 s, ``sn_slots`` 16 s,
@@ -2121,6 +2200,26 @@ wait of two cycles at step 14. With the bound lowered to two cycles the inductio
 failed but the base case of 8 steps passed, so whether a wait of three cycles can
 be reached with two slots is not shown. The faults are not kept.
 
+``slc_port_wait`` was run in bounded mode against two copies of ``jun_wflow_down``.
+With every bank pointer moved on every new grant, whatever its bank, the other
+requester entered the watched one's bank twice at step 3 (``a_enter_once``, with the
+helper invariants left out). With the held grant no longer bypassing the arbiters,
+``a_request_held`` failed at step 2. A bounded run in which the other requester may
+never enter the bank during the wait failed at step 2, and ``slc_port_cover`` shows
+the rest of the reach. In the simulator ``a_slc_enter_once`` held in
+``slc_bank_wait`` on seeds 1 and 2, and in ``random``, ``random_set_pressure`` and
+the three reset tests on seed 1.
+
+``link_credits`` was run in bounded mode against three copies of the link units. A
+``jun_link_tx`` that dropped a returned credit when a flit was offered without one
+failed ``a_tx_credits_kept`` at step 2, and one that sent without a credit failed
+``a_tx_flit_credit`` at step 2. A ``jun_link_rx`` that did not count a place freed
+while disabled failed ``a_rx_credits_kept`` at step 5. A ``jun_link_tx`` that sends
+on a credit returned in the same cycle passed, which is right, because the
+partner counts that credit as given before the flit reaches it. In the link unit
+test ``credits_counted`` fired on a copy that expected one credit more than it was
+given.
+
 The first induction of ``sn_slots`` failed on the write data sequencer, in a state
 where beats of an aborted write still waited on SN TXDAT when the slot's generation
 had come round to theirs. The unit test ``sn`` then showed it to be a real fault
@@ -2168,8 +2267,10 @@ the queue keeping push order, which ``entries_in_order`` of ``jun_fifo_head`` ch
 in simulation, while the count of the pair's retries ahead closed at 8 but not
 within 25 minutes at 64), the retry bound while retries wait in the overflow (the
 specification states none), the SF victim buffer and eviction-queue waits of the
-tracker, the held-way records, monitor replacement when full, and the link credit
-units.
+tracker, the held-way records, and monitor replacement when full. The SLC port
+bound is proved in grants, not cycles, and the bank round robin's bound (a bank
+with room passed over by at most three grants into other banks) rests on the
+fairness of ``jun_rr_arb``, which ``common`` proves at 8 requesters.
 
 Not yet covered
 ===============
