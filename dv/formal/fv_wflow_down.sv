@@ -14,7 +14,8 @@ module fv_wflow_down (
     input logic                                                                        req_ready,
     input logic [                                          3:0]                        bank_room,
     input logic [                                          6:0]                        watched_offer,
-    input logic [                                          6:0]                        other_offer
+    input logic [                                          6:0]                        other_offer,
+    input logic [                                          1:0]                        bank_offer
 );
 
   import jun_pkg::*;
@@ -167,10 +168,48 @@ module fv_wflow_down (
     wait_bank_q <= bank_of[watched_q];
   end
 
+  // WATCHED BANK
+  // One bank, chosen freely in the reset cycle, is watched while it offers a requester and
+  // shows room without being picked. Each new grant into another bank passes it over.
+  logic [1:0] watched_bank_q;
+  logic       bank_offered;
+  logic       bank_waiting_q;
+  logic [2:0] bank_passed_q;
+  logic [2:0] bank_passed;
+  logic       new_grant;
+
+  always_ff @(posedge clk) begin
+    if (!reset_done_q) watched_bank_q <= bank_offer;
+  end
+
+  always_comb begin
+    bank_offered = 1'b0;
+    for (int r = 0; r < N; r++) begin
+      bank_offered |= wants[r] && bank_of[r] == watched_bank_q;
+    end
+    bank_offered &= bank_room[watched_bank_q];
+  end
+
+  assign new_grant = slc_req_valid && !held_q;
+  assign bank_passed = (bank_waiting_q && bank_offered) ? bank_passed_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_waiting_q <= 1'b0;
+      bank_passed_q  <= '0;
+    end else begin
+      bank_waiting_q <= bank_offered && !(new_grant && take_bank == watched_bank_q);
+      bank_passed_q  <= (bank_offered && new_grant && take_bank != watched_bank_q
+                         && bank_passed != '1) ? bank_passed + 1'b1 : bank_passed;
+    end
+  end
+
   // HELPER INVARIANTS
   // Each bank order points past its last grant, so the requesters ahead of its pointer form
   // the top of the vector. A held grant is the last one made into its bank. While the watched
   // requester waits after the other one entered, the bank's order reaches the watched one first.
+  // The bank round robin points past its last pick too, and the watched bank's passes and the
+  // banks still ahead of it add up to at most three.
   logic [BANKS-1:0][N-1:0] after_last;
   logic [      N-1:0]        bank_pointer;
   logic [      N-1:0]        held_pointer;
@@ -213,9 +252,28 @@ module fv_wflow_down (
       ? (!bank_pointer[other_q] || other_q > watched_q)
       : (!bank_pointer[other_q] && other_q > watched_q);
 
+  // Banks ahead of the watched one in the bank round robin
+  logic [BANKS-1:0] bank_after_last;
+  logic [BANKS-1:0] banks_below;
+  logic [BANKS-1:0] banks_ahead;
+  logic [      2:0] banks_ahead_count;
+
+  assign bank_after_last = u_dut.u_slc_bank_arb.after_last_q;
+  assign banks_below = (BANKS'(1) << watched_bank_q) - 1'b1;
+  assign banks_ahead = bank_after_last[watched_bank_q] ? (bank_after_last & banks_below)
+      : (bank_after_last | banks_below);
+
+  always_comb begin
+    banks_ahead_count = '0;
+    for (int bank = 0; bank < BANKS; bank++) banks_ahead_count += 3'(banks_ahead[bank]);
+  end
+
   always_comb begin
     if (reset_done_q && rst_n) begin
-      h_port : assert (pointers_sane && held_sane);
+      h_port : assert (pointers_sane && held_sane
+                       && ((~bank_after_last) & ((~bank_after_last) + 1'b1)) == '0);
+      h_bank_turn : assert (!bank_waiting_q
+                            || 32'(bank_passed_q) + 32'(banks_ahead_count) <= BANKS - 1);
       h_order : assert (!(waiting_q && entered_q) || (held_q && held_grant_q[watched_q])
                         || (watched_first && !(held_q && held_grant_q[other_q]
                                                && held_set_q[1:0] == wait_bank_q)));
@@ -271,6 +329,10 @@ module fv_wflow_down (
 
       // While the watched requester waits, the other one enters its bank at most once
       a_enter_once : assert (!(entered_before && other_enters));
+
+      // A bank that offers a requester and shows room is passed over by at most three new
+      // grants into other banks
+      a_bank_turn : assert (32'(bank_passed) <= BANKS - 1);
     end
   end
 
