@@ -1059,9 +1059,9 @@ order. Its wait is therefore bounded in grants:
 The bound is given in grants, not cycles, because the time a bank takes to free
 a slot depends on its own service (write line fetches and return registers), not
 on the port. Eviction reads come on top and are not counted. ``jun_wflow_down``
-asserts the first bound for every requester, and the formal job ``slc_port_wait``
-proves it for the port as built. The fairness assertion of ``jun_rr_arb`` checks
-the second in the bank round robin. In every top-level test
+asserts the first bound for every requester, and the fairness assertion of
+``jun_rr_arb`` checks the second in the bank round robin. The formal job
+``slc_port_wait`` proves both for the port as built. In every top-level test
 the testbench checker ``jun_tb_slc_wait`` fails the run when one requester enters
 a bank twice during another's wait for it.
 

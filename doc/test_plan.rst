@@ -1920,7 +1920,9 @@ flags are free, which stands for the eviction reads that win the port in
 requesters, chosen freely in the reset cycle, are watched. The wait of the first
 starts in the first cycle of its request and ends when the request drops, is taken
 or names another bank, and the harness notes when the second enters that bank
-during the wait.
+during the wait. One bank, also chosen in the reset cycle, is watched while it
+offers a requester and shows room, and each new grant into another bank in that
+time passes it over.
 
 The link harness drives ``jun_tx`` at the shared configuration with free response
 requests, CompData requests, RetryAcks, snoops and data buffer ready, and plays the
@@ -1970,7 +1972,10 @@ else.
   above its last grant, that a held grant is the last one made into its bank and
   its fields sit in the port's registers, and that while the watched requester
   waits after the other entered its bank, the bank's order reaches the watched one
-  first and the other holds no grant into that bank.
+  first and the other holds no grant into that bank. For the watched bank they
+  state that the bank round robin's pointer marks the banks above its last pick,
+  and that the passes so far and the banks still ahead of the watched one add up
+  to at most three.
 * In ``link_credits`` they state that each receiver's count equals the flits the
   harness counts in it, and that the head register is full whenever the tail
   behind it holds a flit.
@@ -2106,12 +2111,14 @@ else.
      - A grant is one-hot and goes only to a requester that asks, and a new grant
        only to a bank with room. A grant not taken keeps its request unchanged.
        While a requester waits for a bank, every other requester enters that bank
-       at most once, so fewer than 72 grants enter it ahead of the waiting one
-       (SLC data request port in the microarchitecture).
+       at most once, so fewer than 72 grants enter it ahead of the waiting one. A
+       bank that offers a requester and shows room is passed over by at most three
+       new grants into other banks (3 is reached). Both bounds are those of SLC
+       data request port in the microarchitecture.
      - prove, induction
      - ``a_slc_grant_requested``, ``a_slc_grant_has_room``,
        ``a_slc_request_held``, ``a_slc_enter_once``, with the count in
-       ``a_slc_wait_bounded``
+       ``a_slc_wait_bounded``, and ``round_robin_fair`` of the bank round robin
    * - ``slc_port_cover``
      - as ``slc_port_wait``
      - The watched requester waits behind a held grant into its bank, waits on a
@@ -2204,7 +2211,9 @@ be reached with two slots is not shown. The faults are not kept.
 With every bank pointer moved on every new grant, whatever its bank, the other
 requester entered the watched one's bank twice at step 3 (``a_enter_once``, with the
 helper invariants left out). With the held grant no longer bypassing the arbiters,
-``a_request_held`` failed at step 2. A bounded run in which the other requester may
+``a_request_held`` failed at step 2. With the bank round robin's pointer held
+still, a fixed priority, ``a_bank_turn`` failed at step 5, and with its bound cut
+to two passes it failed at step 4 on the unchanged unit. A bounded run in which the other requester may
 never enter the bank during the wait failed at step 2, and ``slc_port_cover`` shows
 the rest of the reach. In the simulator ``a_slc_enter_once`` held in
 ``slc_bank_wait`` on seeds 1 and 2, and in ``random``, ``random_set_pressure`` and
@@ -2268,9 +2277,7 @@ in simulation, while the count of the pair's retries ahead closed at 8 but not
 within 25 minutes at 64), the retry bound while retries wait in the overflow (the
 specification states none), the SF victim buffer and eviction-queue waits of the
 tracker, the held-way records, and monitor replacement when full. The SLC port
-bound is proved in grants, not cycles, and the bank round robin's bound (a bank
-with room passed over by at most three grants into other banks) rests on the
-fairness of ``jun_rr_arb``, which ``common`` proves at 8 requesters.
+bounds are proved in grants, not cycles.
 
 Not yet covered
 ===============
