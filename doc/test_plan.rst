@@ -2143,17 +2143,18 @@ else.
        ``credits_accounted``, ``owed_credit_sent`` and ``credit_after_enable`` in
        ``jun_link_rx``
 
-All 15 jobs last passed together in ``make formal JOBS=2``, in 8 minutes 3 seconds
-of wall time and 9 minutes 32 seconds of processor time, on a machine loaded to 37
-to 50 runnable processes on 8 cores (``common`` 23 s, ``rxreq_excl`` 88 s,
-``rxreq_reserve`` 114 s, ``rxreq_retry`` 175 s, ``rxreq_retry_fair`` 6 s,
-``rxreq_retry_fair64`` 44 s, ``pocq_tracker`` 230 s, ``pocq_cover`` 101 s,
-``pocq_pick_turn`` 49 s, ``pocq_pick_wait`` 25 s, ``sn_slots`` 20 s,
-``sn_report_bound`` 39 s, ``slc_port_wait`` 20 s, ``slc_port_cover`` 22 s,
-``link_credits`` 5 s). Run alone, ``slc_port_wait`` took 19 s of processor time,
-``slc_port_cover`` 17 s and ``link_credits`` 3 s. An earlier run of the 14 jobs
-without ``slc_port_cover``, at a load of 46 to 89, passed in 17 minutes 8 seconds,
-with ``pocq_tracker`` at 540 s of the 600 s limit.
+All 15 jobs last passed together in ``make formal JOBS=2``, in 14 minutes 35 seconds
+of wall time and 14 minutes 8 seconds of processor time, on a machine loaded to 42
+to 45 runnable processes on 8 cores (``common`` 38 s, ``rxreq_excl`` 150 s,
+``rxreq_reserve`` 198 s, ``rxreq_retry`` 355 s, ``rxreq_retry_fair`` 11 s,
+``rxreq_retry_fair64`` 99 s, ``pocq_tracker`` 400 s, ``pocq_cover`` 158 s,
+``pocq_pick_turn`` 93 s, ``pocq_pick_wait`` 40 s, ``sn_slots`` 32 s,
+``sn_report_bound`` 75 s, ``slc_port_wait`` 40 s, ``slc_port_cover`` 39 s,
+``link_credits`` 7 s). Run alone, ``slc_port_wait`` and ``slc_port_cover`` took
+16 s of processor time each and ``link_credits`` 4 s. A run of the same jobs before
+``slc_port_wait`` watched a bank, at a load of 37 to 50, took 8 minutes 3 seconds,
+and an earlier run of 14 jobs at a load of 46 to 89 took 17 minutes 8 seconds, with
+``pocq_tracker`` at 540 s of the 600 s limit.
 
 Before that, the jobs were run in two groups, each with the six older jobs and
 without the other group's new jobs. The SN group ran in ``make formal`` with ``JOBS=2`` and
