@@ -2172,7 +2172,8 @@ to 43 to 55 runnable processes on 8 cores (``common`` 30 s, ``rxreq_excl`` 244 s
 to 72, ``pocq_tracker`` and ``pocq_cover`` (then still writing VCD traces) reached
 the default limit of 600 s. At a load of 12 to 20 the six older jobs took 8 s to
 122 s each (``pocq_tracker`` 122 s). With one job per core the wall time is that of
-the longest job.
+the longest job. The limit of a job is now 1,200 s (``FORMAL_TIMEOUT``), about twice
+the longest job seen on a loaded machine, so that load alone does not fail a proof.
 
 PDR on an early form of ``sn_slots``, before the fault below was fixed, had proved
 16 of its assertions after 14 minutes and was stopped, so the SN jobs run by

@@ -9,7 +9,7 @@ fi
 name=$1
 out=$2
 here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
-limit=${FORMAL_TIMEOUT:-600}
+limit=${FORMAL_TIMEOUT:-1200}
 
 mode=$(sed -n 's/^mode *//p' "$here/$name.sby")
 depth=$(sed -n 's/^depth *//p' "$here/$name.sby")
