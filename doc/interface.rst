@@ -344,9 +344,11 @@ and there is no ready signal. The receiver of a channel holds a buffer of
   back for a few cycles under sustained single-beat traffic. No message ever
   waits on a tracker entry or on another message to be taken.
 * The slice's transmitters start with zero credits and count the
-  partner's credit returns. A partner may give credits at any time after
-  reset, including during the init sweep, and may hold at most 15 of the
-  slice's credits outstanding at once.
+  partner's credit returns from edge 3 after reset (Reset and
+  initialization). A credit return seen at edge 1 or 2 is lost, so a partner
+  gives its first credit no earlier than the cycle that ends at edge 3. It may
+  give credits at any time after that, including during the init sweep, and
+  may hold at most 15 of the slice's credits outstanding at once.
 * A flit sent without a credit is a link error. Its effect is not specified,
   and an assertion in the slice's link receiver fires on it.
 

@@ -276,11 +276,13 @@ class jun_mesh_model;
 
   // Gives TX credits with random backpressure, and delivers what Home sends. The mesh is
   // reset with the slice and gives no credit while rst_n is low. A credit given at the edge
-  // of the release was kept or cleared by reset() depending on which thread ran first.
+  // of the release was kept or cleared by reset() depending on which thread ran first. The
+  // first credit is seen at edge 3, because the slice takes no input before it.
   task automatic serve_tx();
     tb_tx_credit_t credit;
     tb_tx_credit_t last;
     bit driven;
+    bit released;  // rst_n was high at the last edge too
     vif.cb.txrsp_credit_return <= 1'b0;
     vif.cb.txdat_credit_return <= 1'b0;
     vif.cb.txsnp_credit_return <= 1'b0;
@@ -305,10 +307,13 @@ class jun_mesh_model;
           txsnp_given--;
           deliver_snp(vif.cb.txsnp_flit);
         end
-        credit.txrsp = give(txrsp_given);
-        credit.txdat = give(txdat_given);
-        credit.txsnp = give(txsnp_given);
+        if (released) begin
+          credit.txrsp = give(txrsp_given);
+          credit.txdat = give(txdat_given);
+          credit.txsnp = give(txsnp_given);
+        end
       end
+      released = vif.rst_n;
       vif.cb.txrsp_credit_return <= credit.txrsp;
       vif.cb.txdat_credit_return <= credit.txdat;
       vif.cb.txsnp_credit_return <= credit.txsnp;
@@ -1252,11 +1257,13 @@ class jun_sn_model;
   endfunction
 
   // Credit returns are driven low in reset too, since a pulse left high from before the reset
-  // would reach the slice at the release unknown to the model.
+  // would reach the slice at the release unknown to the model. The first credit is seen at
+  // edge 3, because the slice takes no input before it.
   task automatic run();
     tb_sn_drive_t drive;
     tb_sn_drive_t last;
     bit driven;
+    bit released;  // rst_n was high at the last edge too
     rsp_flit_t rsp;
     dat_flit_t dat;
     vif.cb.sn_txreq_credit_return <= 1'b0;
@@ -1280,8 +1287,10 @@ class jun_sn_model;
           txdat_given--;
           receive_home_data(vif.cb.sn_txdat_flit);
         end
-        drive.txreq_credit = give(txreq_given);
-        drive.txdat_credit = give(txdat_given);
+        if (released) begin
+          drive.txreq_credit = give(txreq_given);
+          drive.txdat_credit = give(txdat_given);
+        end
         if (rsp_credits > 0 && rsp_queue.try_get(rsp)) begin
           drive.rxrsp_valid = 1'b1;
           drive.rxrsp = rsp;
@@ -1293,6 +1302,7 @@ class jun_sn_model;
           dat_credits--;
         end
       end
+      released = vif.rst_n;
       vif.cb.sn_txreq_credit_return <= drive.txreq_credit;
       vif.cb.sn_txdat_credit_return <= drive.txdat_credit;
       vif.cb.sn_rxrsp_flit_valid <= drive.rxrsp_valid;
