@@ -85,10 +85,10 @@ for, so a message that arrives early is reported as early.
   copy that may be gone. A line with no SLC copy has no miss path.
 * Dirty SLC victims are matched to WriteNoSnpFull requests with QoS zero. In a set
   that has held more valid lines than it has ways, a request to a dirty line is
-  passed only on evidence (a message for it or its line). If the line's eviction
-  write comes first, the request passes after that write's Comp, and the line is
-  left as a clean copy that may be gone, because a waiting CMO that writes the same
-  data would leave one.
+  passed only on evidence (a message for it or its line). Once the line's eviction
+  write has gone out, a request that waits or arrives later passes after that
+  write's Comp, and the line is left as a clean copy that may be gone, because a
+  waiting CMO that writes the same data would leave one.
 * A test ends once the slice has been idle for 50 cycles, so a dirty victim written
   after the last completion is answered before the memory compare.
 * SF victims are followed from the back-invalidation snoop. Once every target has
@@ -100,6 +100,11 @@ for, so a message that arrives early is reported as early.
   the write out. A full line written while a request waits may also be a waiting
   CMO writing down the copy the data hit, so the line is left as a clean copy that
   may be gone.
+* A failed write of Home's data keeps holding the line's next request, which waits
+  for the reissue's Comp. The same holds for a request that arrives after a victim
+  write failed. After a second failure the request may pass at once, because the
+  put-back pass that parks the line shows at no port. It then must read the line
+  poisoned (or from memory where the line may have been dropped).
 * SF victim choice is not modelled either. A request accepted before its pass (one
   re-sent with a credit, or an ordered write) can see its line become the victim of
   another line's pass, and it then passes after the back-invalidation. Once an SF

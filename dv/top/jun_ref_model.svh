@@ -2703,6 +2703,8 @@ class jun_ref_model;
     txn = failed.owner;
     failed_writes.delete(failed.line);
     failed.settled = 1;
+    if (lines.exists(failed.line) && lines[failed.line].wait_sn_txn == failed.sn_txn_id)
+      lines[failed.line].wait_sn_txn = flit.txn_id;
     down = new();
     down.kind = failed.kind == DOWN_VICTIM ? DOWN_VICTIM : DOWN_WRITE;
     down.sn_txn_id = flit.txn_id;
@@ -2731,7 +2733,8 @@ class jun_ref_model;
 
   // Eviction of a dirty line with no pass seen yet. A waiting CMO may have passed and be
   // writing the same data down, after which the slice keeps a clean copy, so the line is
-  // left as a clean copy that may be gone. Either way the next pass comes after the Comp.
+  // left as a clean copy that may be gone. Either way the next pass comes after the Comp,
+  // also for a request that arrives after the write went out.
   function bit observe_eviction(req_flit_t flit, tb_down down);
     tb_line_state state;
     tb_line_t data;
@@ -2745,7 +2748,7 @@ class jun_ref_model;
     state.slc = SLC_ST_CLEAN;
     state.slc_maybe = 1;
     state.slc_data = data;
-    if (state.queue.size() > 0) state.wait_sn_txn = flit.txn_id;
+    if (state.wait_sn_txn < 0) state.wait_sn_txn = flit.txn_id;
     return 1;
   endfunction
 
@@ -2794,6 +2797,8 @@ class jun_ref_model;
       return 0;
     end
     state.slc = SLC_ST_INVALID;
+    // The eviction queue entry holds the line's next pass until the Comp
+    if (state.wait_sn_txn < 0) state.wait_sn_txn = flit.txn_id;
     by_sn_txn[flit.txn_id] = down;
     touched.push_back(down.line);
     pass_check();
@@ -2845,10 +2850,12 @@ class jun_ref_model;
     end
   endfunction
 
-  // The line's next pass follows the Comp of an eviction or of a late miss-path write
+  // The line's next pass follows the Comp of an eviction or of a late miss-path write.
+  // A write that failed once still owns the line, and its reissue takes over the wait.
   function void release_waiting_pass(tb_down down);
     if (!lines.exists(down.line) || lines[down.line].wait_sn_txn != down.sn_txn_id) return;
     if (!down.failed && (!down.comp_seen || down.data_due)) return;
+    if (failed_writes.exists(down.line) && failed_writes[down.line] == down) return;
     lines[down.line].wait_sn_txn = -1;
     try_pass(down.line);
   endfunction
@@ -2903,6 +2910,7 @@ class jun_ref_model;
   // NDERR or DERR on a downstream request
   function void sn_failure(tb_down down, err_type_e err_type);
     tb_txn txn;
+    tb_line_state state;
     txn = down.owner;
     if (down.kind inside {DOWN_DWT, DOWN_DWT_CMO}) mark_memory_unknown(down.line);
     if (txn != null) txn.sn_err = worse_resp_err(txn.sn_err, mapped(err_type));
@@ -2913,6 +2921,10 @@ class jun_ref_model;
         if (down.failures == 1) begin
           // Reissued once as the write alone, and no CMO follows it
           failed_writes[down.line] = down;
+          // A victim entry keeps its line until the reissue ends, also for requests that
+          // arrive after the failure
+          state = line_state(down.line);
+          if (down.kind == DOWN_VICTIM && state.wait_sn_txn < 0) state.wait_sn_txn = down.sn_txn_id;
           if (txn != null) drop_cmo_after_failure(txn, down.kind == DOWN_WRITE);
         end else begin
           down.settled = 1;
@@ -3088,7 +3100,7 @@ class jun_ref_model;
         set_event(txn, EV_READ_DONE);
       end
       default: begin
-        // As after NDERR or DERR, the line's next pass no longer waits for this write
+        // As after NDERR or DERR
         sn_failure(down, ERR_SN_TIMEOUT);
         release_waiting_pass(down);
       end
