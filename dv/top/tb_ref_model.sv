@@ -426,6 +426,85 @@ module tb_ref_model;
     expect_true("read released", model.live_count() == 0);
   endtask
 
+  // RN0's dirty copy is back-invalidated with no SLC copy, a ReadShared of RN1 waits,
+  // and the victim's WriteNoSnpFull fails with NDERR
+  function automatic jun_ref_model failed_victim_write(logic [ADDR_W-1:0] addr,
+                                                       tb_line_t memory_line, tb_line_t dirty);
+    jun_ref_model fresh;
+    req_flit_t waiting;
+    rsp_flit_t notice;
+    fresh = new();
+    fresh.quiet = 1;
+    fresh.preload_memory(line_of(addr), memory_line);
+    fresh.observe_request(request(0, 1, READ_UNIQUE, addr, 0));
+    void'(fresh.observe_sn_txreq(sn_request(8'h40, READ_NO_SNP, addr, 0, 1)));
+    notice = sn_rsp(8'h40, SN_NOTICE);
+    notice.resp = 3'(NOTICE_COMP_DATA);
+    fresh.observe_sn_rxrsp(notice);
+    fresh.observe_rxrsp(rn_rsp(0, 8'h40, COMP_ACK));
+    void'(fresh.observe_txsnp(snoop(64, SNP_CLEAN_INVALID, 16'h0001, addr, 0)));
+    waiting = request(1, 2, READ_SHARED, addr);
+    waiting.allow_retry = 1'b0;
+    fresh.observe_request(waiting);
+    fresh.observe_rxdat(data_message(0, HN, 64, SNP_RESP_DATA, dirty, RESP_I_PD));
+    void'(fresh.observe_sn_txreq(sn_request(8'h41, WRITE_NO_SNP_FULL, addr)));
+    fresh.observe_sn_rxrsp(sn_rsp(8'h41, DBID_RESP, 9));
+    void'(fresh.observe_sn_txdat(data_message(HN, SN, 9, NON_COPY_BACK_WR_DATA, dirty)));
+    fresh.observe_sn_rxrsp(sn_rsp(8'h41, COMP, 0, RESP_ERR_NDERR));
+    return fresh;
+  endfunction
+
+  // The waiting read passes once the reissue has succeeded, or after a second failure
+  // finds the line parked poisoned, never at the first failure
+  task automatic read_behind_failed_victim_write();
+    logic [ADDR_W-1:0] addr;
+    tb_line_t memory_line;
+    tb_line_t dirty;
+    tb_line_t memory;
+    tb_data_msg_t compdata;
+    addr = 52'h0_0000_0008_00c0;
+    memory_line = pattern(11);
+    dirty = pattern(12);
+    model = failed_victim_write(addr, memory_line, dirty);
+    expect_true("victim write accepted", model.errors == 0);
+    reject("ReadNoSnp of the waiting read after the first failure", model.observe_sn_txreq(
+           sn_request(8'h43, READ_NO_SNP, addr)));
+
+    model = failed_victim_write(addr, memory_line, dirty);
+    accept("reissued WriteNoSnpFull", model.observe_sn_txreq(
+           sn_request(8'h42, WRITE_NO_SNP_FULL, addr)));
+    reject("ReadNoSnp of the waiting read before the reissue's Comp", model.observe_sn_txreq(
+           sn_request(8'h43, READ_NO_SNP, addr)));
+
+    model = failed_victim_write(addr, memory_line, dirty);
+    void'(model.observe_sn_txreq(sn_request(8'h42, WRITE_NO_SNP_FULL, addr)));
+    model.observe_sn_rxrsp(sn_rsp(8'h42, COMP_DBID_RESP, 10));
+    accept("reissue data", model.observe_sn_txdat(
+           data_message(HN, SN, 10, NON_COPY_BACK_WR_DATA, dirty)));
+    accept("ReadNoSnp of the waiting read after the reissue", model.observe_sn_txreq(
+           sn_request(8'h43, READ_NO_SNP, addr)));
+    void'(model.expected_memory(line_of(addr), memory));
+    expect_true("memory holds the victim data", memory.data == dirty.data);
+
+    model = failed_victim_write(addr, memory_line, dirty);
+    void'(model.observe_sn_txreq(sn_request(8'h42, WRITE_NO_SNP_FULL, addr)));
+    model.observe_sn_rxrsp(sn_rsp(8'h42, DBID_RESP, 10));
+    void'(model.observe_sn_txdat(data_message(HN, SN, 10, NON_COPY_BACK_WR_DATA, dirty)));
+    model.observe_sn_rxrsp(sn_rsp(8'h42, COMP, 0, RESP_ERR_NDERR));
+    expect_true("line parked poisoned after the second failure",
+                model.lines[line_of(addr)].slc == SLC_ST_POISONED);
+    reject("ReadNoSnp of the waiting read after the line was parked", model.observe_sn_txreq(
+           sn_request(8'h43, READ_NO_SNP, addr)));
+    model = failed_victim_write(addr, memory_line, dirty);
+    void'(model.observe_sn_txreq(sn_request(8'h42, WRITE_NO_SNP_FULL, addr)));
+    model.observe_sn_rxrsp(sn_rsp(8'h42, DBID_RESP, 10));
+    void'(model.observe_sn_txdat(data_message(HN, SN, 10, NON_COPY_BACK_WR_DATA, dirty)));
+    model.observe_sn_rxrsp(sn_rsp(8'h42, COMP, 0, RESP_ERR_NDERR));
+    compdata = data_message(HN, 1, 2, COMP_DATA, poisoned_line(), RESP_UC, 7);
+    compdata.header.resp_err = RESP_ERR_DERR;
+    accept("CompData of the parked line, poisoned with DERR", model.observe_txdat(compdata));
+  endtask
+
   // WriteBackFull racing a snoop that took the dirty line: Resp I data is dropped
   task automatic write_back_race();
     logic [ADDR_W-1:0] addr;
@@ -472,6 +551,7 @@ module tb_ref_model;
     write_back_race();
     retried_ahead_of_resend();
     read_behind_back_invalidation();
+    read_behind_failed_victim_write();
     $display("%0d checks, %0d failures", checks, failures);
     if (failures == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
