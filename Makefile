@@ -105,6 +105,7 @@ TOP_PASSING += full_write_dropped_copy clean_invalid_holds_way
 TOP_PASSING += poison_clean_copy_back
 TOP_PASSING += reset_direct_dbid
 TOP_PASSING += sf_victim_write_silent
+TOP_PASSING += sf_victim_reissue_fail eviction_reissue_fail
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(SEEDS))

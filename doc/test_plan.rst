@@ -1206,6 +1206,23 @@ Errors and recovery
        before the fix it kept waiting for a Comp that a resent write never reports)
      - Failed downstream writes, Watchdog (I)
      - P
+   * - ``sf_victim_reissue_fail``
+     - A dirty SF victim that misses the SLC meets a silent SN, and its reissue is
+       answered with NDERR in one round and meets a silent SN again in another
+       (S4). A ReadOnce of the victim line is sent while the first write is out
+     - exactly the write and one reissue on the line before the ReadOnce ends, the
+       ReadOnce after the reissue's NDERR or its time-out and within 4,096 cycles of
+       the reissue, its data poisoned in every word with DERR, one record for each
+       failure (SN TxnID, reissue bits 01 then 10, deferred), and the line poisoned
+       until a full write
+     - Failed downstream writes, Poisoned SLC lines (I), Recovery bound (I)
+     - P
+   * - ``eviction_reissue_fail``
+     - As ``sf_victim_reissue_fail`` for a dirty SLC line evicted by a write to a
+       full set
+     - as ``sf_victim_reissue_fail``
+     - Failed downstream writes, Poisoned SLC lines (I), Recovery bound (I)
+     - P
    * - ``own_write_fail``
      - A WriteNoSnpFull that Home writes down itself fails twice after OK
      - line parked poisoned, POISON RespErr until a full write
@@ -1565,7 +1582,7 @@ Review cases
      - P
    * - S4
      - ``victim_write_fail``, ``own_write_fail``, ``lost_write_after_comp``,
-       ``dirty_victim_parked``
+       ``dirty_victim_parked``, ``sf_victim_reissue_fail``, ``eviction_reissue_fail``
      - P
    * - S5
      - ``dbuf_bit_flip``

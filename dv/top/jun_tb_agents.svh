@@ -1083,6 +1083,26 @@ class tb_sn_failure_log;
   endfunction
 endclass
 
+// SN requests and failed answers as they crossed the ports, with their cycles
+class tb_sn_line_trace;
+  int request_cycle[line_addr_t][$];
+  int request_txn_id[line_addr_t][$];
+  req_opcode_e request_opcode[line_addr_t][$];
+  int failed_at[int];  // NDERR or DERR Comp, by SN TxnID
+  bit running = 1;
+
+  function void observe(int cycle, bit req_valid, req_flit_t req, bit rsp_valid, rsp_flit_t rsp);
+    if (req_valid) begin
+      request_cycle[line_of(req.addr)].push_back(cycle);
+      request_txn_id[line_of(req.addr)].push_back(req.txn_id);
+      request_opcode[line_of(req.addr)].push_back(req.opcode);
+    end
+    if (rsp_valid && rsp.opcode inside {COMP, COMP_DBID_RESP} &&
+        rsp.resp_err inside {RESP_ERR_NDERR, RESP_ERR_DERR})
+      failed_at[rsp.txn_id] = cycle;
+  endfunction
+endclass
+
 // Records read and freed by a test's own poller, with the cycle each overflow bit was
 // read and the cycle each record was freed
 class tb_record_sweep;

@@ -575,6 +575,8 @@ class jun_tests;
       "sf_lost_owner_copy_back": sf_lost_owner_copy_back();
       "dirty_victim_parked": dirty_victim_parked();
       "sf_victim_write_silent": sf_victim_write_silent();
+      "sf_victim_reissue_fail": sf_victim_reissue_fail();
+      "eviction_reissue_fail": eviction_reissue_fail();
       "silent_sn_after_dbid_messages": silent_sn_after_dbid_messages();
       "silent_sn_write_def": silent_sn_write_def();
       "write_zero_sn_error": write_zero_sn_error();

@@ -1388,6 +1388,183 @@
     env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
   endtask
 
+  // A dirty SF victim that misses the SLC meets a silent SN, and its reissue fails again,
+  // once with NDERR and once silent. A read of the line waits behind the victim.
+  task automatic sf_victim_reissue_fail();
+    alloc_policy_t alloc;
+    alloc = ALLOC_RESET;
+    alloc.read_fill = 0;
+    env.apb_write(REG_ALLOC, 32'(alloc));
+    victim_reissue_fail(1, 600, SN_FAULT_NDERR);
+    victim_reissue_fail(1, 620, SN_FAULT_SILENT);
+    env.drain();
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+  endtask
+
+  // The same for the eviction of a dirty SLC line
+  task automatic eviction_reissue_fail();
+    victim_reissue_fail(0, 3, SN_FAULT_NDERR);
+    victim_reissue_fail(0, 5, SN_FAULT_SILENT);
+  endtask
+
+  // Sixteen dirty lines fill one SF set (SF_VICTIM) or one SLC set, and a seventeenth
+  // line pushes one out. The victim's write meets a silent SN and its reissue meets
+  // SECOND. A ReadOnce of the victim line, sent while the first write is out, may pass
+  // only once the line is parked poisoned.
+  task automatic victim_reissue_fail(bit sf_victim, int first, tb_sn_fault_e second);
+    localparam int WaitBeforeAbort = (WdogLimitReset - 1) * WdogTickReset;
+    logic [ADDR_W-1:0] lines[$];
+    tb_sn_line_trace trace;
+    tb_rn_request waiter;
+    line_addr_t victim;
+    string what;
+    bit second_silent;
+    int victim_way;
+    int waiter_rn;
+    int writes[$];
+    int first_id;
+    int reissue_id;
+    int first_at;
+    int reissue_at;
+    int from;
+    int record_start;
+    int first_records;
+    int reissue_records;
+    second_silent = second == SN_FAULT_SILENT;
+    what = $sformatf("%s victim, reissue %s", sf_victim ? "SF" : "SLC",
+                     second_silent ? "silent" : "NDERR");
+    for (int way = 0; way <= 16; way++)
+      lines.push_back(sf_victim ? line_address(first) + ADDR_W'(way) * 64 * ADDR_W'(cfg.sf_sets) :
+                      same_slc_set(way) + ADDR_W'(first) * 64);
+
+    // Fill the set
+    for (int way = 0; way < 16; way++) begin
+      if (sf_victim) make_dirty(way, lines[way]);
+      else write_line(0, WRITE_UNIQUE_FULL, lines[way]);
+    end
+    env.drain();
+    env.sweep_records();
+    record_start = env.records.size();
+    trace = new();
+    fork
+      while (trace.running) begin
+        @(env.vif.mon);
+        trace.observe(env.mesh.cycle, env.vif.mon.sn_txreq_flit_valid, env.vif.mon.sn_txreq_flit,
+                      env.vif.mon.sn_rxrsp_flit_valid, env.vif.mon.sn_rxrsp_flit);
+      end
+    join_none
+
+    // Push out a victim
+    for (int way = 0; way < 16; way++) env.sn.line_fault[line_of(lines[way])] = SN_FAULT_SILENT;
+    fork
+      if (sf_victim) request(0, READ_SHARED, lines[16]);
+      else write_line(0, WRITE_UNIQUE_FULL, lines[16]);
+    join_none
+    victim_way = -1;
+    for (int waited = 0; waited < 4000 && victim_way < 0; waited++) begin
+      @(env.vif.cb);
+      for (int way = 0; way < 16; way++)
+      if (!env.sn.line_fault.exists(line_of(lines[way]))) victim_way = way;
+    end
+    for (int way = 0; way < 16; way++)
+    if (way != victim_way) env.sn.line_fault.delete(line_of(lines[way]));
+    if (victim_way < 0) begin
+      env.error($sformatf("%s: no victim write reached the SN", what));
+      trace.running = 0;
+      return;
+    end
+    victim = line_of(lines[victim_way]);
+
+    // Waiting read
+    env.sn.line_fault[victim] = second;
+    waiter_rn = (victim_way + 1) % cfg.rn_count;
+    issue(waiter_rn, READ_ONCE, lines[victim_way], '0, waiter);
+    while (!waiter.done && env.mesh.cycle - waiter.first_issue_cycle < 3 * 4096) @(env.vif.cb);
+    repeat (2 * RecordReadable) @(env.vif.cb);
+    trace.running = 0;
+    if (!waiter.done) begin
+      env.error($sformatf("%s: the ReadOnce waiting on line %h has no completion after %0d cycles",
+                          what, victim, 3 * 4096));
+      return;
+    end
+
+    // Downstream writes before the read ended
+    if (trace.request_cycle.exists(victim))
+      foreach (trace.request_cycle[victim][index])
+      if (trace.request_cycle[victim][index] < waiter.done_cycle) writes.push_back(index);
+    if (writes.size() != 2 ||
+        !(trace.request_opcode[victim][writes[0]] inside {WRITE_NO_SNP_FULL, WRITE_NO_SNP_PTL}) ||
+        !(trace.request_opcode[victim][writes[1]] inside {WRITE_NO_SNP_FULL, WRITE_NO_SNP_PTL})) begin
+      env.error($sformatf("%s: %0d SN requests on line %h before the waiting ReadOnce ended, expected the write and its reissue",
+                          what, writes.size(), victim));
+      return;
+    end
+    first_id = trace.request_txn_id[victim][writes[0]];
+    reissue_id = trace.request_txn_id[victim][writes[1]];
+    first_at = trace.request_cycle[victim][writes[0]];
+    reissue_at = trace.request_cycle[victim][writes[1]];
+    if (reissue_at - first_at <= WaitBeforeAbort)
+      env.error($sformatf("%s: reissue %0d cycles after the first write, before its wait could end",
+                          what, reissue_at - first_at));
+    else env.scoreboard.checks++;
+
+    // The read passes after the second failure
+    if (!second_silent && !trace.failed_at.exists(reissue_id))
+      env.error($sformatf("%s: the reissue (SN TxnID %0d) was not answered with NDERR", what,
+                          reissue_id));
+    else if (!second_silent && waiter.done_cycle <= trace.failed_at[reissue_id])
+      env.error($sformatf("%s: the waiting ReadOnce ended at cycle %0d, before its line's reissue failed at %0d",
+                          what, waiter.done_cycle, trace.failed_at[reissue_id]));
+    else if (second_silent && waiter.done_cycle <= reissue_at + WaitBeforeAbort)
+      env.error($sformatf("%s: the waiting ReadOnce ended %0d cycles after the reissue, before its wait could end",
+                          what, waiter.done_cycle - reissue_at));
+    else env.scoreboard.checks++;
+    from = waiter.first_issue_cycle > reissue_at ? waiter.first_issue_cycle : reissue_at;
+    if (waiter.done_cycle - from > 4096)
+      env.error($sformatf("%s: the waiting ReadOnce ended %0d cycles after the reissue, past 4,096",
+                          what, waiter.done_cycle - from));
+    else env.scoreboard.checks++;
+    if (waiter.comp_data.poison != '1 || waiter.resp_err != RESP_ERR_DERR)
+      env.error($sformatf("%s: waiting ReadOnce got poison %h RespErr %0d, expected the parked line (every word poisoned, DERR)",
+                          what, waiter.comp_data.poison, waiter.resp_err));
+    else env.scoreboard.checks++;
+    $display("%s: line %h, write at cycle %0d, reissue at %0d, waiting ReadOnce from %0d to %0d",
+             what, victim, first_at, reissue_at, waiter.first_issue_cycle, waiter.done_cycle);
+
+    // One record for each failure
+    env.sweep_records();
+    first_records = 0;
+    reissue_records = 0;
+    for (int index = record_start; index < env.records.size(); index++) begin
+      tb_err_record_t record;
+      bit reissue;
+      record = env.records[index];
+      reissue = record.syndrome[9:8] == 2'b10;
+      if (record.addr != {victim, 6'b0} || !(record.syndrome[9:8] inside {2'b01, 2'b10}) ||
+          record.syndrome[7:0] != 8'(reissue ? reissue_id : first_id) ||
+          record.err_type != (reissue && !second_silent ? ERR_SN_NDERR : ERR_SN_TIMEOUT) ||
+          record.source != 7'(reissue && !second_silent ? cfg.sn_node_id : cfg.hn_node_id) ||
+          record.severity != SEV_DEFERRED) begin
+        env.error($sformatf("%s: %s record on %h, syndrome %h, source %0d, severity %0d, matches neither failure (SN TxnIDs %0d and %0d on %h)",
+                            what, record.err_type.name(), record.addr, record.syndrome,
+                            record.source, record.severity, first_id, reissue_id, victim));
+        continue;
+      end
+      if (reissue) reissue_records++;
+      else first_records++;
+    end
+    if (first_records != 1 || reissue_records != 1)
+      env.error($sformatf("%s: %0d records of the first failure and %0d of the reissue, expected 1 and 1",
+                          what, first_records, reissue_records));
+    else env.scoreboard.checks++;
+
+    // The line stays parked until a full write
+    read_outcome(waiter_rn, lines[victim_way], 1, $sformatf("%s: parked line", what));
+    write_line(2, WRITE_UNIQUE_FULL, lines[victim_way]);
+    read_outcome(3, lines[victim_way], 0, $sformatf("%s: parked line after a full write", what));
+    env.drain();
+  endtask
+
   // A DWT write whose SN sends the direct DBIDResp and its notice, then nothing: Home
   // sends Comp with the SN_TIMEOUT RespErr and no DBIDResp of its own
   task automatic silent_sn_after_dbid_messages();
