@@ -85,10 +85,10 @@ for, so a message that arrives early is reported as early.
   copy that may be gone. A line with no SLC copy has no miss path.
 * Dirty SLC victims are matched to WriteNoSnpFull requests with QoS zero. In a set
   that has held more valid lines than it has ways, a request to a dirty line is
-  passed only on evidence (a message for it or its line). If the line's eviction
-  write comes first, the request passes after that write's Comp, and the line is
-  left as a clean copy that may be gone, because a waiting CMO that writes the same
-  data would leave one.
+  passed only on evidence (a message for it or its line). Once the line's eviction
+  write has gone out, a request that waits or arrives later passes after that
+  write's Comp, and the line is left as a clean copy that may be gone, because a
+  waiting CMO that writes the same data would leave one.
 * A test ends once the slice has been idle for 50 cycles, so a dirty victim written
   after the last completion is answered before the memory compare.
 * SF victims are followed from the back-invalidation snoop. Once every target has
@@ -100,6 +100,11 @@ for, so a message that arrives early is reported as early.
   the write out. A full line written while a request waits may also be a waiting
   CMO writing down the copy the data hit, so the line is left as a clean copy that
   may be gone.
+* A failed write of Home's data keeps holding the line's next request, which waits
+  for the reissue's Comp. The same holds for a request that arrives after a victim
+  write failed. After a second failure the request may pass at once, because the
+  put-back pass that parks the line shows at no port. It then must read the line
+  poisoned (or from memory where the line may have been dropped).
 * SF victim choice is not modelled either. A request accepted before its pass (one
   re-sent with a credit, or an ordered write) can see its line become the victim of
   another line's pass, and it then passes after the back-invalidation. Once an SF
@@ -1201,6 +1206,23 @@ Errors and recovery
        before the fix it kept waiting for a Comp that a resent write never reports)
      - Failed downstream writes, Watchdog (I)
      - P
+   * - ``sf_victim_reissue_fail``
+     - A dirty SF victim that misses the SLC meets a silent SN, and its reissue is
+       answered with NDERR in one round and meets a silent SN again in another
+       (S4). A ReadOnce of the victim line is sent while the first write is out
+     - exactly the write and one reissue on the line before the ReadOnce ends, the
+       ReadOnce after the reissue's NDERR or its time-out and within 4,096 cycles of
+       the reissue, its data poisoned in every word with DERR, one record for each
+       failure (SN TxnID, reissue bits 01 then 10, deferred), and the line poisoned
+       until a full write
+     - Failed downstream writes, Poisoned SLC lines (I), Recovery bound (I)
+     - P
+   * - ``eviction_reissue_fail``
+     - As ``sf_victim_reissue_fail`` for a dirty SLC line evicted by a write to a
+       full set
+     - as ``sf_victim_reissue_fail``
+     - Failed downstream writes, Poisoned SLC lines (I), Recovery bound (I)
+     - P
    * - ``own_write_fail``
      - A WriteNoSnpFull that Home writes down itself fails twice after OK
      - line parked poisoned, POISON RespErr until a full write
@@ -1560,7 +1582,7 @@ Review cases
      - P
    * - S4
      - ``victim_write_fail``, ``own_write_fail``, ``lost_write_after_comp``,
-       ``dirty_victim_parked``
+       ``dirty_victim_parked``, ``sf_victim_reissue_fail``, ``eviction_reissue_fail``
      - P
    * - S5
      - ``dbuf_bit_flip``
