@@ -360,6 +360,7 @@ class jun_pressure_tests;
     bit issued;
     bit own_done;
     bit resolved;
+    string tally;
     addr = base.line_address(index);
     flip = new();
     flip.ram = ram;
@@ -439,8 +440,14 @@ class jun_pressure_tests;
     end
     wait (own_done);
     if (flip.outcome != "replaced" && handle != null) flip.affected.push_back(handle);
-    flips_by_outcome[$sformatf("%s %0d-bit %s%s", ram == RAM_SF ? "SF" : "tag", bit_count, flip.outcome,
-                               flip.outcome == "found" && flip.finder == flip.line ? " by its own read" : "")]++;
+
+    // Build the key as a string. Literals of unequal length in a ?: passed to
+    // $sformatf form one packed value, and Verilator prints the zero bytes that pad
+    // the shorter one as spaces, so no name of the check would match.
+    tally = ram == RAM_SF ? "SF" : "tag";
+    tally = $sformatf("%s %0d-bit %s", tally, bit_count, flip.outcome);
+    if (flip.outcome == "found" && flip.finder == flip.line) tally = {tally, " by its own read"};
+    flips_by_outcome[tally]++;
   endtask
 
   // SF single and double, then tag single and double in either copy, in turn
@@ -473,6 +480,7 @@ class jun_pressure_tests;
     bit used[int];
     string text;
     string kinds[$] = '{"SF 1-bit", "SF 2-bit", "tag 1-bit", "tag 2-bit"};
+    string outcomes[$] = '{"found", "found by its own read", "replaced", "either"};
     for (int round = 0; round < 2; round++) begin
       foreach (flips[index]) begin
         tb_set_flip flip;
@@ -524,6 +532,17 @@ class jun_pressure_tests;
     text = "";
     foreach (flips_by_outcome[name]) text = {text, $sformatf(", %s %0d", name, flips_by_outcome[name])};
     $display("set flips: %0d flips%s", flips.size(), text);
+
+    // Tallies under names the reach check knows
+    foreach (flips_by_outcome[name]) begin
+      bit known;
+      known = 0;
+      foreach (kinds[kind])
+        foreach (outcomes[outcome])
+          if (name == {kinds[kind], " ", outcomes[outcome]}) known = 1;
+      if (!known) env.error($sformatf("set flips: tally \"%s\" is no kind and outcome", name));
+      else env.scoreboard.checks++;
+    end
 
     // The point of the run: every kind found by a pass of another line
     foreach (kinds[kind])
