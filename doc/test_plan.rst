@@ -1330,7 +1330,8 @@ Errors and recovery
        whose first reader took the row from the held slot of such a write. Where
        the first tag write may be of a pass from before or after the flip, either
        outcome is taken. No other record is written. Fails unless every kind of flip
-       was found by a pass of another line.
+       was found by a pass of another line, or when a flip is counted under a name
+       other than its kind and outcome.
      - Errors, containment and recovery (I), Recovery bound (I)
      - P
    * - ``register_fields``
