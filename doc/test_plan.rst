@@ -1172,6 +1172,21 @@ Errors and recovery
      - RN_TIMEOUT logged, never aborted, the line goes on
      - Watchdog (I)
      - P
+   * - ``rn_timeout_reused_entry``
+     - WDOG_TICK 64 and WDOG_LIMIT 2, with the tick restarted each round. In each of
+       24 rounds eight ReadUniques end their CompAck waits on one tick boundary. Seven
+       hold their CompAcks for 200 cycles, and the eighth, whose entry lies between
+       theirs, sends its CompAck 60 to 106 cycles after its data, 2 more each round.
+       Eight RNs stream ReadOnce meanwhile, so that a freed entry is given out again
+       at once.
+     - every RN_TIMEOUT record names one of the eight reads by line and requester,
+       with syndrome[9:8] 1, each held read exactly once a round, the eighth at most
+       once and in every round from the first one that logs it, which is not the
+       first round. No report finds the records full. The testbench covers
+       ``rn_timeout_entry_released`` and ``rn_timeout_entry_reused`` must count a
+       report taken after its entry was released, and after it was given out again.
+     - Watchdog, Error records (I)
+     - KF
    * - ``victim_write_fail``
      - Dirty SLC victims that fail downstream twice (S4, R1)
      - reissue, line parked poisoned, POISON RespErr on reads until a full write,

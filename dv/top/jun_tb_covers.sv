@@ -93,6 +93,46 @@ module jun_tb_covers #(
       hits["slc_bank_empty"]++;
   end
 
+  // RN TIMEOUT RECORDS
+  // A report of an ended RN wait taken after its tracker entry was released, and after the
+  // entry was given out again. Each entry is followed from the end of a wait to the next take
+  // of its report.
+
+  logic [TRACKER_MAX-1:0] wait_ended_q;
+  logic [TRACKER_MAX-1:0] released_q;
+  logic [TRACKER_MAX-1:0] reused_q;
+  logic [TRACKER_MAX-1:0] report_taken;
+
+  always_comb begin
+    for (int entry = 0; entry < TRACKER_MAX; entry++) begin
+      report_taken[entry] = tb_jun_hn.dut.u_ras.timeout_valid && tb_jun_hn.dut.u_ras.timeout_ready
+          && 32'(tb_jun_hn.dut.u_ras.timeout_owner) == entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < TRACKER_MAX; entry++) begin
+      if (!rst_n || report_taken[entry]) begin
+        wait_ended_q[entry] <= 1'b0;
+        released_q[entry]   <= 1'b0;
+        reused_q[entry]     <= 1'b0;
+      end else begin
+        if (tb_jun_hn.dut.u_ras.u_wdog.rn_expire[entry] != '0) wait_ended_q[entry] <= 1'b1;
+        if (tb_jun_hn.dut.release_valid && 32'(tb_jun_hn.dut.release_entry) == entry &&
+            (wait_ended_q[entry] || tb_jun_hn.dut.u_ras.u_wdog.rn_expire[entry] != '0))
+          released_q[entry] <= 1'b1;
+        if (tb_jun_hn.dut.alloc_valid && 32'(tb_jun_hn.dut.alloc_entry) == entry && released_q[entry])
+          reused_q[entry] <= 1'b1;
+      end
+    end
+  end
+
+  cover property (@(posedge clk) disable iff (!rst_n) (report_taken & released_q) != '0)
+    hits["rn_timeout_entry_released"]++;
+
+  cover property (@(posedge clk) disable iff (!rst_n) (report_taken & reused_q) != '0)
+    hits["rn_timeout_entry_reused"]++;
+
   class counts_of_dut extends tb_cover_counts;
     virtual function int count(string name);
       return hits.exists(name) ? hits[name] : 0;

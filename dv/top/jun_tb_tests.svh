@@ -566,6 +566,7 @@ class jun_tests;
       "silent_sn_dmt": silent_sn_dmt();
       "late_dbid_dead_slot": late_dbid_dead_slot();
       "rn_timeout": rn_timeout();
+      "rn_timeout_reused_entry": rn_timeout_reused_entry();
       "resperr_map": resperr_map();
       "poison_policy": poison_policy();
       "own_write_fail": own_write_fail();

@@ -531,6 +531,157 @@
     expect_records(ERR_SN_TIMEOUT, line, 0, 1);
   endtask
 
+  // A CompAck that comes just after its wait ended lets the entry go before its record
+  // is written. Seven reads whose CompAcks are held end their waits on the same tick
+  // boundary as an eighth, whose CompAck each round sends a little later. Its entry lies
+  // between theirs, so that six reports are taken ahead of it, and filler reads take
+  // each freed entry at once. Every record must name a read whose CompAck was owed.
+  task automatic rn_timeout_reused_entry();
+    localparam int Held = 7;
+    localparam int Rounds = 24;
+    localparam int Fillers = 8;
+    localparam int FillerLines = 64;
+    localparam int SlowNode = 0;
+    localparam int FillerBase = Held + 1;
+    int released_before;
+    int reused_before;
+    bit slow_logged[Rounds];
+    int first_logged;
+    tb_flag stop;
+    if (cfg.rn_count < FillerBase + Fillers) begin
+      env.error($sformatf("rn_timeout_reused_entry needs %0d RNs", FillerBase + Fillers));
+      return;
+    end
+    released_before = checks.cover_count("rn_timeout_entry_released");
+    reused_before = checks.cover_count("rn_timeout_entry_reused");
+    env.settings.rx_latency_max = 0;
+    env.settings.rn_delay_max = 0;
+    env.settings.direct_latency_min = 4;
+    env.settings.direct_latency_max = 4;
+    env.settings.sn_fixed_latency = 1;
+    env.settings.sn_latency_min = 4;
+    env.apb_write(REG_WDOG_LIMIT, 32'd2);
+    env.apb_write(REG_IRQ_STATUS, '1);
+
+    for (int round = 0; round < Rounds; round++) begin
+      line_addr_t held[Held];
+      line_addr_t slow;
+      int named[line_addr_t];
+      logic [31:0] status;
+      bit slverr;
+      env.drain();
+      env.sweep_records();
+      env.records.delete();
+      for (int index = 0; index < Held; index++) begin
+        held[index] = line_of(line_address(8000 + round * 8 + index));
+        env.rns[1+index].comp_ack_delay = 200;
+      end
+      slow = line_of(line_address(8000 + round * 8 + Held));
+      env.rns[SlowNode].comp_ack_delay = 60 + 2 * round;
+
+      // A shorter tick restarts the prescaler at once, so each round starts on a boundary
+      env.apb_write(REG_WDOG_TICK, 32'd1);
+      env.apb_write(REG_WDOG_TICK, 32'd64);
+      stop = new();
+      fork
+        begin
+          for (int index = 0; index < Held; index++)
+          fork
+            automatic int node = 1 + index;
+            automatic line_addr_t line = held[index];
+            automatic bit after = index == Held - 1;
+            begin
+              if (after) repeat (16) @(env.vif.cb);
+              request(node, READ_UNIQUE, {line, 6'b0});
+            end
+          join_none
+          wait fork;
+        end
+        begin
+          repeat (8) @(env.vif.cb);
+          request(SlowNode, READ_UNIQUE, {slow, 6'b0});
+        end
+        begin
+          for (int filler = 0; filler < Fillers; filler++)
+          fork
+            automatic int node = FillerBase + filler;
+            automatic int first = 12000 + (round * Fillers + filler) * FillerLines;
+            begin
+              repeat (60) @(env.vif.cb);
+              for (int count = 0; count < FillerLines && !stop.value; count++)
+                request(node, READ_ONCE, line_address(first + count));
+            end
+          join_none
+          wait fork;
+        end
+        begin
+          repeat (300) @(env.vif.cb);
+          stop.value = 1;
+        end
+      join
+      env.drain();
+      env.sweep_records();
+
+      // Records against the reads of this round
+      foreach (env.records[index])
+      if (env.records[index].err_type == ERR_RN_TIMEOUT) begin
+        tb_err_record_t record;
+        int node;
+        line_addr_t line;
+        record = env.records[index];
+        line = line_of(record.addr);
+        node = -1;
+        if (line == slow) node = SlowNode;
+        foreach (held[held_index]) if (line == held[held_index]) node = 1 + held_index;
+        if (node < 0 || record.source != 7'(node) || record.syndrome[9:8] != 1 ||
+            record.addr[5:0] != 0) begin
+          env.error($sformatf(
+                    "round %0d: RN_TIMEOUT record on %h, source %0d, syndrome %h names no read whose CompAck was owed",
+                    round, record.addr, record.source, record.syndrome));
+          continue;
+        end
+        named[line] = named.exists(line) ? named[line] + 1 : 1;
+      end
+      foreach (held[index])
+      if (!named.exists(held[index]) || named[held[index]] != 1)
+        env.error($sformatf("round %0d: %0d records for the held read of %h, expected 1", round,
+                            named.exists(held[index]) ? named[held[index]] : 0, held[index]));
+      else env.scoreboard.checks++;
+      if (named.exists(slow) && named[slow] > 1)
+        env.error($sformatf("round %0d: %0d records for the last read", round, named[slow]));
+      slow_logged[round] = named.exists(slow);
+      env.apb_read(REG_IRQ_STATUS, status, slverr);
+      if (status[17]) env.error($sformatf("round %0d: a report found no free record", round));
+      env.apb_write(REG_IRQ_STATUS, '1);
+    end
+
+    // A later CompAck never escapes a wait that an earlier one did not
+    first_logged = -1;
+    foreach (slow_logged[round]) if (slow_logged[round] && first_logged < 0) first_logged = round;
+    if (first_logged <= 0)
+      env.error($sformatf("the last read was logged from round %0d, so no round ended its wait just before the CompAck",
+                          first_logged));
+    foreach (slow_logged[round])
+    if (first_logged >= 0 && round > first_logged && !slow_logged[round])
+      env.error($sformatf("round %0d: no record for the last read, though round %0d had one", round,
+                          first_logged));
+    if (checks.cover_count("rn_timeout_entry_released") == released_before)
+      env.error("no report was taken after its entry had been released");
+    else env.scoreboard.checks++;
+    if (checks.cover_count("rn_timeout_entry_reused") == reused_before)
+      env.error("no report was taken after its entry had been given out again");
+    else env.scoreboard.checks++;
+
+    foreach (env.rns[rn]) env.rns[rn].comp_ack_delay = 0;
+    env.settings.rx_latency_max = 4;
+    env.settings.rn_delay_max = 8;
+    env.settings.direct_latency_min = 1;
+    env.settings.direct_latency_max = 16;
+    env.settings.sn_fixed_latency = 0;
+    env.apb_write(REG_WDOG_TICK, 32'd16);
+    env.apb_write(REG_WDOG_LIMIT, 32'd128);
+  endtask
+
   // ERROR POLICY
 
   // RESPERR_MAP with every field moved: poison OK, SN NDERR as DERR, SN DERR and
