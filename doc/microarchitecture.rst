@@ -846,6 +846,14 @@ jun_sn, jun_ras and jun_regs
      - Pulses. ``jun_ras_wdog`` registers them, with its tick and limits,
        before its RN timers. A wait past the limit is recorded as RN_TIMEOUT
        and is not aborted.
+   * - ``release_valid``, ``release_entry``
+     - wflow to ras
+     - entry number
+     - The tracker release of ``jun_pocq``, also read by the watchdog.
+   * - ``victim_free``
+     - sf to ras
+     - per victim buffer entry
+     - Pulse in the cycle after the entry goes free.
    * - ``type_resp_err``
      - ras to pass, wflow
      - ``resp_err_e`` per error type
@@ -892,9 +900,16 @@ array report from the scrubber (``error_scrub``) carries address zero.
 tracker entry, then one snoop response wait for each SF victim buffer entry (64
 to 71). ``jun_hn`` takes the back-invalidation starts and stops from the
 handshakes of ``jun_snp`` (``victim_snoop_valid`` with ``victim_snoop_ready``, and
-``victim_done_valid``) and registers them, as ``jun_sn`` does with its SN waits.
-The RN_TIMEOUT record of a back-invalidation reads its line from the victim
-buffer when the record is written.
+``victim_done_valid``) and registers them, as ``jun_sn`` does with its SN waits,
+so they reach the RN timers without the watchdog's own stage.
+
+The watchdog copies the line and requester of an owner from ``entry_info`` (or the
+line from the victim buffer) in the cycle one of its waits ends, and the report
+carries that copy. An entry released at the ending tick boundary still holds its
+request for two more cycles, and a victim buffer entry its line for one, so the
+copy is always of the transaction that waited. While an owner released since its
+wait ended still has a report pending, a wait that ends on it is dropped and
+raised as an overflow, so the copy is never overwritten by a later transaction.
 
 jun_slc_data and its scrubber
 -----------------------------

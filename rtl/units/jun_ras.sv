@@ -41,9 +41,12 @@ module jun_ras
     // verilator lint_off UNUSEDSIGNAL
     input  req_info_t [TRACKER_MAX-1:0]                  entry_info,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                                         release_valid,
+    input  logic      [    ENTRY_W-1:0]                  release_entry,
     input  logic      [    Victims-1:0]                  victim_wait_start,
     input  logic      [    Victims-1:0]                  victim_wait_stop,
     input  logic      [    Victims-1:0][LINE_ADDR_W-1:0] victim_line,
+    input  logic      [    Victims-1:0]                  victim_free,
 
     // Record reads and frees
     input  logic        [RecordIndexW-1:0] record_index,
@@ -73,7 +76,6 @@ module jun_ras
   localparam int unsigned ReportW = $bits(err_report_t);
   localparam int unsigned WaitW = $clog2(RnWaits);
   localparam int unsigned OwnerW = $clog2(TRACKER_MAX + SF_VICTIM_MAX);
-  localparam int unsigned VictimW = $clog2(SF_VICTIM_MAX);
   localparam logic [WaitW-1:0] WaitSnoopResponse = WaitW'(2);
   localparam logic [NODE_ID_W-1:0] HnNodeId = NODE_ID_W'(CFG.hn_node_id);
   localparam logic [15:0] CeCountMax = 16'hFFFF;
@@ -175,11 +177,21 @@ module jun_ras
   end
 
   // WATCHDOG
-  logic              rn_expired;
-  logic              timeout_valid;
-  logic              timeout_ready;
-  logic [OwnerW-1:0] timeout_owner;
-  logic [ WaitW-1:0] timeout_wait;
+  logic [TRACKER_MAX-1:0][LINE_ADDR_W-1:0] entry_line;
+  logic [TRACKER_MAX-1:0][  NODE_ID_W-1:0] entry_source;
+  logic                                    rn_expired;
+  logic                                    rn_dropped;
+  logic                                    timeout_valid;
+  logic                                    timeout_ready;
+  logic [     OwnerW-1:0]                  timeout_owner;
+  logic [      WaitW-1:0]                  timeout_wait;
+  logic [LINE_ADDR_W-1:0]                  timeout_line;
+  logic [  NODE_ID_W-1:0]                  timeout_source;
+
+  for (genvar entry = 0; entry < TRACKER_MAX; entry++) begin : gen_entry_owner
+    assign entry_line[entry]   = entry_info[entry].addr[ADDR_W-1:LINE_OFFSET_W];
+    assign entry_source[entry] = entry_info[entry].src_id;
+  end
 
   jun_ras_wdog #(
       .CFG     (CFG),
@@ -196,37 +208,31 @@ module jun_ras
       .rn_wait_stop     (rn_wait_stop),
       .victim_wait_start(victim_wait_start),
       .victim_wait_stop (victim_wait_stop),
+      .entry_line       (entry_line),
+      .entry_source     (entry_source),
+      .release_valid    (release_valid),
+      .release_entry    (release_entry),
+      .victim_line      (victim_line),
+      .victim_free      (victim_free),
       .rn_expired       (rn_expired),
+      .rn_dropped       (rn_dropped),
       .timeout_valid    (timeout_valid),
       .timeout_ready    (timeout_ready),
       .timeout_owner    (timeout_owner),
-      .timeout_wait     (timeout_wait)
+      .timeout_wait     (timeout_wait),
+      .timeout_line     (timeout_line),
+      .timeout_source   (timeout_source)
   );
 
   // RN TIMEOUT REPORT
   // The RN that is late with a snoop response is one of several targets, so that record names
   // the slice as its source.
-  logic                   timeout_victim;
-  logic [    ENTRY_W-1:0] timeout_entry;
-  logic [    VictimW-1:0] timeout_victim_index;
-  logic [LINE_ADDR_W-1:0] timeout_line;
-  logic [LINE_ADDR_W-1:0] timeout_victim_line;
-
-  assign timeout_victim = (timeout_owner >= OwnerW'(TRACKER_MAX));
-  assign timeout_entry = timeout_owner[ENTRY_W-1:0];
-  assign timeout_victim_index = timeout_owner[VictimW-1:0];
-  assign timeout_victim_line  = (32'(timeout_victim_index) < Victims) ?
-      victim_line[timeout_victim_index] : '0;
-  assign timeout_line = timeout_victim ? timeout_victim_line :
-      entry_info[timeout_entry].addr[ADDR_W-1:LINE_OFFSET_W];
-
   always_comb begin
     queue_head[REPORTS] = '0;
     queue_head[REPORTS].err_type = ERR_RN_TIMEOUT;
     queue_head[REPORTS].severity = SEV_INFO;
     queue_head[REPORTS].addr = {timeout_line, LINE_OFFSET_W'(0)};
-    queue_head[REPORTS].source = (timeout_wait == WaitSnoopResponse) ? HnNodeId :
-        entry_info[timeout_entry].src_id;
+    queue_head[REPORTS].source = (timeout_wait == WaitSnoopResponse) ? HnNodeId : timeout_source;
     queue_head[REPORTS].syndrome = {6'd0, timeout_wait, 1'd0, timeout_owner};
   end
 
@@ -295,6 +301,7 @@ module jun_ras
   always_comb begin
     overflow_types = drop_types_q;
     if (full_overflow) overflow_types[pick_q.err_type] = 1'b1;
+    if (rn_dropped) overflow_types[ERR_RN_TIMEOUT] = 1'b1;
   end
 
   always_comb begin
@@ -346,7 +353,7 @@ module jun_ras
     irq_set[ErrTypes-1:1]   = type_seen[ErrTypes-1:1];
     irq_set[IrqRnTimeout]   = type_seen[IrqRnTimeout] || rn_expired;
     irq_set[IrqUncontained] = uncontained_seen;
-    irq_set[IrqOverflow]    = drop_any_q || full_overflow;
+    irq_set[IrqOverflow]    = drop_any_q || full_overflow || rn_dropped;
   end
 
   // A cause that is set in the cycle software clears it stays set, so no fault is missed.

@@ -8,6 +8,7 @@ module jun_ras_wdog
     localparam int unsigned Victims = CFG.sf_victim_depth,
     localparam int unsigned Owners = TRACKER_MAX + SF_VICTIM_MAX,
     localparam int unsigned OwnerW = $clog2(Owners),
+    localparam int unsigned VictimW = $clog2(SF_VICTIM_MAX),
     localparam int unsigned WaitW = $clog2(RN_WAITS)
 ) (
     input logic clk,
@@ -25,16 +26,27 @@ module jun_ras_wdog
     input logic [TRACKER_MAX-1:0][RN_WAITS-1:0] rn_wait_start,
     input logic [TRACKER_MAX-1:0][RN_WAITS-1:0] rn_wait_stop,
 
-    // Snoop response waits of back-invalidations, per SF victim buffer entry
+    // Snoop response waits of back-invalidations, per SF victim buffer entry, registered
     input logic [Victims-1:0] victim_wait_start,
     input logic [Victims-1:0] victim_wait_stop,
 
+    // Owners of the waits and their releases
+    input logic [TRACKER_MAX-1:0][LINE_ADDR_W-1:0] entry_line,
+    input logic [TRACKER_MAX-1:0][  NODE_ID_W-1:0] entry_source,
+    input logic                                    release_valid,
+    input logic [    ENTRY_W-1:0]                  release_entry,
+    input logic [    Victims-1:0][LINE_ADDR_W-1:0] victim_line,
+    input logic [    Victims-1:0]                  victim_free,
+
     // Ended RN waits, one at a time
-    output logic              rn_expired,     // at least one RN wait ended this cycle
-    output logic              timeout_valid,
-    input  logic              timeout_ready,
-    output logic [OwnerW-1:0] timeout_owner,  // tracker entry, or snoop ID of a back-invalidation
-    output logic [ WaitW-1:0] timeout_wait
+    output logic                   rn_expired,     // at least one RN wait ended this cycle
+    output logic                   rn_dropped,     // an ended RN wait was not reported
+    output logic                   timeout_valid,
+    input  logic                   timeout_ready,
+    output logic [     OwnerW-1:0] timeout_owner,  // tracker entry or victim snoop ID
+    output logic [      WaitW-1:0] timeout_wait,
+    output logic [LINE_ADDR_W-1:0] timeout_line,
+    output logic [  NODE_ID_W-1:0] timeout_source  // requester of a tracker entry
 );
 
   localparam int unsigned CountW = 16;
@@ -91,9 +103,36 @@ module jun_ras_wdog
     );
   end
 
+  // RN WAIT STAGE
+  // Start and stop come late in the cycle from the tracker, so RN waits are timed one cycle
+  // behind. The tick and the limits are delayed with them, so that every wait counts the same
+  // tick boundaries and ends one cycle later than it would undelayed.
+  logic [TRACKER_MAX-1:0][RN_WAITS-1:0] rn_wait_start_q;
+  logic [TRACKER_MAX-1:0][RN_WAITS-1:0] rn_wait_stop_q;
+  logic                                 rn_tick_q;
+  logic                                 rn_enable_q;
+  logic [     CountW-1:0]               rn_limit_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rn_wait_start_q <= '0;
+      rn_wait_stop_q  <= '0;
+      rn_tick_q       <= 1'b0;
+      rn_enable_q     <= 1'b0;
+      rn_limit_last_q <= '0;
+    end else begin
+      rn_wait_start_q <= rn_wait_start;
+      rn_wait_stop_q  <= rn_wait_stop;
+      rn_tick_q       <= tick_q;
+      rn_enable_q     <= enable_q;
+      rn_limit_last_q <= limit_last_q;
+    end
+  end
+
   // RN WAITS
   // Owners are numbered as snoop IDs: tracker entries, then SF victim buffer entries, which
-  // wait only for snoop responses.
+  // wait only for snoop responses. Back-invalidation waits arrive registered, so they skip the
+  // stage and stay in step with the delayed tick.
   logic [Owners-1:0][RN_WAITS-1:0] wait_start;
   logic [Owners-1:0][RN_WAITS-1:0] wait_stop;
   logic [Owners-1:0][RN_WAITS-1:0] rn_expire;
@@ -105,38 +144,12 @@ module jun_ras_wdog
     wait_start = '0;
     wait_stop  = '0;
     for (int entry = 0; entry < Entries; entry++) begin
-      wait_start[entry] = rn_wait_start[entry];
-      wait_stop[entry]  = rn_wait_stop[entry];
+      wait_start[entry] = rn_wait_start_q[entry];
+      wait_stop[entry]  = rn_wait_stop_q[entry];
     end
     for (int victim = 0; victim < Victims; victim++) begin
       wait_start[TRACKER_MAX+victim][RN_WAIT_SNOOP] = victim_wait_start[victim];
       wait_stop[TRACKER_MAX+victim][RN_WAIT_SNOOP]  = victim_wait_stop[victim];
-    end
-  end
-
-  // RN WAIT STAGE
-  // Start and stop come late in the cycle from the tracker, so RN waits are timed one cycle
-  // behind. The tick and the limits are delayed with them, so that every wait counts the same
-  // tick boundaries and ends one cycle later than it would undelayed.
-  logic [Owners-1:0][RN_WAITS-1:0] wait_start_q;
-  logic [Owners-1:0][RN_WAITS-1:0] wait_stop_q;
-  logic                            rn_tick_q;
-  logic                            rn_enable_q;
-  logic [CountW-1:0]               rn_limit_last_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_start_q    <= '0;
-      wait_stop_q     <= '0;
-      rn_tick_q       <= 1'b0;
-      rn_enable_q     <= 1'b0;
-      rn_limit_last_q <= '0;
-    end else begin
-      wait_start_q    <= wait_start;
-      wait_stop_q     <= wait_stop;
-      rn_tick_q       <= tick_q;
-      rn_enable_q     <= enable_q;
-      rn_limit_last_q <= limit_last_q;
     end
   end
 
@@ -149,8 +162,8 @@ module jun_ras_wdog
         ) u_timer (
             .clk       (clk),
             .rst_n     (rst_n),
-            .start     (wait_start_q[entry][kind]),
-            .stop      (wait_stop_q[entry][kind]),
+            .start     (wait_start[entry][kind]),
+            .stop      (wait_stop[entry][kind]),
             .tick      (rn_tick_q),
             .enable    (rn_enable_q),
             .limit_last(rn_limit_last_q),
@@ -165,11 +178,76 @@ module jun_ras_wdog
 
   assign rn_expired = (rn_expire != '0);
 
+  // ENDED WAITS
+  // An owner keeps the line and requester of its transaction from the end of a wait until its
+  // last report is taken, because the entry can be released and given out again meanwhile.
+  // A wait of a later transaction that ends before then is not reported and counts as an
+  // overflow, so that no record names the wrong transaction.
+  logic [Owners-1:0][RN_WAITS-1:0] expire_kept;
+  logic [Owners-1:0]               owner_release;
+  logic [Owners-1:0]               owner_dropped;
+  logic [Owners-1:0]               released_next;
+  logic [Owners-1:0]               released_q;  // released while a report is pending
+  logic                            rn_dropped_q;
+
+  always_comb begin
+    owner_release = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      owner_release[entry] = release_valid && release_entry == ENTRY_W'(entry);
+    end
+    for (int victim = 0; victim < Victims; victim++) begin
+      owner_release[TRACKER_MAX+victim] = victim_free[victim];
+    end
+  end
+
+  // The drop and the release mark look at the pending waits before this cycle's take, which
+  // keeps the report handshake out of their paths. A wait that ends in the cycle the earlier
+  // transaction's last report is taken is therefore dropped too.
+  always_comb begin
+    for (int owner = 0; owner < Owners; owner++) begin
+      owner_dropped[owner] = released_q[owner] && entry_pending[owner] && rn_expire[owner] != '0;
+      expire_kept[owner] = owner_dropped[owner] ? '0 : rn_expire[owner];
+      released_next[owner] = (released_q[owner] && entry_pending[owner])
+          || (owner_release[owner] && (entry_pending[owner] || rn_expire[owner] != '0));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q <= '0;
+      pending_q    <= '0;
+      released_q   <= '0;
+      rn_dropped_q <= 1'b0;
     end else begin
-      pending_q <= (pending_q & ~pending_clear) | rn_expire;
+      pending_q    <= (pending_q & ~pending_clear) | expire_kept;
+      released_q   <= released_next;
+      rn_dropped_q <= (owner_dropped != '0);
+    end
+  end
+
+  assign rn_dropped = rn_dropped_q;
+
+  // Line and requester, taken as a kept wait ends
+  logic [TRACKER_MAX-1:0][LINE_ADDR_W-1:0] ended_line_q;
+  logic [TRACKER_MAX-1:0][  NODE_ID_W-1:0] ended_source_q;
+  logic [    Victims-1:0][LINE_ADDR_W-1:0] ended_victim_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_line_q        <= '0;
+      ended_source_q      <= '0;
+      ended_victim_line_q <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (expire_kept[entry] != '0) begin
+          ended_line_q[entry]   <= entry_line[entry];
+          ended_source_q[entry] <= entry_source[entry];
+        end
+      end
+      for (int victim = 0; victim < Victims; victim++) begin
+        if (expire_kept[TRACKER_MAX+victim][RN_WAIT_SNOOP]) begin
+          ended_victim_line_q[victim] <= victim_line[victim];
+        end
+      end
     end
   end
 
@@ -222,15 +300,27 @@ module jun_ras_wdog
   // WAIT PICK
   // The lowest ended wait of the picked entry. The entry can be left with none when a second
   // pick follows the one that took its last wait.
-  logic [RN_WAITS-1:0] entry_waits;
-  logic                wait_found;
-  logic [   WaitW-1:0] wait_index;
-  logic                out_valid_q;
-  logic [  OwnerW-1:0] out_entry_q;
-  logic [   WaitW-1:0] out_wait_q;
+  logic [   RN_WAITS-1:0] entry_waits;
+  logic                   wait_found;
+  logic [      WaitW-1:0] wait_index;
+  logic                   pick_victim;
+  logic [    VictimW-1:0] pick_victim_index;
+  logic [LINE_ADDR_W-1:0] pick_line;
+  logic [  NODE_ID_W-1:0] pick_source;
+  logic                   out_valid_q;
+  logic [     OwnerW-1:0] out_entry_q;
+  logic [      WaitW-1:0] out_wait_q;
+  logic [LINE_ADDR_W-1:0] out_line_q;
+  logic [  NODE_ID_W-1:0] out_source_q;
 
   assign entry_waits = pending_q[pick_entry_q];
-  assign out_free    = !out_valid_q || timeout_ready;
+  assign out_free = !out_valid_q || timeout_ready;
+
+  assign pick_victim = (pick_entry_q >= OwnerW'(TRACKER_MAX));
+  assign pick_victim_index = pick_entry_q[VictimW-1:0];
+  assign pick_source = ended_source_q[pick_entry_q[ENTRY_W-1:0]];
+  assign pick_line = !pick_victim ? ended_line_q[pick_entry_q[ENTRY_W-1:0]] :
+      (32'(pick_victim_index) < Victims) ? ended_victim_line_q[pick_victim_index] : '0;
 
   always_comb begin
     wait_found = 1'b0;
@@ -250,19 +340,25 @@ module jun_ras_wdog
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_entry_q <= '0;
-      out_wait_q  <= '0;
+      out_valid_q  <= 1'b0;
+      out_entry_q  <= '0;
+      out_wait_q   <= '0;
+      out_line_q   <= '0;
+      out_source_q <= '0;
     end else if (out_free) begin
-      out_valid_q <= pick_valid_q && wait_found;
-      out_entry_q <= pick_entry_q;
-      out_wait_q  <= wait_index;
+      out_valid_q  <= pick_valid_q && wait_found;
+      out_entry_q  <= pick_entry_q;
+      out_wait_q   <= wait_index;
+      out_line_q   <= pick_line;
+      out_source_q <= pick_source;
     end
   end
 
-  assign timeout_valid = out_valid_q;
-  assign timeout_owner = out_entry_q;
-  assign timeout_wait  = out_wait_q;
+  assign timeout_valid  = out_valid_q;
+  assign timeout_owner  = out_entry_q;
+  assign timeout_wait   = out_wait_q;
+  assign timeout_line   = out_line_q;
+  assign timeout_source = out_source_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -327,6 +423,70 @@ module jun_ras_wdog
     assert property (rn_wait_start[TRACKER_MAX-1:Entries] == '0)
     else $error("jun_ras_wdog: RN wait started on an entry beyond the tracker");
   end
+
+  // Line and requester of each wait as it began, carried to its report
+  logic [LINE_ADDR_W-1:0] began_line          [Owners][RN_WAITS];
+  logic [  NODE_ID_W-1:0] began_source        [Owners][RN_WAITS];
+  logic [LINE_ADDR_W-1:0] expected_line       [Owners][RN_WAITS];
+  logic [  NODE_ID_W-1:0] expected_source     [Owners][RN_WAITS];
+  logic [LINE_ADDR_W-1:0] expected_out_line;
+  logic [  NODE_ID_W-1:0] expected_out_source;
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      for (int kind = 0; kind < RN_WAITS; kind++) begin
+        if (wait_start[entry][kind]) begin
+          began_line[entry][kind]   <= entry_line[entry];
+          began_source[entry][kind] <= entry_source[entry];
+        end
+      end
+    end
+    for (int victim = 0; victim < Victims; victim++) begin
+      if (wait_start[TRACKER_MAX+victim][RN_WAIT_SNOOP]) begin
+        began_line[TRACKER_MAX+victim][RN_WAIT_SNOOP]   <= victim_line[victim];
+        began_source[TRACKER_MAX+victim][RN_WAIT_SNOOP] <= '0;
+      end
+    end
+    for (int owner = 0; owner < Owners; owner++) begin
+      for (int kind = 0; kind < RN_WAITS; kind++) begin
+        if (expire_kept[owner][kind]) begin
+          expected_line[owner][kind]   <= began_line[owner][kind];
+          expected_source[owner][kind] <= began_source[owner][kind];
+        end
+      end
+    end
+    if (out_free && pick_valid_q && wait_found) begin
+      expected_out_line   <= expected_line[pick_entry_q][wait_index];
+      expected_out_source <= expected_source[pick_entry_q][wait_index];
+    end
+  end
+
+  report_names_ended_wait :
+  assert property (timeout_valid |-> timeout_line == expected_out_line && (32'(timeout_owner) >=
+                   TRACKER_MAX || timeout_source == expected_out_source))
+  else
+    $error(
+        "jun_ras_wdog: owner %0d reports %h from %0d, its wait began for %h from %0d",
+        $sampled(
+            timeout_owner
+        ),
+        $sampled(
+            timeout_line
+        ),
+        $sampled(
+            timeout_source
+        ),
+        $sampled(
+            expected_out_line
+        ),
+        $sampled(
+            expected_out_source
+        )
+    );
+
+  dropped_only_when_released :
+  assert property (owner_dropped == (owner_dropped & released_q))
+  else $error("jun_ras_wdog: ended wait dropped on an owner that was not released");
 
   pick_within_owners :
   assert property (pick_valid_q |-> 32'(pick_entry_q) < Entries || (32'(pick_entry_q) >=
