@@ -1552,6 +1552,13 @@ occurs, so the wait counts the same tick boundaries and ends at the same count a
 stated above. Its end is detected, and ``IRQ_STATUS`` bit 15 is set, in the cycle
 after the tick boundary that ends it.
 
+The RN_TIMEOUT record of a wait names the transaction that waited, with the line and
+requester it had when the wait ended, even if its tracker entry or victim buffer
+entry is released and given out again before the record is written. A wait of a
+later transaction in the same entry that ends before the earlier transaction's last
+RN_TIMEOUT report has been taken is not recorded. It sets ``IRQ_STATUS`` bit 15 and
+counts as an overflow, as a fault that finds no free record does.
+
 The limit must exceed the longest legal wait. For a direct write, the wait for
 the SN's Comp includes the requester's time to send its data to the SN. The
 reset values (2,048 cycles) cover the SN's 512-cycle bound, requester data
