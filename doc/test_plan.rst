@@ -1186,7 +1186,7 @@ Errors and recovery
        ``rn_timeout_entry_released`` and ``rn_timeout_entry_reused`` must count a
        report taken after its entry was released, and after it was given out again.
      - Watchdog, Error records (I)
-     - KF
+     - P
    * - ``victim_write_fail``
      - Dirty SLC victims that fail downstream twice (S4, R1)
      - reissue, line parked poisoned, POISON RespErr on reads until a full write,
