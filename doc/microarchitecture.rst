@@ -1627,6 +1627,12 @@ register. Counts are register bits from the flat synthesis netlist.
      - RN and SN wait timers, error report queues
      - 6,432
      - Every timer counts in every cycle. The queues are read one entry at a time.
+   * - ``jun_ras``
+     - line and requester of each wait owner (``ended_line_q``,
+       ``ended_source_q``, ``ended_victim_line_q``)
+     - 3,760
+     - The waits of many owners end on the same tick boundary, and each owner's copy
+       is taken in that cycle.
    * - ``jun_snp``
      - RXDAT receive buffer, snoop response rows
      - 6,960
