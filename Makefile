@@ -143,6 +143,13 @@ TOP_VERILATOR_SEEDS ?= $(firstword $(SEEDS))
 verilator_top_runs = $(foreach test,$(1),$(foreach seed,$(TOP_VERILATOR_SEEDS),$(BUILD)/verilator-top/$(test)/seed$(seed).result))
 TOP_VERILATOR_RESULTS = $(call verilator_top_runs,$(TOP_VERILATOR_TESTS))
 TOP_VERILATOR_KNOWN_RESULTS = $(call verilator_top_runs,$(TOP_VERILATOR_KNOWN_FAIL))
+
+# mode_sweep takes about 640 s of CPU in the Verilator build, past the limit that
+# every other run keeps, so its run gets four times that to allow for the load of
+# a shared machine. The testbench's own cycle and idle watchdogs still end a hang.
+TOP_VERILATOR_LONG_TESTS ?= mode_sweep
+TOP_VERILATOR_LONG_TIMEOUT ?= 2400
+$(call verilator_top_runs,$(TOP_VERILATOR_LONG_TESTS)): TEST_TIMEOUT = $(TOP_VERILATOR_LONG_TIMEOUT)
 seed_of = $(patsubst seed%,%,$(*F))
 
 # Line and branch coverage of rtl/ comes from the unit tests and the top-level
