@@ -149,9 +149,9 @@ seed_of = $(patsubst seed%,%,$(*F))
 
 # Line and branch coverage of rtl/ comes from the unit tests and the top-level
 # tests below, each on seed 1, built with COVERAGE=1 under $(BUILD)/coverage.
-# The top-level list is every passing test but mode_sweep, which runs for six
-# minutes in the coverage build, and those that fail in Verilator (README, known
-# issues). The unit list holds the unit tests that add lines or branches to the
+# The top-level list is every passing test but mode_sweep, which needs over ten
+# minutes of CPU in a Verilator build, and those that fail in Verilator (README,
+# known issues). The unit list holds the unit tests that add lines or branches to the
 # top-level runs.
 COVERAGE_TOP_TESTS ?= $(filter-out mode_sweep $(TOP_VERILATOR_KNOWN_FAIL),$(TOP_PASSING))
 COVERAGE_UNITS ?= rxreq pocq ram sn slc_scrub dbuf
@@ -405,10 +405,11 @@ $(BUILD)/elab/%.result: FORCE
 	@dv/run_test.sh --expect "" "elab $*" $(basename $@) $(call elab_cmd,$(*F),rtl/$(*D).f)
 
 # The wall-clock limit only guards against a stuck simulator, since every test has
-# its own cycle watchdog. The bandwidth run (20,000 busy cycles) and mode_sweep (every
-# run-time mode in turn) take most of the default limit on a loaded machine, so they
-# get three times as long.
-LONG_TEST_TIMEOUT ?= 1800
+# its own cycle and idle watchdogs. The bandwidth run (20,000 busy cycles) and
+# mode_sweep (every run-time mode in turn) take most of the default limit on a loaded
+# machine, and mode_sweep needs about 640 s of CPU in the Verilator build, so they
+# get four times as long.
+LONG_TEST_TIMEOUT ?= 2400
 LONG_TESTS ?= bandwidth mode_sweep
 $(foreach test,$(LONG_TESTS),$(BUILD)/top/$(test)/%.result $(BUILD)/verilator-top/$(test)/%.result): \
   TEST_TIMEOUT = $(LONG_TEST_TIMEOUT)
