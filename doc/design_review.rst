@@ -166,8 +166,9 @@ Second review
        line stays in the SLC as poisoned and barred from eviction, and reads return
        DERR with poison until a full-line write replaces it.
      - sn unit test (writes and eviction writes that fail once or twice); top-level
-       ``own_write_fail``, ``lost_write_after_comp``, ``dirty_victim_parked`` and
-       ``victim_write_fail`` (passing)
+       ``own_write_fail``, ``lost_write_after_comp``, ``dirty_victim_parked``,
+       ``victim_write_fail``, ``sf_victim_reissue_fail`` and ``eviction_reissue_fail``
+       (passing)
    * - S5
      - A bit flip in the write buffer RAM is sealed into the SLC under fresh SECDED
        and later read as good data.
