@@ -178,79 +178,6 @@ module jun_ras_wdog
 
   assign rn_expired = (rn_expire != '0);
 
-  // ENDED WAITS
-  // An owner keeps the line and requester of its transaction from the end of a wait until its
-  // last report is taken, because the entry can be released and given out again meanwhile.
-  // A wait of a later transaction that ends before then is not reported and counts as an
-  // overflow, so that no record names the wrong transaction.
-  logic [Owners-1:0][RN_WAITS-1:0] expire_kept;
-  logic [Owners-1:0]               owner_release;
-  logic [Owners-1:0]               owner_dropped;
-  logic [Owners-1:0]               released_next;
-  logic [Owners-1:0]               released_q;  // released while a report is pending
-  logic                            rn_dropped_q;
-
-  always_comb begin
-    owner_release = '0;
-    for (int entry = 0; entry < Entries; entry++) begin
-      owner_release[entry] = release_valid && release_entry == ENTRY_W'(entry);
-    end
-    for (int victim = 0; victim < Victims; victim++) begin
-      owner_release[TRACKER_MAX+victim] = victim_free[victim];
-    end
-  end
-
-  // The drop and the release mark look at the pending waits before this cycle's take, which
-  // keeps the report handshake out of their paths. A wait that ends in the cycle the earlier
-  // transaction's last report is taken is therefore dropped too.
-  always_comb begin
-    for (int owner = 0; owner < Owners; owner++) begin
-      owner_dropped[owner] = released_q[owner] && entry_pending[owner] && rn_expire[owner] != '0;
-      expire_kept[owner] = owner_dropped[owner] ? '0 : rn_expire[owner];
-      released_next[owner] = (released_q[owner] && entry_pending[owner])
-          || (owner_release[owner] && (entry_pending[owner] || rn_expire[owner] != '0));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_q    <= '0;
-      released_q   <= '0;
-      rn_dropped_q <= 1'b0;
-    end else begin
-      pending_q    <= (pending_q & ~pending_clear) | expire_kept;
-      released_q   <= released_next;
-      rn_dropped_q <= (owner_dropped != '0);
-    end
-  end
-
-  assign rn_dropped = rn_dropped_q;
-
-  // Line and requester, taken as a kept wait ends
-  logic [TRACKER_MAX-1:0][LINE_ADDR_W-1:0] ended_line_q;
-  logic [TRACKER_MAX-1:0][  NODE_ID_W-1:0] ended_source_q;
-  logic [    Victims-1:0][LINE_ADDR_W-1:0] ended_victim_line_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ended_line_q        <= '0;
-      ended_source_q      <= '0;
-      ended_victim_line_q <= '0;
-    end else begin
-      for (int entry = 0; entry < Entries; entry++) begin
-        if (expire_kept[entry] != '0) begin
-          ended_line_q[entry]   <= entry_line[entry];
-          ended_source_q[entry] <= entry_source[entry];
-        end
-      end
-      for (int victim = 0; victim < Victims; victim++) begin
-        if (expire_kept[TRACKER_MAX+victim][RN_WAIT_SNOOP]) begin
-          ended_victim_line_q[victim] <= victim_line[victim];
-        end
-      end
-    end
-  end
-
   // ENTRY PICK
   // Round robin over entries with an ended wait. The entry in the pick register is masked so
   // that it is not picked twice while its wait is being taken.
@@ -300,27 +227,15 @@ module jun_ras_wdog
   // WAIT PICK
   // The lowest ended wait of the picked entry. The entry can be left with none when a second
   // pick follows the one that took its last wait.
-  logic [   RN_WAITS-1:0] entry_waits;
-  logic                   wait_found;
-  logic [      WaitW-1:0] wait_index;
-  logic                   pick_victim;
-  logic [    VictimW-1:0] pick_victim_index;
-  logic [LINE_ADDR_W-1:0] pick_line;
-  logic [  NODE_ID_W-1:0] pick_source;
-  logic                   out_valid_q;
-  logic [     OwnerW-1:0] out_entry_q;
-  logic [      WaitW-1:0] out_wait_q;
-  logic [LINE_ADDR_W-1:0] out_line_q;
-  logic [  NODE_ID_W-1:0] out_source_q;
+  logic [RN_WAITS-1:0] entry_waits;
+  logic                wait_found;
+  logic [   WaitW-1:0] wait_index;
+  logic                out_valid_q;
+  logic [  OwnerW-1:0] out_entry_q;
+  logic [   WaitW-1:0] out_wait_q;
 
   assign entry_waits = pending_q[pick_entry_q];
   assign out_free = !out_valid_q || timeout_ready;
-
-  assign pick_victim = (pick_entry_q >= OwnerW'(TRACKER_MAX));
-  assign pick_victim_index = pick_entry_q[VictimW-1:0];
-  assign pick_source = ended_source_q[pick_entry_q[ENTRY_W-1:0]];
-  assign pick_line = !pick_victim ? ended_line_q[pick_entry_q[ENTRY_W-1:0]] :
-      (32'(pick_victim_index) < Victims) ? ended_victim_line_q[pick_victim_index] : '0;
 
   always_comb begin
     wait_found = 1'b0;
@@ -340,25 +255,104 @@ module jun_ras_wdog
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q  <= 1'b0;
-      out_entry_q  <= '0;
-      out_wait_q   <= '0;
-      out_line_q   <= '0;
-      out_source_q <= '0;
+      out_valid_q <= 1'b0;
+      out_entry_q <= '0;
+      out_wait_q  <= '0;
     end else if (out_free) begin
-      out_valid_q  <= pick_valid_q && wait_found;
-      out_entry_q  <= pick_entry_q;
-      out_wait_q   <= wait_index;
-      out_line_q   <= pick_line;
-      out_source_q <= pick_source;
+      out_valid_q <= pick_valid_q && wait_found;
+      out_entry_q <= pick_entry_q;
+      out_wait_q  <= wait_index;
     end
   end
 
-  assign timeout_valid  = out_valid_q;
-  assign timeout_owner  = out_entry_q;
-  assign timeout_wait   = out_wait_q;
-  assign timeout_line   = out_line_q;
-  assign timeout_source = out_source_q;
+  assign timeout_valid = out_valid_q;
+  assign timeout_owner = out_entry_q;
+  assign timeout_wait  = out_wait_q;
+
+  // ENDED WAITS
+  // An owner keeps the line and requester of its transaction from the end of a wait until its
+  // last report leaves the output register, because the entry can be released and given out
+  // again meanwhile. A wait of a later transaction that ends before then is not reported and
+  // counts as an overflow, so that no record names the wrong transaction.
+  logic [Owners-1:0][RN_WAITS-1:0] expire_kept;
+  logic [Owners-1:0]               owner_release;
+  logic [Owners-1:0]               owner_busy;  // a report pending or in the output register
+  logic [Owners-1:0]               owner_dropped;
+  logic [Owners-1:0]               released_next;
+  logic [Owners-1:0]               released_q;  // released while a report is pending
+  logic                            rn_dropped_q;
+
+  always_comb begin
+    owner_release = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      owner_release[entry] = release_valid && release_entry == ENTRY_W'(entry);
+    end
+    for (int victim = 0; victim < Victims; victim++) begin
+      owner_release[TRACKER_MAX+victim] = victim_free[victim];
+    end
+  end
+
+  // The drop and the release mark look at registered state only, which keeps the report
+  // handshake out of their paths. A wait that ends in the cycle the earlier transaction's
+  // last report is taken is therefore dropped too.
+  always_comb begin
+    for (int owner = 0; owner < Owners; owner++) begin
+      owner_busy[owner] = entry_pending[owner] || (out_valid_q && out_entry_q == OwnerW'(owner));
+      owner_dropped[owner] = released_q[owner] && owner_busy[owner] && rn_expire[owner] != '0;
+      expire_kept[owner] = owner_dropped[owner] ? '0 : rn_expire[owner];
+      released_next[owner] = (released_q[owner] && owner_busy[owner])
+          || (owner_release[owner] && (owner_busy[owner] || rn_expire[owner] != '0));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q    <= '0;
+      released_q   <= '0;
+      rn_dropped_q <= 1'b0;
+    end else begin
+      pending_q    <= (pending_q & ~pending_clear) | expire_kept;
+      released_q   <= released_next;
+      rn_dropped_q <= (owner_dropped != '0);
+    end
+  end
+
+  assign rn_dropped = rn_dropped_q;
+
+  // Line and requester, taken as a kept wait ends
+  logic [TRACKER_MAX-1:0][LINE_ADDR_W-1:0] ended_line_q;
+  logic [TRACKER_MAX-1:0][  NODE_ID_W-1:0] ended_source_q;
+  logic [    Victims-1:0][LINE_ADDR_W-1:0] ended_victim_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_line_q        <= '0;
+      ended_source_q      <= '0;
+      ended_victim_line_q <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (expire_kept[entry] != '0) begin
+          ended_line_q[entry]   <= entry_line[entry];
+          ended_source_q[entry] <= entry_source[entry];
+        end
+      end
+      for (int victim = 0; victim < Victims; victim++) begin
+        if (expire_kept[TRACKER_MAX+victim][RN_WAIT_SNOOP]) begin
+          ended_victim_line_q[victim] <= victim_line[victim];
+        end
+      end
+    end
+  end
+
+  // The report reads the copy of its owner, which stays put while the report waits
+  logic               out_victim;
+  logic [VictimW-1:0] out_victim_index;
+
+  assign out_victim = (out_entry_q >= OwnerW'(TRACKER_MAX));
+  assign out_victim_index = out_entry_q[VictimW-1:0];
+  assign timeout_source = out_victim ? '0 : ended_source_q[out_entry_q[ENTRY_W-1:0]];
+  assign timeout_line = !out_victim ? ended_line_q[out_entry_q[ENTRY_W-1:0]] :
+      (32'(out_victim_index) < Victims) ? ended_victim_line_q[out_victim_index] : '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -398,7 +392,7 @@ module jun_ras_wdog
 
   timeout_held :
   assert property (timeout_valid && !timeout_ready |=> timeout_valid && $stable(
-      {timeout_owner, timeout_wait}
+      {timeout_owner, timeout_wait, timeout_line, timeout_source}
   ))
   else $error("jun_ras_wdog: timeout report changed before it was taken");
 
