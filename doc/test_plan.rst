@@ -691,6 +691,14 @@ Flows and Home choices
        reads from the SLC, memory
      - SLC allocation, Immediate Write
      - P
+   * - ``read_shared_self``
+     - With read fills off, ReadShared and ReadClean from an RN that dropped its copy
+       silently, on lines the SF names only the requester for, once as the named owner
+       and once as the last sharer after the other sharer's Evict. A ReadUnique from
+       another RN then takes each line from its new owner
+     - no snoop, CompData UC and the RN in UC after each read, responses, memory
+     - Read flows, snoop filter
+     - P
    * - ``copy_back_clean_fill``
      - With read fills off, clean copies written back by their named owner on SLC
        misses under copy_back: WriteBackFull, WriteEvictFull, WriteCleanFull,

@@ -42,6 +42,7 @@ class jun_cover_tests;
       "write_unique_self_allocate": write_unique_self_allocate();
       "copy_back_clean_fill": copy_back_clean_fill();
       "ordered_read_stream": ordered_read_stream();
+      "read_shared_self": read_shared_self();
       default: found = 0;
     endcase
   endtask
@@ -924,6 +925,45 @@ class jun_cover_tests;
     env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
     for (int round = 0; round < 2; round++)
     for (int index = 0; index < 3; index++) base.request(5, READ_ONCE, line(400 + 10 * round + index));
+  endtask
+
+  // ReadShared and ReadClean from an RN that dropped its copy silently, as the named owner
+  // and as the last sharer. The SF names only the requester, so nothing is snooped and the
+  // line comes UC, which the model checks against SC.
+  task automatic read_shared_self();
+    alloc_policy_t alloc;
+    alloc = ALLOC_RESET;
+    alloc.read_fill = 0;
+    env.apb_write(REG_ALLOC, 32'(alloc));
+
+    // Owner of a copy it dropped
+    base.request(1, READ_UNIQUE, line(430));
+    env.rns[1].state.delete(line_of(line(430)));
+    expect_self_miss(1, line(430));
+    base.request(1, READ_SHARED, line(430));
+    check(env.rns[1].line_state(line_of(line(430))) == RN_UC, "ReadShared of the owner: not UC");
+
+    base.request(4, READ_CLEAN, line(431));
+    env.rns[4].state.delete(line_of(line(431)));
+    expect_self_miss(4, line(431));
+    base.request(4, READ_CLEAN, line(431));
+    check(env.rns[4].line_state(line_of(line(431))) == RN_UC, "ReadClean of the owner: not UC");
+
+    // Last sharer, after the other sharer's Evict
+    base.request(2, READ_SHARED, line(432));
+    base.request(3, READ_SHARED, line(432));
+    base.request(3, EVICT, line(432));
+    env.rns[2].state.delete(line_of(line(432)));
+    expect_self_miss(2, line(432));
+    base.request(2, READ_SHARED, line(432));
+    check(env.rns[2].line_state(line_of(line(432))) == RN_UC,
+          "ReadShared of the last sharer: not UC");
+    env.drain();
+
+    // The new owners answer snoops as owners
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+    for (int index = 0; index < 3; index++) base.request(5, READ_UNIQUE, line(430 + index));
+    env.drain();
   endtask
 
   // CLEAN COPYBACK DATA ALLOCATED
