@@ -694,8 +694,9 @@ Flows and Home choices
    * - ``read_shared_self``
      - With read fills off, ReadShared and ReadClean from an RN that dropped its copy
        silently, on lines the SF names only the requester for, once as the named owner
-       and once as the last sharer after the other sharer's Evict. A ReadUnique from
-       another RN then takes each line from its new owner
+       and once as the last sharer after the other sharer's Evict. Then a
+       WriteUniqueFull with combined responses and no allocation from an owner that
+       dropped its copy. A ReadUnique from another RN then takes each line
      - no snoop, CompData UC and the RN in UC after each read, responses, memory
      - Read flows, snoop filter
      - P

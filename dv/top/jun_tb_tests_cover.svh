@@ -932,6 +932,7 @@ class jun_cover_tests;
   // line comes UC, which the model checks against SC.
   task automatic read_shared_self();
     alloc_policy_t alloc;
+    mode_t mode;
     alloc = ALLOC_RESET;
     alloc.read_fill = 0;
     env.apb_write(REG_ALLOC, 32'(alloc));
@@ -960,9 +961,23 @@ class jun_cover_tests;
           "ReadShared of the last sharer: not UC");
     env.drain();
 
+    // WriteUniqueFull from an owner that dropped its copy, with combined responses and
+    // no allocation
+    alloc.write_unique = 0;
+    env.apb_write(REG_ALLOC, 32'(alloc));
+    mode = MODE_RESET;
+    mode.rsp_combined = 1;
+    base.set_mode(mode);
+    base.request(6, READ_UNIQUE, line(433));
+    env.rns[6].state.delete(line_of(line(433)));
+    expect_self_miss(6, line(433));
+    base.write_line(6, WRITE_UNIQUE_FULL, line(433));
+    env.drain();
+    base.set_mode(MODE_RESET);
+
     // The new owners answer snoops as owners
     env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
-    for (int index = 0; index < 3; index++) base.request(5, READ_UNIQUE, line(430 + index));
+    for (int index = 0; index < 4; index++) base.request(5, READ_UNIQUE, line(430 + index));
     env.drain();
   endtask
 
