@@ -114,22 +114,12 @@ module jun_hn_checker
     a_credits_bounded :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1) credits[channel] <= 5'd15)
     else $error("channel %s: more than 15 credits outstanding", link_e'(channel));
-  end
 
-  // The slice gives at most link_depth credits on each receive channel
-  for (genvar channel = LINK_RXREQ; channel <= LINK_SN_RXDAT; channel++) begin : g_receive
+    // Every receiver, the slice or a mesh or SN model, holds link_depth places
     a_receive_depth :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1) credits[channel] <=
         CREDIT_W'(CFG.link_depth))
-    else $error("channel %s: more credits than receive buffer places", link_e'(channel));
-  end
-
-  // The mesh and SN models hold link_depth places on each transmit channel of the slice
-  for (genvar channel = LINK_TXRSP; channel <= LINK_SN_TXDAT; channel++) begin : g_transmit
-    a_partner_depth :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) credits[channel] <=
-        CREDIT_W'(CFG.link_depth))
-    else $error("channel %s: more credits than the partner's buffer places", link_e'(channel));
+    else $error("channel %s: more credits than the receiver's buffer places", link_e'(channel));
   end
 
   // QUIET IN RESET
