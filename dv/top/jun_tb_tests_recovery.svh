@@ -1447,6 +1447,7 @@
 
   task automatic read_outcome(int rn, logic [ADDR_W-1:0] addr, bit poisoned, string what);
     tb_rn_request handle;
+    rn = rn % cfg.rn_count;
     env.rns[rn].transact_request(env.rns[rn].make_request(READ_ONCE, addr), '0, 0, handle);
     if (poisoned && (handle.comp_data.poison != '1 || handle.resp_err != RESP_ERR_DERR))
       env.error($sformatf("%s: poison %h RespErr %0d, expected every word poisoned and DERR", what,
