@@ -124,6 +124,8 @@ TOP_CONFIG_KNOWN_FAIL ?=
 TOP_CONFIG_TESTS += random random_small random_sf_pressure random_tracker_pressure
 # Single configuration/test pairs, run beside the full cross above
 TOP_CONFIG_PAIRS ?= rn16_t64_sf64/random_sf_pressure rn16_t64_sf64/recovery_sf_pressure
+TOP_CONFIG_PAIRS += $(foreach config,rn2_t8_sf64 rn16_t8_sf64 rn2_t64_sf4096, \
+  $(config)/sf_victim_reissue_fail $(config)/eviction_reissue_fail)
 config_field = $(patsubst $(2)%,%,$(filter $(2)%,$(subst _, ,$(1))))
 config_defines = +define+JUN_TB_RN_COUNT=$(call config_field,$(1),rn) \
   +define+JUN_TB_TRACKER_DEPTH=$(call config_field,$(1),t) +define+JUN_TB_SF_SETS=$(call config_field,$(1),sf)

@@ -1709,8 +1709,10 @@ Each of the first three configurations runs ``write_unique_full_miss``,
 ``random_tracker_pressure`` (``TOP_CONFIG_TESTS``) on seeds 1 to 3. The fourth
 runs only the pairs of ``TOP_CONFIG_PAIRS``, ``random_sf_pressure`` and
 ``recovery_sf_pressure``, so that SF set pressure is also run with a full-size
-tracker. At 64 SF sets the lines of ``random_sf_pressure`` are 64 lines apart and
-spread over eight SLC sets per SF set, so they press on the SF alone. The pairs of
+tracker. ``TOP_CONFIG_PAIRS`` also runs ``sf_victim_reissue_fail`` and
+``eviction_reissue_fail`` on each of the first three configurations. At 64 SF sets
+the lines of ``random_sf_pressure`` are 64 lines apart and spread over eight SLC
+sets per SF set, so they press on the SF alone. The pairs of
 ``TOP_CONFIG_KNOWN_FAIL`` also run on every seed, because they fail on some seeds
 only, and do not decide the result.
 
