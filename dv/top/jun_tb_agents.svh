@@ -162,6 +162,8 @@ class jun_mesh_model;
   int txdat_given;
   int txsnp_given;
   bit credits_frozen;  // a test withholds every TX credit
+  int txrsp_cap = -1;  // a test keeps the TXRSP credits out below link_depth
+  int lone_txrsp_edge;  // a test's one TXRSP credit, seen at this edge after the release
 
   // Port counts for the retry and bandwidth runs
   int rxdat_beats;
@@ -283,6 +285,7 @@ class jun_mesh_model;
     tb_tx_credit_t last;
     bit driven;
     bit released;  // rst_n was high at the last edge too
+    int edges;  // edges with rst_n high since the release
     vif.cb.txrsp_credit_return <= 1'b0;
     vif.cb.txdat_credit_return <= 1'b0;
     vif.cb.txsnp_credit_return <= 1'b0;
@@ -308,10 +311,20 @@ class jun_mesh_model;
           deliver_snp(vif.cb.txsnp_flit);
         end
         if (released) begin
-          credit.txrsp = give(txrsp_given);
+          credit.txrsp = give(txrsp_given, txrsp_cap);
           credit.txdat = give(txdat_given);
           credit.txsnp = give(txsnp_given);
         end
+      end
+      edges = vif.rst_n ? edges + 1 : 0;
+
+      // A lone credit for edge 1 is held through the reset, because the mesh cannot tell
+      // the last edge before the release. One seen before edge 3 is lost by rule, so the
+      // model does not count it as held by the slice.
+      if ((lone_txrsp_edge == 1 && !vif.rst_n) ||
+          (lone_txrsp_edge > 1 && edges == lone_txrsp_edge - 1)) begin
+        if (!credit.txrsp && lone_txrsp_edge >= 3) txrsp_given++;
+        credit.txrsp = 1'b1;
       end
       released = vif.rst_n;
       vif.cb.txrsp_credit_return <= credit.txrsp;
@@ -332,8 +345,8 @@ class jun_mesh_model;
   endfunction
 
   // At most link_depth credits out, well inside the limit of 15
-  function bit give(ref int given);
-    if (credits_frozen || given >= cfg.link_depth) return 0;
+  function bit give(ref int given, input int cap = -1);
+    if (credits_frozen || given >= (cap >= 0 ? cap : cfg.link_depth)) return 0;
     if (!tb_random::chance(settings.credit_percent)) return 0;
     given++;
     return 1;

@@ -596,7 +596,8 @@ class jun_tests;
       "reset_direct_dbid": reset_direct_dbid();
       "latency": latency();
       "bandwidth": bandwidth();
-      "random_carried", "reset_first_cycle", "reset_carried_traffic": reach.run(name);
+      "random_carried", "reset_first_cycle", "reset_carried_traffic", "tx_credit_edges":
+        reach.run(name);
       default: begin
         bit found;
         coherence.run(name, found);

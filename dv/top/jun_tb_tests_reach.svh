@@ -19,6 +19,7 @@ class jun_reach_tests;
       "random_carried": random_carried(tests.transactions(2000), 64);
       "reset_first_cycle": reset_first_cycle();
       "reset_carried_traffic": reset_carried_traffic();
+      "tx_credit_edges": tx_credit_edges();
       default: env.error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -459,5 +460,78 @@ class jun_reach_tests;
     tests.request(1, READ_ONCE, tests.line_address(1020));
     random_carried(400, 32);
     env.settings.cancel_percent = cancel_percent;
+  endtask
+
+  // TX CREDITS AFTER THE RELEASE
+
+  // A lone TXRSP credit seen at edge 1 or 2 after a reset is lost, and one seen at edge 3
+  // is used. No other TXRSP credit is given until writes that each want a CompDBIDResp
+  // have waited, so the slice may send exactly one TXRSP flit after the credit of edge 3
+  // and none after an earlier one.
+  task automatic tx_credit_edges();
+    for (int edge_seen = 1; edge_seen <= 3; edge_seen++) lone_tx_credit(edge_seen);
+  endtask
+
+  task automatic lone_tx_credit(int edge_seen);
+    localparam int Writes = 4;
+    localparam int Window = 400;
+    int credit_edges[$];
+    int edge_count;
+    int flits;
+    int flits_in_window;
+    int requests_before;
+    bit used;
+    tb_flag watching;
+    env.drain();
+    env.mesh.txrsp_cap = 0;
+    env.mesh.lone_txrsp_edge = edge_seen;
+    env.reset();
+    edge_count = 0;
+    flits = 0;
+    watching = new();
+    watching.value = 1;
+    fork
+      // Edge 1 is the first edge with rst_n high. A credit pulse is read at the edge
+      // from the port, as the slice samples it.
+      while (watching.value) begin
+        @(env.vif.cb);
+        if (!env.vif.rst_n) continue;
+        edge_count++;
+        if (env.vif.txrsp_credit_return) credit_edges.push_back(edge_count);
+        if (env.vif.cb.txrsp_flit_valid) flits++;
+      end
+    join_none
+    env.wait_init_done();
+    env.mesh.lone_txrsp_edge = 0;
+
+    // Writes that wait for TXRSP
+    requests_before = env.mesh.rxreq_flits;
+    for (int index = 0; index < Writes; index++)
+    fork
+      automatic int node = index;
+      tests.write_line(node, WRITE_UNIQUE_FULL, tests.line_address(1100 + 8 * edge_seen + node));
+    join_none
+    repeat (Window) @(env.vif.cb);
+    flits_in_window = flits;
+    used = edge_seen >= 3;
+    check(env.mesh.rxreq_flits - requests_before == Writes, $sformatf(
+          "credit at edge %0d: %0d of %0d writes reached the slice", edge_seen,
+          env.mesh.rxreq_flits - requests_before, Writes));
+    check(credit_edges.size() == 1 && credit_edges[0] == edge_seen, $sformatf(
+          "TXRSP credits seen at edges %p, expected edge %0d alone", credit_edges, edge_seen));
+    $display("TXRSP credit at edge %0d: credits seen at edges %p, %0d TXRSP flits in %0d cycles",
+             edge_seen, credit_edges, flits_in_window, Window);
+    check(flits_in_window == int'(used), $sformatf(
+          "TXRSP credit at edge %0d: %0d TXRSP flits with no other credit, expected %0d",
+          edge_seen, flits_in_window, int'(used)));
+
+    // The lost credit still counts at the port checker, so the mesh keeps one place spare
+    // until the next reset
+    env.mesh.txrsp_cap = used ? -1 : cfg.link_depth - 1;
+    env.drain();
+    watching.value = 0;
+    check(flits >= Writes, $sformatf(
+          "credit at edge %0d: %0d TXRSP flits once credits came, expected at least %0d",
+          edge_seen, flits, Writes));
   endtask
 endclass
