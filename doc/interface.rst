@@ -1561,6 +1561,11 @@ later transaction in the same entry that ends before the earlier transaction's l
 RN_TIMEOUT report has been taken is not recorded. It sets ``IRQ_STATUS`` bit 15 and
 counts as an overflow, as a fault that finds no free record does.
 
+A wait on an RN ends once and is recorded once, however long the awaited message
+takes. A limit written below its count after it has ended does not end it again. A
+transaction waits at most once for each kind of awaited message, so it writes at most
+one RN_TIMEOUT record of each kind.
+
 The limit must exceed the longest legal wait. For a direct write, the wait for
 the SN's Comp includes the requester's time to send its data to the SN. The
 reset values (2,048 cycles) cover the SN's 512-cycle bound, requester data

@@ -1426,6 +1426,19 @@ Errors and recovery
        other RN_TIMEOUT record a write data wait of the requester, no overflow
      - Watchdog (I), Error records (I)
      - P
+   * - ``rn_wait_logged_once``
+     - Tick 16, limit 4, no record freed until the end. A CompAck held 1,000
+       cycles, with the limit written to 0 and then to 2 after its wait ended. Two
+       ReadUniques of one RN on one line with CompAcks held 300 cycles, another
+       RN's ReadUnique between them. Two ReadOnces of a line whose owner answers
+       SnpOnce 300 cycles late. Further held CompAcks until every record is
+       valid, then one more
+     - one CompAck record for the first read, two on the second line, two snoop
+       records naming ``hn_node_id`` on the third, one per filler read, none for
+       the last, no overflow until the last wait and then ``IRQ_STATUS.overflow``
+       and the overflow bit of every record
+     - Watchdog (I), Error records (I)
+     - P
 
 Random, reset and targets
 -------------------------

@@ -31,6 +31,7 @@ class jun_cover_tests;
       "watchdog_off": watchdog_off();
       "late_snoop_rn_timeout": late_snoop_rn_timeout();
       "watchdog_burst": watchdog_burst();
+      "rn_wait_logged_once": rn_wait_logged_once();
       "imprecise_set_flows": imprecise_set_flows();
       "imprecise_make_read_unique": imprecise_make_read_unique();
       "imprecise_set_reads": imprecise_set_reads();
@@ -414,6 +415,137 @@ class jun_cover_tests;
                                                   snoop_waits.size(), Owners));
     for (int index = 0; index < Owners; index++) base.request(6, READ_ONCE, line(70 + index));
   endtask
+
+  // Slow RN waits logged once each, with no record freed until the end. A CompAck wait
+  // past its end meets a limit written to zero and then below its count. Two CompAck
+  // waits of one requester and two snoop waits of one owner follow on their own lines,
+  // and further CompAck waits fill the records until one finds none free.
+  task automatic rn_wait_logged_once();
+    localparam int Requester = 1;
+    localparam int Taker = 2;
+    localparam int Owner = 3;
+    localparam int Reader = 4;
+    localparam int FirstFiller = 5;
+    localparam int Held = 300;
+    int expected[line_addr_t];
+    int kinds[line_addr_t];
+    int sources[line_addr_t];
+    int fillers;
+    int extra;
+    logic [31:0] status;
+    bit slverr;
+    fillers = cfg.error_records - 5;
+    if (fillers < 0 || cfg.rn_count < FirstFiller + fillers + 1) begin
+      env.error($sformatf("rn_wait_logged_once needs 5 error records and %0d RNs",
+                          FirstFiller + fillers + 1));
+      return;
+    end
+    env.drain();
+    env.sweep_records();
+    env.records.delete();
+    env.apb_write(REG_IRQ_STATUS, '1);
+    env.apb_write(REG_WDOG_TICK, 32'd16);
+    env.apb_write(REG_WDOG_LIMIT, 32'd4);
+
+    // One wait, whose count passes a rewritten limit again after it ended
+    env.rns[Requester].comp_ack_delay = 1000;
+    fork
+      base.request(Requester, READ_UNIQUE, line(90));
+    join_none
+    repeat (300) @(env.vif.cb);
+    env.apb_write(REG_WDOG_LIMIT, 32'd0);
+    repeat (100) @(env.vif.cb);
+    env.apb_write(REG_WDOG_LIMIT, 32'd2);
+    repeat (200) @(env.vif.cb);
+    env.apb_write(REG_WDOG_LIMIT, 32'd4);
+    env.drain();
+    expect_waits(line(90), 1, 1, Requester, expected, kinds, sources);
+
+    // Two CompAck waits of one requester on one line
+    env.rns[Requester].comp_ack_delay = Held;
+    base.request(Requester, READ_UNIQUE, line(91));
+    base.request(Taker, READ_UNIQUE, line(91));
+    base.request(Requester, READ_UNIQUE, line(91));
+    env.drain();
+    expect_waits(line(91), 2, 1, Requester, expected, kinds, sources);
+
+    // Two snoop waits on one owner. SnpOnce leaves it SC, so it stores to the line again.
+    for (int round = 0; round < 2; round++) begin
+      tb_bad_snoop slow;
+      base.make_dirty(Owner, line(92));
+      env.drain();
+      slow = new();
+      slow.delay = Held;
+      env.rns[Owner].bad_snoop[line_of(line(92))] = slow;
+      base.request(Reader, READ_ONCE, line(92));
+      env.drain();
+    end
+    expect_waits(line(92), 2, 2, cfg.hn_node_id, expected, kinds, sources);
+
+    // Records filled, then one wait more
+    for (int index = 0; index < fillers; index++) begin
+      env.rns[FirstFiller + index].comp_ack_delay = Held;
+      base.request(FirstFiller + index, READ_UNIQUE, line(93 + index));
+      expect_waits(line(93 + index), 1, 1, FirstFiller + index, expected, kinds, sources);
+    end
+    env.drain();
+    env.apb_read(REG_IRQ_STATUS, status, slverr);
+    check(status[15] && !status[17], $sformatf(
+          "IRQ_STATUS %h with %0d waits ended, expected RN_TIMEOUT set and no overflow",
+          status, cfg.error_records));
+    extra = FirstFiller + fillers;
+    env.rns[extra].comp_ack_delay = Held;
+    base.request(extra, READ_UNIQUE, line(93 + fillers));
+    env.drain();
+    env.apb_read(REG_IRQ_STATUS, status, slverr);
+    check(status[15] && status[17], $sformatf(
+          "IRQ_STATUS %h after a wait ended with every record valid, expected overflow set",
+          status));
+
+    // Every record an RN_TIMEOUT record with its overflow bit set
+    env.sweep_records();
+    foreach (env.records[index])
+    $display("record %0d: %s on %h, source %0d, syndrome %h, overflow %0d", index,
+             env.records[index].err_type.name(), env.records[index].addr, env.records[index].source,
+             env.records[index].syndrome, env.records[index].overflow);
+    check(env.records.size() == cfg.error_records, $sformatf(
+          "%0d records valid, expected %0d", env.records.size(), cfg.error_records));
+    foreach (env.records[index]) begin
+      tb_err_record_t record;
+      line_addr_t record_line;
+      record = env.records[index];
+      record_line = line_of(record.addr);
+      if (record.err_type != ERR_RN_TIMEOUT || !expected.exists(record_line)) begin
+        env.error($sformatf("%s record on %h names none of the slow waits",
+                            record.err_type.name(), record.addr));
+        continue;
+      end
+      check(record.syndrome[9:8] == 2'(kinds[record_line]) &&
+            record.source == 7'(sources[record_line]) && record.addr[5:0] == 0 &&
+            record.severity == SEV_INFO && record.overflow, $sformatf(
+            "RN_TIMEOUT record on %h: source %0d, syndrome %h, severity %0d, overflow %0d",
+            record.addr, record.source, record.syndrome, record.severity, record.overflow));
+      expected[record_line]--;
+    end
+    foreach (expected[record_line])
+    check(expected[record_line] == 0, $sformatf(
+          "line %h: %0d RN_TIMEOUT records %s", record_line,
+          expected[record_line] < 0 ? -expected[record_line] : expected[record_line],
+          expected[record_line] < 0 ? "too many" : "missing"));
+
+    foreach (env.rns[rn]) env.rns[rn].comp_ack_delay = 0;
+    env.apb_write(REG_IRQ_STATUS, '1);
+    env.apb_write(REG_WDOG_TICK, 32'd16);
+    env.apb_write(REG_WDOG_LIMIT, 32'd128);
+  endtask
+
+  function void expect_waits(logic [ADDR_W-1:0] addr, int count, int kind, int source,
+                             ref int expected[line_addr_t], ref int kinds[line_addr_t],
+                             ref int sources[line_addr_t]);
+    expected[line_of(addr)] = count;
+    kinds[line_of(addr)] = kind;
+    sources[line_of(addr)] = source;
+  endfunction
 
   // FLOWS IN AN IMPRECISE SF SET
 
