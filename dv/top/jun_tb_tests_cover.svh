@@ -521,6 +521,7 @@ class jun_cover_tests;
         continue;
       end
       check(record.syndrome[9:8] == 2'(kinds[record_line]) &&
+            record.syndrome[7:0] < cfg.tracker_depth &&
             record.source == 7'(sources[record_line]) && record.addr[5:0] == 0 &&
             record.severity == SEV_INFO && record.overflow, $sformatf(
             "RN_TIMEOUT record on %h: source %0d, syndrome %h, severity %0d, overflow %0d",
