@@ -224,7 +224,9 @@ allocates on a known SLC miss, or a CopyBack whose pass takes a way for the full
 line of the named owner, which the data's Resp later fills or undoes. A read that
 would fill a clean copy that may have been dropped is sampled when it finishes
 instead, because only the design's memory read, or its absence, shows whether it
-allocated.
+allocated. So is a read of a poisoned line that the model is unsure was parked or
+dropped at its put-back. If the design reads memory for it, the line was dropped,
+and the pass is counted against an invalid SLC line.
 
 Four smaller covergroups go with ``cg_pass``. ``cg_exclusive``
 crosses the opcode of an exclusive access with its outcome (load, passing store,

@@ -212,7 +212,9 @@ class jun_coverage;
   function void sample_pass(tb_txn txn, tb_line_state state);
     flow = int'(txn.info.flow);
     sf_class = int'(txn.sf_class);
-    if (txn.slc_poisoned_at_pass) slc_state = LINE_SLC_POISONED;
+    // A parked copy that the read missed had been dropped at its put-back
+    if (txn.park_dropped) slc_state = LINE_SLC_INVALID;
+    else if (txn.slc_poisoned_at_pass) slc_state = LINE_SLC_POISONED;
     else if (!txn.slc_hit_at_pass) slc_state = LINE_SLC_INVALID;
     else if (txn.slc_maybe_at_pass) slc_state = LINE_SLC_CLEAN_MAYBE;
     else slc_state = txn.slc_at_pass == SLC_ST_DIRTY ? LINE_SLC_DIRTY : LINE_SLC_CLEAN;
@@ -222,7 +224,7 @@ class jun_coverage;
         txn.req.order inside {ORDER_REQUEST, ORDER_ENDPOINT}) begin
       ordered_opcode = int'(txn.req.opcode);
       if (txn.allocates) ordered_source = ORDERED_SLC_FILL;
-      else if (!txn.slc_hit_at_pass) ordered_source = ORDERED_SLC_MISS;
+      else if (!txn.slc_hit_at_pass || txn.park_dropped) ordered_source = ORDERED_SLC_MISS;
       else if (!txn.slc_maybe_at_pass) ordered_source = ORDERED_SLC_HIT;
       else return;  // a copy that may be gone, and no fill shows which
       cg_ordered_read.sample();

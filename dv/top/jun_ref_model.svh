@@ -153,6 +153,7 @@ class tb_txn;
   bit slc_maybe_at_pass;
   slc_model_state_e slc_at_pass;
   bit sample_at_finish;  // covers sampled once the design showed a hit or a fill
+  bit park_dropped;  // an unsure parked copy that the design's miss showed was dropped
   int copy_back_resp = -1;
   bit owner_at_pass;  // CopyBack requester was the named owner
   bit copy_back_allocates;  // CopyBack pass that takes a way for its data
@@ -593,9 +594,11 @@ class jun_ref_model;
 
   // The design took the path of a dropped clean copy
   function void miss_path_taken(tb_txn txn, tb_expect item, tb_line_state state);
-    // A twice-failed line that was dropped reads from memory
-    if (state.slc == SLC_ST_POISONED && item.down_kind == DOWN_READ_DMT)
-      txn.read_line = state.memory;
+    // A known parked copy has no miss path, so one taken after the pass saw the line
+    // poisoned shows that it was dropped, also where another line's read settled that first.
+    // A twice-failed line that was dropped reads from memory.
+    if (txn.slc_poisoned_at_pass) txn.park_dropped = 1;
+    if (txn.park_dropped && item.down_kind == DOWN_READ_DMT) txn.read_line = state.memory;
     if (state.slc == SLC_ST_POISONED && state.park_unsure) park_resolved(state, 0);
     state.slc_maybe = 0;
     if (item.down_kind == DOWN_READ && txn.alloc_if_miss) txn.allocates = 1;
@@ -932,9 +935,11 @@ class jun_ref_model;
       place_when_ready(txn);
     end
     if (coverage != null) begin
-      // A read that would fill a copy that may be gone is sampled at its end, once the
-      // design's memory read, or its absence, shows whether it allocated
-      if (txn.info.flow == FLOW_READ && txn.slc_maybe_at_pass && txn.alloc_if_miss)
+      // A read that would fill a copy that may be gone, or that finds a parked copy that
+      // may have been dropped, is sampled at its end, once the design's memory read, or
+      // its absence, shows whether the copy was there
+      if (txn.info.flow == FLOW_READ && txn.slc_maybe_at_pass &&
+          (txn.alloc_if_miss || txn.slc_poisoned_at_pass))
         txn.sample_at_finish = 1;
       else coverage.sample_pass(txn, state);
       if (txn.req.excl && txn.exokay && !txn.exclusive_pass)
