@@ -661,8 +661,9 @@ Flows and Home choices
        WriteNoSnpFullCleanShPerSep, and WriteEvictOrEvict under CAH_ALWAYS_COMP
        from an RN that read the line
      - responses, poison and RespErr of later reads, memory, a poisoned line for
-       every flow
-     - System level cache, Failed downstream writes
+       every flow, one record for each failed reissue, uncontained where a read
+       showed the line dropped and deferred where it was parked
+     - System level cache, Failed downstream writes, Poisoned SLC lines
      - P
    * - ``sf_state_choices``
      - With read fills off, so that every line misses the SLC: WriteUniqueZero

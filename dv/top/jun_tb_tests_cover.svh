@@ -692,10 +692,22 @@ class jun_cover_tests;
     next_flow = 0;
     for (int round = 0; round < 6 && next_flow < Flows; round++) begin
       logic [ADDR_W-1:0] lines[$];
+      tb_err_record_t failed[$];
+      bit twice_failed[line_addr_t];
+      logic [31:0] status;
+      bit slverr;
       for (int way = 0; way < cfg.slc_ways + 4; way++)
         lines.push_back(base.base + ADDR_W'(270 + round + 512 * way) * 64);
       for (int way = 0; way < cfg.slc_ways; way++) base.write_line(0, WRITE_UNIQUE_FULL, lines[way]);
       env.drain();
+
+      // Failing phase, with every record kept
+      env.sweep_records();
+      env.records.delete();
+      env.apb_write(REG_IRQ_STATUS, '1);
+      fork
+        env.poll_records(16);
+      join_none
       env.settings.sn_nderr_percent = 100;
       for (int way = cfg.slc_ways; way < cfg.slc_ways + 4; way++)
         base.write_line(0, WRITE_UNIQUE_FULL, lines[way]);
@@ -703,7 +715,19 @@ class jun_cover_tests;
       repeat (3000) @(env.vif.cb);
       env.settings.sn_nderr_percent = 0;
       env.drain();
+      env.polling = 0;
+      repeat (100) @(env.vif.cb);
       env.sweep_records();
+      env.apb_read(REG_IRQ_STATUS, status, slverr);
+      check(!status[17], $sformatf("IRQ_STATUS %h: a failure found no free record", status));
+      failed = env.records;
+      foreach (lines[way]) begin
+        line_addr_t line;
+        line = line_of(lines[way]);
+        if (env.model.line_state(line).slc == SLC_ST_POISONED || env.model.dropped.exists(line))
+          twice_failed[line] = 1;
+      end
+
       foreach (lines[way]) begin
         tb_line_state state;
         state = env.model.line_state(line_of(lines[way]));
@@ -717,9 +741,37 @@ class jun_cover_tests;
       base.set_mode(MODE_RESET);
       foreach (lines[way]) base.request(7, READ_ONCE, lines[way]);
       env.drain();
+      check_put_back_records(twice_failed, failed);
     end
     check(next_flow == Flows, $sformatf("poisoned lines for %0d of %0d flows", next_flow, Flows));
   endtask
+
+  // The model accepts a read that misses a line that may have been parked, and takes
+  // the line as dropped. Only the record tells that apart from a read that missed a
+  // parked copy, so once every line has been read, each failed reissue must have one
+  // record, uncontained where the line was dropped and deferred where it was parked.
+  function void check_put_back_records(bit twice_failed[line_addr_t],
+                                       tb_err_record_t failed[$]);
+    foreach (twice_failed[line]) begin
+      int found;
+      bit dropped;
+      if (env.model.line_state(line).park_unsure) begin
+        env.error($sformatf("line %h: no read showed whether it was parked or dropped", line));
+        continue;
+      end
+      dropped = env.model.dropped.exists(line) && env.model.dropped[line];
+      found = 0;
+      foreach (failed[index])
+      if (failed[index].err_type == ERR_SN_NDERR && failed[index].addr == {line, 6'b0} &&
+          failed[index].syndrome[9:8] == 2'b10) begin
+        found++;
+        check(failed[index].severity == (dropped ? SEV_UNCONTAINED : SEV_DEFERRED),
+              $sformatf("line %h %s, but its failed reissue has a record of severity %s", line,
+                        dropped ? "read from memory" : "parked", failed[index].severity.name()));
+      end
+      check(found == 1, $sformatf("line %h failed twice and has %0d reissue records", line, found));
+    end
+  endfunction
 
   // HOME CHOICES BY SF STATE
 
