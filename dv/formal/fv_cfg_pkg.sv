@@ -51,6 +51,15 @@ package fv_cfg_pkg;
     return cfg;
   endfunction
 
+  function automatic jun_cfg_t fv_cfg_buffers(input int unsigned victims,
+                                             input int unsigned evictions);
+    jun_cfg_t cfg;
+    cfg = FV_CFG;
+    cfg.sf_victim_depth = victims;
+    cfg.evict_depth = evictions;
+    return cfg;
+  endfunction
+
   function automatic jun_cfg_t fv_cfg_slc_banks(input int unsigned banks);
     jun_cfg_t cfg;
     cfg = FV_CFG;
