@@ -441,6 +441,8 @@ module fv_slc_evict (
     endcase
   end
 
+  // The bounded job leaves them out
+`ifndef FV_STORE_WAIT
   always_comb begin
     if (reset_done_q && rst_n) begin
       h_limits : assert (read_take_limit_q inside {[1 : 8]} && read_limit_q inside {[1 : 8]}
@@ -463,6 +465,27 @@ module fv_slc_evict (
       end
     end
   end
+`endif
+
+`ifdef FV_STORE_WAIT
+  // PUT-BACK CACHE WRITE
+  // Cycles the watched entry has waited with its put-back cache write not yet taken
+  logic [7:0] store_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) store_wait_q <= '0;
+    else if (state != PUTBACK_STORE) store_wait_q <= '0;
+    else store_wait_q <= store_wait_q + 1'b1;
+  end
+
+  // Two rounds of the read offer
+  always_comb begin
+    if (reset_done_q && rst_n) begin
+      a_store_taken : assert (state != PUTBACK_STORE
+                              || 32'(store_wait_q) < 2 * N * 32'(read_take_limit_q) + 2);
+    end
+  end
+`endif
 
   // PROPERTY
   // The watched entry's reads and writes end within its bound, its last cycle included
