@@ -148,22 +148,42 @@ module jun_slc_tag_evict
 
   // READ ISSUE
   // Each request is held in a register until taken, so its fields stay stable while valid.
-  // A put-back write waits for every eviction read still to be requested, because the way it
-  // writes may be one whose dirty line was just pushed and not yet read out. The cache banks
-  // serve requests in order, so a read requested first sees the old line.
-  logic                     reads_waiting;
-  logic [        Depth-1:0] read_candidates;
-  logic [ArbIndexWidth-1:0] read_index;
-  logic                     read_take;
+  // A put-back cache write waits for the eviction reads still to be requested when its pass
+  // wrote the way, its own victim's among them, because the way may hold a dirty line not yet
+  // read out and the cache banks serve requests in order. Later victims are of other ways, as
+  // the way stays held until the write is done. The write can be chosen while its last read is
+  // on offer, because the offer register loads it only once that read is taken.
+  logic [        Depth-1:0][Depth-1:0] reads_ahead_q;  // reads the cache write waits for
+  logic [        Depth-1:0]            read_offered;
+  logic [        Depth-1:0]            read_taken;
+  logic [        Depth-1:0]            reads_pending;
+  logic [        Depth-1:0]            read_candidates;
+  logic [ArbIndexWidth-1:0]            read_index;
+  logic                                read_take;
 
   always_comb begin
-    reads_waiting = 1'b0;
     for (int k = 0; k < Depth; k++) begin
-      if (state_q[k] == EVICT_READ) reads_waiting = 1'b1;
-    end
-    for (int k = 0; k < Depth; k++) begin
+      read_offered[k] = read_valid && read_index == ArbIndexWidth'(k);
+      read_taken[k] = read_offered[k] && read_take;
+      reads_pending[k] = (state_q[k] == EVICT_READ && !read_taken[k])
+          || (push_valid && push_onehot[k]);
       read_candidates[k] = state_q[k] == EVICT_READ
-          || (state_q[k] == EVICT_PUTBACK_STORE && !reads_waiting);
+          || (state_q[k] == EVICT_PUTBACK_STORE && (reads_ahead_q[k] & ~read_offered) == '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_ahead_q <= '0;
+    end else begin
+      for (int k = 0; k < Depth; k++) begin
+        if (state_q[k] == EVICT_PUTBACK_PASS && putback_done_valid
+            && putback_done_index == IndexWidth'(k) && putback_done_written) begin
+          reads_ahead_q[k] <= reads_pending;
+        end else begin
+          reads_ahead_q[k] <= reads_ahead_q[k] & ~read_taken;
+        end
+      end
     end
   end
 
@@ -474,6 +494,23 @@ module jun_slc_tag_evict
         "jun_slc_tag_evict: put-back of entry %0d ahead of an older one of its set",
         putback_grant_index
     );
+
+  a_store_after_reads :
+  assert property (read_take && read_putback |-> (reads_ahead_q[read_index] & entry_unread) == '0)
+  else
+    $error(
+        "jun_slc_tag_evict: cache write of entry %0d taken before reads %b",
+        read_index,
+        reads_ahead_q[read_index] & entry_unread
+    );
+
+  // A read leaves the masks when taken, so they name only reads still to be requested
+  for (genvar k = 0; k < Depth; k++) begin : gen_reads_ahead_check
+    a_reads_ahead_unread :
+    assert property ((reads_ahead_q[k] & ~entry_unread) == '0
+                     && (reads_ahead_q[k] == '0 || state_q[k] == EVICT_PUTBACK_STORE))
+    else $error("jun_slc_tag_evict: entry %0d waits for reads %b", k, reads_ahead_q[k]);
+  end
 
   a_owner_leaves_reserve :
   assert property (owner_push |-> !nearly_full)
