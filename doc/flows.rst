@@ -1427,6 +1427,15 @@ which of them are dropped is therefore not defined.
 The parked line is barred from eviction like every poisoned line and leaves the SLC
 only as Poisoned SLC lines describes.
 
+A parked line is written into its way after the reads of the dirty victims that were
+still waiting to be read out when its pass took the way, its own victim among them,
+because the way may be one of theirs. It does not wait for victims evicted later,
+which are of other ways, because the way stays held until the line is written. If
+the SLC data unit takes each read and write of the eviction queue within *L* cycles
+of its request, the write is taken within 2 x ``evict_depth`` x *L* + 2 cycles of
+the pass (130 cycles for *L* = 8 in the default build), so a steady stream of
+evictions cannot hold back the line or the requests that wait for it.
+
 Silent subordinate
 ------------------
 

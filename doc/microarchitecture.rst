@@ -794,6 +794,15 @@ writes its line into ``jun_slc_data`` (``data_read_putback``), and the top force
 the poison bit of every word the data array fetches for lines 72 to 79. The entry
 blocks its line until the write completes (``data_putback_done_*``).
 
+The cache write shares the read offer with the eviction reads, and the data banks
+serve their requests in order. The way it writes may still hold a dirty victim whose
+read is not yet requested, the pass's own victim or an earlier one of that way, so
+the entry records the entries in the read state, and the victim pushed in the same
+cycle, when its pass ends (``reads_ahead_q``). Each bit clears when that read is
+taken, and the write is offered only once its mask is clear. Later victims cannot be
+of the way, which ``jun_pocq_held`` keeps out of victim choice until the entry
+leaves, so the write waits for at most seven reads and then one round of the offer.
+
 A tracker or victim-buffer line that ``jun_sn`` parks (``put_back_valid``) takes a
 free eviction-queue entry in a cycle with no victim push, straight in the put-back
 state, and then follows the same path. Its cache write reads the owner's buffer
