@@ -176,7 +176,7 @@ MUTANT_UNITS ?= rxreq pocq dbuf pass wflow snp sn sf slc_data slc_tag tx ras reg
 # Each dv/formal/NAME.sby is one formal job, run in $(BUILD)/formal/NAME.
 # FORMAL_KNOWN_FAIL lists the jobs that fail today, each in the README's known
 # issues. They run and are reported, but do not decide the target.
-FORMAL_KNOWN_FAIL ?= slc_evict_store
+FORMAL_KNOWN_FAIL ?=
 FORMAL_JOBS = $(filter-out $(FORMAL_KNOWN_FAIL),$(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby)))
 FORMAL_RESULTS = $(FORMAL_JOBS:%=$(BUILD)/formal/%.result)
 FORMAL_KNOWN_RESULTS = $(FORMAL_KNOWN_FAIL:%=$(BUILD)/formal/%.result)

@@ -441,10 +441,27 @@ module fv_slc_evict (
     endcase
   end
 
-  // The bounded job leaves them out
-`ifndef FV_STORE_WAIT
+  // The masks of the put-back cache writes name only entries in the read state, and the offer
+  // holds a cache write only once its mask is clear. With no offer made at most one entry is
+  // a candidate, a read pushed or a cache write whose pass ended last cycle.
+  logic masks_sane;
+  logic [3:0] candidate_count;
+
+  always_comb begin
+    masks_sane = !read_offer_q || states[read_offer_index] != PUTBACK_STORE
+        || u_dut.reads_ahead_q[read_offer_index] == '0;
+    candidate_count = '0;
+    for (int k = 0; k < N; k++) begin
+      masks_sane &= (u_dut.reads_ahead_q[k] & ~entry_unread) == '0
+          && (u_dut.reads_ahead_q[k] == '0 || states[k] == PUTBACK_STORE);
+      candidate_count += 4'(u_dut.read_candidates[k]);
+    end
+    masks_sane &= read_offer_q || candidate_count <= 4'd1;
+  end
+
   always_comb begin
     if (reset_done_q && rst_n) begin
+      h_masks : assert (masks_sane);
       h_limits : assert (read_take_limit_q inside {[1 : 8]} && read_limit_q inside {[1 : 8]}
                          && write_take_limit_q inside {[1 : 8]}
                          && answer_limit_q inside {[1 : 8]});
@@ -465,7 +482,6 @@ module fv_slc_evict (
       end
     end
   end
-`endif
 
 `ifdef FV_STORE_WAIT
   // PUT-BACK CACHE WRITE
@@ -483,6 +499,50 @@ module fv_slc_evict (
     if (reset_done_q && rst_n) begin
       a_store_taken : assert (state != PUTBACK_STORE
                               || 32'(store_wait_q) < 2 * N * 32'(read_take_limit_q) + 2);
+    end
+  end
+
+  // STORE INDUCTION HELPERS
+  // A read is taken within the rest of the present offer and one offer for each position up to
+  // its own in the round robin. While reads in the watched entry's mask are not yet on offer,
+  // the cycles spent, the cycles until the last of them is taken and one more round of N offers
+  // and a cycle fit the bound. Once they are, the watched entry waits as a read does.
+  logic [N-1:0][TIME_W-1:0] take_need;
+  logic [N-1:0]             reads_ahead;
+  logic [TIME_W-1:0]        reads_need;
+  logic [TIME_W-1:0]        store_need;
+
+  assign reads_ahead = u_dut.reads_ahead_q[watched_q] & ~u_dut.read_offered;
+
+  always_comb begin
+    logic [N-1:0] below;
+    logic [N-1:0] ahead;
+    logic [3:0]   ahead_count;
+    for (int j = 0; j < N; j++) begin
+      below = (N'(1) << j) - 1'b1;
+      ahead = read_pointer[j] ? (read_pointer & below) : (read_pointer | below);
+      ahead_count = '0;
+      for (int k = 0; k < N; k++) ahead_count += 4'(ahead[k]);
+      if (read_offer_q && read_offer_index == INDEX_W'(j)) take_need[j] = read_rest;
+      else if (read_offer_q) take_need[j] = read_rest + TIME_W'(read_take_limit_q)
+          * TIME_W'(ahead_count + 1'b1);
+      else take_need[j] = 1'b1 + TIME_W'(read_take_limit_q) * TIME_W'(ahead_count + 1'b1);
+    end
+    reads_need = '0;
+    for (int j = 0; j < N; j++) begin
+      if (reads_ahead[j] && take_need[j] > reads_need) reads_need = take_need[j];
+    end
+    store_need = (reads_ahead != '0)
+        ? reads_need + TIME_W'(N) * TIME_W'(read_take_limit_q) + 1'b1 : take_need[watched_q];
+  end
+
+  always_comb begin
+    if (reset_done_q && rst_n) begin
+      h_store_wait : assert (state inside {PUTBACK_STORE, PUTBACK_WAIT} || store_wait_q == '0);
+      if (state == PUTBACK_STORE) begin
+        h_store_budget : assert (TIME_W'(store_wait_q) + store_need
+                                 <= TIME_W'(2 * N) * TIME_W'(read_take_limit_q) + 2'd2);
+      end
     end
   end
 `endif
