@@ -2026,6 +2026,13 @@ else.
 * In ``link_credits`` they state that each receiver's count equals the flits the
   harness counts in it, and that the head register is full whenever the tail
   behind it holds a flit.
+* In ``slc_evict_store`` they state that each cache write's mask names only
+  entries in the read state and is clear while the write is on offer, that with no
+  offer made at most one entry is a candidate, and that while the watched write
+  waits, the cycles spent and those still needed fit the bound. Those still needed
+  are the longest wait of a read in its mask that is not yet on offer and one more
+  round of 8 offers and a cycle, or, once none is left, its own wait in the round
+  robin.
 * In ``pocq_pick_wait`` they state that each round-robin pointer marks the
   requesters above the last one served, that the cycles of the wait are at most
   six per turn served plus those of the present turn, that the turns served are at
@@ -2189,6 +2196,16 @@ else.
        ``jun_link_tx``, ``flit_needs_credit``, ``credits_conserved``,
        ``credits_accounted``, ``owed_credit_sent`` and ``credit_after_enable`` in
        ``jun_link_rx``
+   * - ``slc_evict_store``
+     - ``jun_slc_tag_evict`` with 8 entries, as shipped, in an SLC of 4 sets
+     - The put-back cache write of a twice-failed line or an owner's parked line is
+       taken within 2 x 8 x *L* + 2 cycles of its pass, where the data unit takes
+       each offered read or write within *L* cycles (1 to 8, chosen in the reset
+       cycle). The watched entry's read and downstream writes also end within their
+       bound, as in ``slc_evict_wait``.
+     - prove, induction
+     - ``a_store_after_reads`` and ``a_reads_ahead_unread`` for the order, none
+       for the bound
 
 All 15 jobs last passed together in ``make formal JOBS=2``, in 14 minutes 35 seconds
 of wall time and 14 minutes 8 seconds of processor time, on a machine loaded to 42
