@@ -8,7 +8,10 @@ REQUIRED_TOOLS += $(SIM_TOOL) $(SYNTH_TOOL)
 # $(call sim_cmd,FILE_LIST,TOP,SEED)
 # One thread a run, because make already runs one simulation per core. Runs of one
 # build share its elaborated image through the cache, which checks every source.
-sim_cmd = $(SIM_TOOL) sim --threads 1 --timescale 1ns/1ps --cache $(BUILD)/sim-cache \
+# Build and output threads are capped at one too. With Poppy's default of one per
+# core, six top-level runs in a row on a cache of their own took 391 s of processor
+# time against 229 s, with the same logs, and make already keeps every core busy.
+sim_cmd = $(SIM_TOOL) sim --threads 1 --build-threads 1 --timescale 1ns/1ps --cache $(BUILD)/sim-cache \
   -f $(1) --top $(2) --seed $(3) +seed=$(3)
 
 # $(call sim_build_cmd,FILE_LIST,TOP) compiles and elaborates without running
