@@ -110,7 +110,7 @@ def run_one(row, work, seeds):
         return "does not build"
 
     tested = make(tree, "test", f"TESTS={row['test']}", f"SEEDS={seeds}", "JOBS=1", "TOP_PASSING=",
-                  "TOP_KNOWN_FAIL=", "TOP_CONFIGS=")
+                  "TOP_KNOWN_FAIL=", "TOP_CONFIGS=", "TOP_CONFIG_PAIRS=", "TOP_CONFIG_KNOWN_FAIL=")
     failures = re.findall(r"^FAIL .*", tested.stdout, re.MULTILINE)
     if tested.returncode == 0 and not failures:
         return "survived"
