@@ -37,11 +37,12 @@ elif [[ -n $expect ]] && ! awk -v want="$expect" '
 fi
 
 # RESULT
+# The result keeps the run time, from which the run order is chosen.
 if [[ -z $reason ]]; then
-  echo "PASS $label" >"$stem.result"
+  echo "PASS $label (${elapsed} s)" >"$stem.result"
   echo "PASS $label (${elapsed} s)"
 else
-  echo "FAIL $label" >"$stem.result"
+  echo "FAIL $label (${elapsed} s)" >"$stem.result"
   echo "FAIL $label: $reason, log in $stem.log"
   tail -n 10 "$stem.log" | sed 's/^/    /'
 fi

@@ -38,7 +38,7 @@ if [[ $verdict == ERROR ]] && grep -q 'returned FAIL' "$out/$name.log"; then
   verdict=FAIL reason=": counterexample, its trace was not written"
 fi
 
-echo "$verdict $label" >"$out/$name.result"
+echo "$verdict $label (${elapsed} s)" >"$out/$name.result"
 echo "$verdict $label (${elapsed} s)$reason"
 if [[ $verdict != PASS ]]; then
   grep -E 'failed assertion|unreached cover|ERROR' "$out/$name.log" | head -n 5 | sed 's/^/    /'
