@@ -172,6 +172,7 @@ VERILATOR_TEST_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps
 
 # Units whose own tests pass; their rows of the mutant table run
 MUTANT_UNITS ?= rxreq pocq dbuf pass wflow snp sn sf slc_data slc_tag tx ras regs
+MUTANT_RESULTS = $(patsubst %,$(BUILD)/mutants/%.result,$(shell python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --list))
 
 # Each dv/formal/NAME.sby is one formal job, run in $(BUILD)/formal/NAME
 FORMAL_JOBS = $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
@@ -190,11 +191,18 @@ SDC ?= syn/constraints.sdc
 SYNTH_KEEP = $(if $(filter jun_hn,$(TOP)),1)
 SYNTH_DIR = $(BUILD)/synth/$(TOP)
 
+# A sub-make takes JOBS cores, or joins the jobserver of a parallel make above it,
+# so that steps started together in one make share its cores.
+SUB_JOBS = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
 # $(call run_all,NAME,PREFIX,RESULTS) builds the result files in parallel and
 # prints the closing count. A result that is missing or not PASS counts as failed.
+# The step's lines are kept in its results.log and printed in one piece at its end,
+# so that steps running together do not mix their lines.
 define run_all
-@rm -rf $(BUILD)/$(1)/summary.txt $(3) && mkdir -p $(BUILD)/$(1)
-@$(if $(3),$(MAKE) -O -j$(JOBS) $(3) || true)
+@rm -rf $(BUILD)/$(1)/summary.txt $(3) && mkdir -p $(BUILD)/$(1) && : > $(BUILD)/$(1)/results.log
+@$(if $(3),$(MAKE) -O $(SUB_JOBS) $(3) > $(BUILD)/$(1)/results.log 2>&1 || true)
+@cat $(BUILD)/$(1)/results.log
 @passed=$$(cat $(3) /dev/null 2>/dev/null | grep -c '^PASS' || true); \
 total=$(words $(3)); \
 echo "$(2)$$passed passed, $$((total - passed)) failed" | tee $(BUILD)/$(1)/summary.txt; \
@@ -213,7 +221,7 @@ test: known-issues
 # Runs the failing top-level tests and reports them without failing.
 known-issues:
 	@rm -f $(KNOWN_RESULTS) && mkdir -p $(BUILD)/top
-	@$(if $(KNOWN_RESULTS),$(MAKE) -O -j$(JOBS) $(KNOWN_RESULTS) > $(BUILD)/top/known.log || true)
+	@$(if $(KNOWN_RESULTS),$(MAKE) -O $(SUB_JOBS) $(KNOWN_RESULTS) > $(BUILD)/top/known.log || true)
 	@still=$$(cat $(KNOWN_RESULTS) /dev/null 2>/dev/null | grep -c '^FAIL' || true); \
 	fixed=$$(grep -h '^PASS' $(KNOWN_RESULTS) /dev/null 2>/dev/null | sed 's/^PASS top /now passes: /' || true); \
 	echo "known issues: $$still of $(words $(KNOWN_RESULTS)) listed top-level runs still fail"; \
@@ -232,7 +240,7 @@ bandwidth:
 # Worst fault-to-completion distance of the recovery run on each seed
 RECOVERY_RESULTS = $(foreach seed,$(SEEDS),$(BUILD)/top/recovery/seed$(seed).result)
 recovery:
-	@rm -f $(RECOVERY_RESULTS) && $(MAKE) -O -j$(JOBS) $(RECOVERY_RESULTS) || true
+	@rm -f $(RECOVERY_RESULTS) && $(MAKE) -O $(SUB_JOBS) $(RECOVERY_RESULTS) || true
 	@for seed in $(SEEDS); do \
 	  figure=$$(grep -h '^recovery:' $(BUILD)/top/recovery/seed$$seed.log || echo "recovery: no figure, the run did not finish"); \
 	  echo "seed $$seed $$figure"; \
@@ -249,7 +257,7 @@ SOAK_TRANSACTIONS ?= 2000
 SOAK_RESULTS = $(foreach test,$(SOAK_TESTS),$(foreach seed,$(SOAK_SEEDS),$(BUILD)/soak/$(test)/seed$(seed).result))
 soak:
 	@rm -f $(SOAK_RESULTS) && mkdir -p $(BUILD)/soak
-	@$(MAKE) -O -j$(JOBS) $(SOAK_RESULTS) > $(BUILD)/soak/make.log 2>&1 || true
+	@$(MAKE) -O $(SUB_JOBS) $(SOAK_RESULTS) > $(BUILD)/soak/make.log 2>&1 || true
 	@for result in $(SOAK_RESULTS); do \
 	  line=$$(cat $$result 2>/dev/null || echo "FAIL $$result not written"); \
 	  case $$line in PASS*) echo "$$line" ;; *) echo "$$line, log in $${result%.result}.log" ;; esac; \
@@ -265,7 +273,7 @@ test-verilator:
 top-verilator:
 	@rm -rf $(BUILD)/verilator-top/summary.txt $(TOP_VERILATOR_RESULTS) $(TOP_VERILATOR_KNOWN_RESULTS)
 	@mkdir -p $(BUILD)/verilator-top
-	@$(MAKE) -O -j$(JOBS) $(TOP_VERILATOR_RESULTS) $(TOP_VERILATOR_KNOWN_RESULTS) || true
+	@$(MAKE) -O $(SUB_JOBS) $(TOP_VERILATOR_RESULTS) $(TOP_VERILATOR_KNOWN_RESULTS) || true
 	@still=$$(cat $(TOP_VERILATOR_KNOWN_RESULTS) /dev/null 2>/dev/null | grep -c '^FAIL' || true); \
 	echo "top verilator known issues: $$still of $(words $(TOP_VERILATOR_KNOWN_RESULTS)) listed runs still fail"
 	@passed=$$(cat $(TOP_VERILATOR_RESULTS) /dev/null 2>/dev/null | grep -c '^PASS' || true); \
@@ -276,8 +284,10 @@ top-verilator:
 # Fails when a run fails, a figure cannot be computed, a unit is under 90% of its
 # lines or branches, or a cover bin that no exclusion names was never hit
 coverage:
-	@rm -f $(COVERAGE_RESULTS) $(BUILD)/coverage/summary.txt
-	@$(MAKE) -O -j$(JOBS) BUILD=$(BUILD)/coverage COVERAGE=1 $(COVERAGE_RESULTS) || true
+	@rm -f $(COVERAGE_RESULTS) $(BUILD)/coverage/summary.txt && mkdir -p $(BUILD)/coverage
+	@$(MAKE) -O $(SUB_JOBS) BUILD=$(BUILD)/coverage COVERAGE=1 $(COVERAGE_RESULTS) \
+	  > $(BUILD)/coverage/results.log 2>&1 || true
+	@cat $(BUILD)/coverage/results.log
 	@python3 dv/coverage/summary.py --exclusions dv/coverage/exclusions --sets "$(LINT_SETS)" \
 	  --out $(BUILD)/coverage $(COVERAGE_RESULTS)
 
@@ -350,7 +360,7 @@ NETLIST_RESULTS = $(NETLIST_DIR)/x_start.result $(foreach test,$(NETLIST_TESTS),
 netlist-sim:
 	@rm -f $(NETLIST_RESULTS)
 	@$(MAKE) $(NETLIST_DIR)/jun_hn.v
-	@$(MAKE) -O -j$(JOBS) $(NETLIST_RESULTS) || true
+	@$(MAKE) -O $(SUB_JOBS) $(NETLIST_RESULTS) || true
 	@for result in $(NETLIST_RESULTS); do cat $$result 2>/dev/null || echo "FAIL $$result not written"; done
 	@passed=$$(cat $(NETLIST_RESULTS) /dev/null 2>/dev/null | grep -c '^PASS' || true); \
 	total=$(words $(NETLIST_RESULTS)); \
@@ -377,7 +387,10 @@ $(NETLIST_DIR)/%.result: FORCE
 	  $(call config_defines,$(NETLIST_CONFIG)) +test=$*
 
 mutants:
-	@python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --seeds "$(SEEDS)" --jobs $(JOBS)
+	@rm -f $(MUTANT_RESULTS) && mkdir -p $(BUILD)/mutants && : > $(BUILD)/mutants/results.log
+	@$(if $(MUTANT_RESULTS),$(MAKE) -O $(SUB_JOBS) $(MUTANT_RESULTS) > $(BUILD)/mutants/results.log 2>&1 || true)
+	@cat $(BUILD)/mutants/results.log
+	@python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --out $(BUILD)/mutants --summary
 
 check-tools:
 	@missing=""; \
@@ -463,6 +476,9 @@ $(BUILD)/verilator-top/%.result: $(BUILD)/verilator-top/sim FORCE
 	@dv/run_test.sh "verilator top $(*D) seed $(seed_of)" $(basename $@) \
 	  $(BUILD)/verilator-top/sim +test=$(*D) +seed=$(seed_of) +verilator+seed+$(seed_of) \
 	  +verilator+rand+reset+2 +verilator+coverage+file+$(basename $@).dat
+
+$(BUILD)/mutants/%.result: FORCE
+	@python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --ids $* --seeds "$(SEEDS)" --out $(BUILD)/mutants
 
 $(BUILD)/formal/%.result: FORCE
 	@dv/formal/run_job.sh $* $(abspath $(BUILD))/formal

@@ -5,7 +5,7 @@ import re
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -141,37 +141,77 @@ def run_top(tree, name, seeds):
     return outcome
 
 
+def selected_rows(units, ids=""):
+    selected = [row for row in rows() if row["unit"] in units.split()]
+    if ids:
+        selected = [row for row in selected if row["id"] in ids.split()]
+    if not selected:
+        sys.exit("mutants: no rows for " + units)
+    return selected
+
+
+# LIST
+# Proofs run longest, then top-level tests, so they are handed out first.
+def list_rows(selected):
+    def order(row):
+        if row.get("status", "").startswith("equivalent"):
+            return 0
+        return 1 if row["test"].startswith("top:") else 2
+    print(" ".join(row["id"] for row in sorted(selected, key=order)))
+
+
+# ONE ROW
+# A row that does not build or whose line is gone leaves the table.
+def run_row(row, work, seeds):
+    start = time.monotonic()
+    outcome = run_one(row, work, seeds)
+    waived = row.get("status", "").startswith("waived")
+    good = outcome in ("killed", "equivalent") or (outcome == "survived" and waived)
+    note = ", remove the row" if outcome in ("does not build", "line gone") else ""
+    line = f"{'PASS' if good else 'FAIL'} mutant {row['id']} {row['file']}:{row['line']} {outcome}{note}"
+    (work / f"{row['id']}.result").write_text(line + "\n")
+    print(f"{line} ({time.monotonic() - start:.0f} s)")
+
+
+# SUMMARY
+# A row without a result file failed to run.
+def summary(selected, work):
+    failed = 0
+    counts = {kind: 0 for kind in ("killed", "equivalent", "survived")}
+    for row in selected:
+        result = work / f"{row['id']}.result"
+        line = result.read_text().strip() if result.exists() else ""
+        if not line.startswith("PASS"):
+            failed += 1
+        if not line:
+            print(f"FAIL mutant {row['id']} {row['file']}:{row['line']} left no result")
+        for kind in counts:
+            if line.endswith(f" {kind}"):
+                counts[kind] += 1
+    print(f"mutants: {counts['killed']} killed, {counts['equivalent']} equivalent, {counts['survived']} survived")
+    print(f"mutants: {len(selected) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", required=True, help="units whose rows run")
     parser.add_argument("--seeds", default="1 2 3")
-    parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--ids", default="", help="only these rows")
+    parser.add_argument("--out", default=str(ROOT / "build/mutants"), help="copies and result files")
+    parser.add_argument("--list", action="store_true", help="print the ids of the rows, longest first")
+    parser.add_argument("--summary", action="store_true", help="count the result files of the rows")
     args = parser.parse_args()
-    units = args.units.split()
-    work = ROOT / "build/mutants"
-    work.mkdir(parents=True, exist_ok=True)
-    selected = [row for row in rows() if row["unit"] in units]
-    if args.ids:
-        selected = [row for row in selected if row["id"] in args.ids.split()]
-    if not selected:
-        sys.exit("mutants: no rows for " + args.units)
-
-    with ThreadPoolExecutor(args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, work, args.seeds), selected))
-
-    # A row that does not build or whose line is gone leaves the table
-    failed = 0
-    for row, outcome in zip(selected, outcomes):
-        waived = row.get("status", "").startswith("waived")
-        good = outcome in ("killed", "equivalent") or (outcome == "survived" and waived)
-        failed += not good
-        note = ", remove the row" if outcome in ("does not build", "line gone") else ""
-        print(f"{'PASS' if good else 'FAIL'} mutant {row['id']} {row['file']}:{row['line']} {outcome}{note}")
-    counts = {kind: outcomes.count(kind) for kind in ("killed", "equivalent", "survived")}
-    print(f"mutants: {counts['killed']} killed, {counts['equivalent']} equivalent, {counts['survived']} survived")
-    print(f"mutants: {len(selected) - failed} passed, {failed} failed")
-    sys.exit(1 if failed else 0)
+    selected = selected_rows(args.units, args.ids)
+    work = Path(args.out).resolve()
+    if args.list:
+        list_rows(selected)
+    elif args.summary:
+        sys.exit(summary(selected, work))
+    else:
+        work.mkdir(parents=True, exist_ok=True)
+        for row in selected:
+            run_row(row, work, args.seeds)
 
 
 if __name__ == "__main__":
