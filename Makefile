@@ -133,7 +133,19 @@ config_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach run,$(1),$(foreach seed,$(
 CONFIG_RESULTS = $(call config_runs,$(filter-out $(TOP_CONFIG_KNOWN_FAIL),$(CONFIG_RUNS)),$(SEEDS))
 KNOWN_RESULTS := $(strip $(KNOWN_RESULTS) $(call config_runs,$(TOP_CONFIG_KNOWN_FAIL),$(SEEDS)))
 
-TEST_RESULTS = $(call per_seed,$(BUILD)/test) $(TOP_RESULTS) $(CONFIG_RESULTS)
+# RUN ORDER
+# Make starts the runs of a list in its order. The runs of SLOW_TESTS, longest first
+# by the simulator's run times on seed 1, go to the front of the test and coverage
+# lists, so that no long run is left to finish alone at the end.
+SLOW_TESTS ?= mode_sweep bandwidth recovery_sn_choices recovery sf_victim_slc_meet put_back_race \
+  random_small random_set_pressure recovery_sf_pressure random_sf_pressure \
+  random_tracker_set_pressure random random_tracker_pressure random_carried ram_flip_sweep \
+  random_set_flips
+slow_runs = $(foreach test,$(1),$(foreach seed,$(sort 1 $(SEEDS)),%/$(test)/seed$(seed).result))
+slow_first = $(foreach test,$(SLOW_TESTS),$(filter $(call slow_runs,$(test)),$(1))) \
+  $(filter-out $(call slow_runs,$(SLOW_TESTS)),$(1))
+
+TEST_RESULTS = $(call slow_first,$(call per_seed,$(BUILD)/test) $(TOP_RESULTS) $(CONFIG_RESULTS))
 VERILATOR_RESULTS = $(call per_seed,$(BUILD)/verilator)
 
 # The top-level testbench is built once in Verilator and runs every passing test
@@ -156,8 +168,8 @@ seed_of = $(patsubst seed%,%,$(*F))
 # top-level runs.
 COVERAGE_TOP_TESTS ?= $(filter-out mode_sweep $(TOP_VERILATOR_KNOWN_FAIL),$(TOP_PASSING))
 COVERAGE_UNITS ?= rxreq pocq ram sn slc_scrub dbuf
-COVERAGE_RESULTS = $(patsubst %,$(BUILD)/coverage/verilator-top/%/seed1.result,$(COVERAGE_TOP_TESTS)) \
-  $(patsubst %,$(BUILD)/coverage/verilator/%/seed1.result,$(COVERAGE_UNITS))
+COVERAGE_RESULTS = $(call slow_first,$(patsubst %,$(BUILD)/coverage/verilator-top/%/seed1.result,$(COVERAGE_TOP_TESTS)) \
+  $(patsubst %,$(BUILD)/coverage/verilator/%/seed1.result,$(COVERAGE_UNITS)))
 
 # Testbench code is not held to the RTL lint rules, so Verilator warnings stay
 # in the build log instead of stopping the build.
@@ -174,8 +186,12 @@ VERILATOR_TEST_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps
 MUTANT_UNITS ?= rxreq pocq dbuf pass wflow snp sn sf slc_data slc_tag tx ras regs
 MUTANT_RESULTS = $(patsubst %,$(BUILD)/mutants/%.result,$(shell python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --list))
 
-# Each dv/formal/NAME.sby is one formal job, run in $(BUILD)/formal/NAME
-FORMAL_JOBS = $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
+# Each dv/formal/NAME.sby is one formal job, run in $(BUILD)/formal/NAME. The jobs of
+# FORMAL_SLOW, longest first, start ahead of the others.
+FORMAL_SLOW ?= pocq_tracker rxreq_retry rxreq_reserve pocq_cover rxreq_excl rxreq_retry_fair64 \
+  pocq_pick_turn sn_report_bound
+FORMAL_ALL = $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
+FORMAL_JOBS = $(foreach job,$(FORMAL_SLOW),$(filter $(job),$(FORMAL_ALL))) $(filter-out $(FORMAL_SLOW),$(FORMAL_ALL))
 FORMAL_RESULTS = $(FORMAL_JOBS:%=$(BUILD)/formal/%.result)
 
 MODELS = $(wildcard dv/murphi/*.m)
