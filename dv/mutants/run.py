@@ -42,6 +42,8 @@ def make(tree, *arguments):
 # mutated module, renamed, is read beside the unit's own files, both are flattened
 # and the Yosys equivalence passes must prove every output and register equal.
 # A proof that does not close, cannot run or runs out of time fails the row.
+# equiv_struct first merges the cells the two copies share, which halves the time
+# of the SAT passes on a large module, and every pair left must still be proven.
 EQUIV_TIMEOUT = 1800
 
 
@@ -69,6 +71,7 @@ def prove_equivalent(row, tree):
         "async2sync",
         f"equiv_make {name} {name}_mutant equiv",
         "hierarchy -top equiv",
+        "equiv_struct -icells",
         "equiv_simple -seq 2",
         "equiv_induct -seq 2",
         "equiv_status -assert",
