@@ -9,4 +9,6 @@ dv/top/jun_hn_checker.sv
 dv/top/jun_tb_pick_wait.sv
 dv/top/jun_tb_sn_slots.sv
 dv/top/jun_tb_slc_wait.sv
+dv/top/jun_tb_victim_wait.sv
+dv/top/jun_tb_evict_wait.sv
 dv/top/tb_jun_hn.sv

@@ -247,6 +247,50 @@ module tb_jun_hn;
       .slc_bank_room(slc_bank_room)
   );
 
+  bind jun_sf_victim jun_tb_victim_wait #(
+      .CFG(CFG)
+  ) u_victim_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .entry_valid(entry_valid),
+      .snoop_valid(snoop_valid),
+      .snoop_ready(snoop_ready),
+      .snoop_id(snoop_id),
+      .snoop_done_valid(snoop_done_valid),
+      .snoop_done_id(snoop_done_id),
+      .pass_request(pass_request),
+      .pass_grant_valid(pass_grant_valid),
+      .pass_grant_index(pass_grant_index),
+      .replay_valid(replay_valid),
+      .replay_index(replay_index),
+      .replay_wait_evict(replay_wait_evict),
+      .replay_evict_index(replay_evict_index),
+      .evict_free(evict_free),
+      .release_valid(release_valid),
+      .release_index(release_index)
+  );
+
+  bind jun_slc_tag_evict jun_tb_evict_wait #(
+      .CFG(CFG)
+  ) u_evict_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_onehot(push_onehot),
+      .owner_push(owner_push),
+      .read_valid(read_valid),
+      .read_ready(read_ready),
+      .read_buffer_line(read_buffer_line),
+      .read_putback(read_putback),
+      .read_done_valid(read_done_valid),
+      .read_done_buffer_line(read_done_buffer_line),
+      .write_valid(write_valid),
+      .write_ready(write_ready),
+      .write_index(write_index),
+      .write_done_valid(write_done_valid),
+      .write_done_index(write_done_index),
+      .write_done_error(write_done_error)
+  );
+
   jun_tb_ram_backdoor u_ram_backdoor ();
   jun_tb_pass_watch u_pass_watch (
       .clk  (clk),
