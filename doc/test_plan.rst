@@ -1866,7 +1866,8 @@ Formal
 with its harness beside it) and prints one line per job with its mode, engine and
 depth. A job passes only when its proof closes, its bounded check finds nothing or
 every cover is reached. A counterexample, an undecided proof, a timeout or a run
-that cannot start fails the target.
+that cannot start fails the target. The jobs listed in ``FORMAL_KNOWN_FAIL`` of the
+Makefile run first and are counted apart, without deciding the target.
 
 Each harness drives the unit's inputs with free values, made legal by the rules of
 the neighbouring units, and keeps a shadow model written from the specification.
@@ -1884,11 +1885,12 @@ simulator.
 The harnesses share one small configuration, ``FV_CFG`` in ``fv_cfg_pkg``: two RNs,
 8 tracker entries, SF and SLC of 4 sets in 2 banks, one SF victim buffer entry, one
 eviction queue entry, a link buffer of 2 and ``init_sets`` 1. The exclusive monitor
-job widens it to 4 monitor entries. ``jun_pkg`` is read unchanged, so the port
-arrays keep their 64 slots. ``jun_pocq`` holds the entries past the configured depth
-at zero, and ``jun_rxreq_retry`` keeps credits and overflow counts only for the
-pairs of the configured RNs, so those slots stay clear, which the helper invariants
-below include.
+job widens it to 4 monitor entries, and the SF victim buffer and eviction queue jobs
+widen those buffers to the 8 entries of the default build (``fv_cfg_buffers``).
+``jun_pkg`` is read unchanged, so the port arrays keep their 64 slots. ``jun_pocq``
+holds the entries past the configured depth at zero, and ``jun_rxreq_retry`` keeps
+credits and overflow counts only for the pairs of the configured RNs, so those slots
+stay clear, which the helper invariants below include.
 
 The tracker harness drives ``jun_pocq`` with this configuration, so the init sweep
 is one pass and ends in cycle 5. The SF victim buffer and the eviction queue are
@@ -1983,12 +1985,53 @@ enable and the pops are free. The TXSNP valid is a free input of ``jun_tx``, so 
 proof holds for ``jun_link_tx`` at 15 credits in any unit, SN TXREQ and SN TXDAT
 included.
 
-Every job but the two cover jobs closes a proof. The jobs that close by induction
-(``smtbmc`` with Bitwuzla, one step unless the table gives more) carry helper
-invariants on the unit's internal state, named ``h_*`` in the harness and read by
-hierarchical name. Each is proved with the property. ``pocq_pick_wait`` assumes the
-two properties that ``pocq_pick_turn`` proves on the same harness, and nothing
-else.
+The SF victim harness drives ``jun_sf_victim`` alone. It plays the pass, which
+pushes a way with a presence bit set only while an entry is free and never a line
+the buffer holds, the snoop engine, which completes only a back-invalidation it
+took, the pick, which grants only a requesting entry, and the flow sequencer, which
+ends a granted victim pass with a replay (with or without a wait on any eviction
+entry) or a release. Each of these may come in any cycle, and the eviction queue's
+free pulses are free. The line compare is left idle, because it changes no entry.
+One entry, chosen freely in the reset cycle, is watched, and five wait bounds of
+its neighbours, each chosen freely from 1 to 8 cycles in the reset cycle, are
+assumed:
+
+* TAKE: the snoop engine takes an offered back-invalidation, of any entry, in the
+  TAKE-th cycle of the offer at the latest.
+* RESPOND: the last snoop response of the watched entry comes within RESPOND cycles
+  of the take.
+* PICK: its pass request is granted within PICK cycles.
+* PLACE: its pass is replayed or released within PLACE cycles of the grant.
+* EVICT: the eviction entry a replay waits on frees within EVICT cycles, the replay
+  cycle counted as the first.
+
+By the flows specification a victim pass replays only while the eviction queue holds
+its line, which can happen once in an entry's life, and the harness allows three
+replays. The specification bounds some of these waits (Pick wait for tracker
+entries, the SN's 512 cycles and the watchdog for an SN write), but neither the
+snoop engine's take nor the RNs' snoop responses, so the job proves the entry's
+bound as a function of the five.
+
+The eviction queue harness drives ``jun_slc_tag_evict`` alone. Passes push a dirty
+victim only while two entries are free, or one for the victim of a put-back pass
+that writes its way, and never a line the queue holds. An owner (a tracker entry or
+SF victim buffer line that the subordinate requester parked) asks for the put-back
+of its line and holds the request until it is answered. The data unit, the
+subordinate, the pick and the put-back pass answer only what they took, in any
+cycle, and any write may fail. One entry, chosen freely in the reset cycle, is
+watched from its push as an eviction. The data unit takes an offered read or cache
+write in the READ_TAKE-th cycle at the latest and completes the watched read within
+READ cycles, and the subordinate requester takes an offered write in the
+WRITE_TAKE-th cycle at the latest and the SN answers the watched write, with or
+without an error, within ANSWER cycles of the take, each bound chosen freely from 1
+to 8.
+
+Every job but the two cover jobs and ``slc_evict_store`` closes a proof. The jobs
+that close by induction (``smtbmc`` with Bitwuzla, one step unless the table gives
+more) carry helper invariants on the unit's internal state, named ``h_*`` in the
+harness and read by hierarchical name. Each is proved with the property.
+``pocq_pick_wait`` assumes the two properties that ``pocq_pick_turn`` proves on the
+same harness, and nothing else.
 
 * In the retry and reservation jobs they state that the grant queue holds only
   pairs of configured RNs and its pointers agree with its count, that the pending
@@ -2023,6 +2066,16 @@ else.
   state that the bank round robin's pointer marks the banks above its last pick,
   and that the passes so far and the banks still ahead of the watched one add up
   to at most three.
+* In ``sf_victim_wait`` and ``slc_evict_wait`` they state that each offer register
+  holds an entry of a state it offers and its round robin points past that entry,
+  that the harness's entries awaiting an answer are those in the unit's waiting
+  states, and that the cycles the watched entry has spent plus what the bounds
+  leave of its present state fit its bound. While it waits for an offer, what is
+  left is the rest of the present offer and one offer for each round-robin position
+  ahead of it, its own included. With no offer made, at most one entry waits for
+  the snoop offer or the read offer (the one pushed last cycle), but two can wait
+  for the write offer, because a read done and a failed write can make a candidate
+  each in one cycle.
 * In ``link_credits`` they state that each receiver's count equals the flits the
   harness counts in it, and that the head register is full whenever the tail
   behind it holds a flit.
@@ -2189,16 +2242,52 @@ else.
        ``jun_link_tx``, ``flit_needs_credit``, ``credits_conserved``,
        ``credits_accounted``, ``owed_credit_sent`` and ``credit_after_enable`` in
        ``jun_link_rx``
+   * - ``sf_victim_wait``
+     - ``jun_sf_victim`` with 8 entries and an eviction queue of 8, as shipped
+     - An entry leaves the SF victim buffer within 8 x TAKE + RESPOND + PICK + PLACE
+       cycles of its push, its last cycle included, and EVICT - 1 + PICK + PLACE
+       more for each replay of its victim pass. The bound is reached, with and
+       without a replay.
+     - prove, induction
+     - ``a_victim_leaves`` in ``jun_tb_victim_wait``
+   * - ``slc_evict_wait``
+     - ``jun_slc_tag_evict`` with 8 entries, as shipped, in an SLC of 4 sets
+     - An entry pushed as an eviction has its read done and each of its writes
+       answered within 8 x READ_TAKE + READ + *W* cycles of its push, *W* being
+       8 x WRITE_TAKE + 1 + ANSWER for each write sent. A failed write is sent once
+       more, so after a second failure the entry asks for its put-back pass and
+       no write is sent a third time.
+     - prove, induction
+     - ``a_evict_answered`` in ``jun_tb_evict_wait``
+   * - ``slc_evict_store``
+     - as ``slc_evict_wait``
+     - Known to fail (``FORMAL_KNOWN_FAIL``). An entry waiting for its put-back
+       cache write has it taken within two rounds of the read offer, 2 x 8 x
+       READ_TAKE + 2 cycles.
+     - bmc, depth 26
+     - none
 
-All 15 jobs last passed together in ``make formal JOBS=2``, in 14 minutes 35 seconds
-of wall time and 14 minutes 8 seconds of processor time, on a machine loaded to 42
-to 45 runnable processes on 8 cores (``common`` 38 s, ``rxreq_excl`` 150 s,
-``rxreq_reserve`` 198 s, ``rxreq_retry`` 355 s, ``rxreq_retry_fair`` 11 s,
-``rxreq_retry_fair64`` 99 s, ``pocq_tracker`` 400 s, ``pocq_cover`` 158 s,
-``pocq_pick_turn`` 93 s, ``pocq_pick_wait`` 40 s, ``sn_slots`` 32 s,
-``sn_report_bound`` 75 s, ``slc_port_wait`` 40 s, ``slc_port_cover`` 39 s,
-``link_credits`` 7 s). Run alone, ``slc_port_wait`` and ``slc_port_cover`` took
-16 s of processor time each and ``link_credits`` 4 s. A run of the same jobs before
+The 17 passing jobs last passed together in ``make formal JOBS=2``, in 11 minutes 22
+seconds of wall time, with ``slc_evict_store`` run first and failing as listed, on a
+machine loaded to 17 to 36 runnable processes on 8 cores (``common`` 57 s,
+``rxreq_excl`` 122 s, ``rxreq_reserve`` 107 s, ``rxreq_retry`` 210 s,
+``rxreq_retry_fair`` 6 s, ``rxreq_retry_fair64`` 35 s, ``pocq_tracker`` 247 s,
+``pocq_cover`` 136 s, ``pocq_pick_turn`` 50 s, ``pocq_pick_wait`` 35 s, ``sn_slots``
+22 s, ``sn_report_bound`` 47 s, ``slc_port_wait`` 26 s, ``slc_port_cover`` 24 s,
+``link_credits`` 11 s, ``sf_victim_wait`` 10 s, ``slc_evict_wait`` 21 s,
+``slc_evict_store`` 96 s). In single runs ``sf_victim_wait`` took 6 to 12 s and
+``slc_evict_wait`` 12 to 23 s. ``slc_evict_store`` took 352 s with the helper
+invariants checked in each step, so its bounded run leaves them out.
+
+Before those three jobs, all 15 jobs passed together in ``make formal JOBS=2``, in
+14 minutes 35 seconds of wall time and 14 minutes 8 seconds of processor time, on a
+machine loaded to 42 to 45 runnable processes on 8 cores (``common`` 38 s,
+``rxreq_excl`` 150 s, ``rxreq_reserve`` 198 s, ``rxreq_retry`` 355 s,
+``rxreq_retry_fair`` 11 s, ``rxreq_retry_fair64`` 99 s, ``pocq_tracker`` 400 s,
+``pocq_cover`` 158 s, ``pocq_pick_turn`` 93 s, ``pocq_pick_wait`` 40 s, ``sn_slots``
+32 s, ``sn_report_bound`` 75 s, ``slc_port_wait`` 40 s, ``slc_port_cover`` 39 s,
+``link_credits`` 7 s). Run alone, ``slc_port_wait`` and ``slc_port_cover`` took 16 s
+of processor time each and ``link_credits`` 4 s. A run of the same jobs before
 ``slc_port_wait`` watched a bank, at a load of 37 to 50, took 8 minutes 3 seconds,
 and an earlier run of 14 jobs at a load of 46 to 89 took 17 minutes 8 seconds, with
 ``pocq_tracker`` at 540 s of the 600 s limit.
@@ -2278,6 +2367,51 @@ partner counts that credit as given before the flit reaches it. In the link unit
 test ``credits_counted`` fired on a copy that expected one credit more than it was
 given.
 
+``sf_victim_wait`` and ``slc_evict_wait`` were run in bounded mode, with the helper
+invariants left out, against copies of their units. With the round robin of
+``jun_buffer_offer`` held still (a fixed priority), lower entries that were pushed
+again took the snoop offer ahead of the watched entry, and ``a_victim_leaves``
+failed at step 25. With a replay that set its eviction wait without masking an
+eviction entry freed in the same cycle, the watched entry waited for a free that had
+already passed, and ``a_victim_leaves`` failed at step 16. With the bound one cycle
+lower, the unchanged ``jun_sf_victim`` failed at step 24 (a life of 19 cycles, with
+TAKE 2 and the other bounds 1) and, for a life with a replay, at step 26, so the
+bound is reached. A ``jun_slc_tag_evict`` that sent a failed write again whatever
+its reissue bit failed ``a_evict_answered`` at step 31, and one that kept a failed
+write waiting for an answer without sending it again failed at step 31 of a run of
+depth 40. With the bound one cycle lower, a run of 30 steps found no counterexample
+on the unchanged queue, so the eviction bound is not shown to be reached. Its worst
+case needs 7 entries ahead of the watched one at both offers.
+
+In the simulator ``jun_tb_victim_wait`` and ``jun_tb_evict_wait`` are bound into
+``jun_sf_victim`` and ``jun_slc_tag_evict`` in every top-level test. They measure the
+neighbour waits of the two bounds at the unit's ports, in each entry's own life, and
+check the entry's life, or its reads and writes, against the bound with those waits.
+``victim_waits_for_eviction``, ``back_invalidation_evict_queue``,
+``victim_write_fail``, ``sf_victim_slc_meet``, ``recovery_sf_pressure``,
+``back_invalidation_rn_timeout``, ``dirty_victim_parked``, ``random_sf_pressure``,
+``random_set_pressure``, ``put_back_queue_full``, ``random``,
+``victim_write_after_drain`` and ``sf_victim_accepted_write`` ran on seed 1 and
+passed. The longest victim buffer life was 1,514 cycles against a bound of 1,520, in
+``back_invalidation_rn_timeout``, whose RN answers late, and the longest eviction
+read and writes took 429 cycles against 442, in ``victim_waits_for_eviction``. With
+the offer terms cut to one offer, both checkers fired in ``random_sf_pressure`` and
+``sf_victim_slc_meet``.
+
+``slc_evict_store`` shows that the put-back cache write of a line has no bound. Such
+a write is offered only in a cycle with no eviction read waiting to be offered,
+because the way it writes may be one whose dirty line was just pushed. In the
+counterexample the pick grants a parked line's put-back pass at step 3, the pass
+writes its way at step 4, and the entry waits for its cache write from step 5. Dirty
+victims are pushed at steps 3 to 7 and then about every second cycle, and each is
+offered and taken at once (READ_TAKE 1), so a read waits in every cycle up to step
+20. Another entry's put-back write is offered first at step 22, and at step 23 the
+watched entry has waited 18 cycles. The pushes can go on for as long as the SN
+answers fast enough to keep two entries free, and the line's requests wait all that
+time. The interface specification gives no bound for this wait. We propose that a
+put-back cache write wait only for the eviction reads pushed before its put-back
+pass wrote the way, so that it is taken within one round of the read offer.
+
 The first induction of ``sn_slots`` failed on the write data sequencer, in a state
 where beats of an aborted write still waited on SN TXDAT when the slot's generation
 had come round to theirs. The unit test ``sn`` then showed it to be a real fault
@@ -2314,19 +2448,23 @@ data from and writes its read data to that line only, and offers a parked line f
 put-back once, with its owner and line.
 
 Not proved: the SN report bound beyond two slots (``jun_tb_sn_slots`` checks it at
-32 slots in every top-level test), the progress of a write sent again and of a
-parked line, which wait on SN TXREQ credits and on the SLC, the SN's Comp events to
-the flow sequencer, its WriteDataCancel messages and error records, and the fields
-of the requests and data it sends, the pick-wait bound with the default set and
-bank counts (the harness has 4 sets in 2 banks, where as in the default build two
-passes on one set always share a bank), the per-pair grant order at the shipped
-queue of 64 (``rxreq_retry_fair64`` follows the RetryAck's own entry and relies on
-the queue keeping push order, which ``entries_in_order`` of ``jun_fifo_head`` checks
-in simulation, while the count of the pair's retries ahead closed at 8 but not
-within 25 minutes at 64), the retry bound while retries wait in the overflow (the
-specification states none), the SF victim buffer and eviction-queue waits of the
-tracker, the held-way records, and monitor replacement when full. The SLC port
-bounds are proved in grants, not cycles.
+32 slots in every top-level test), the progress of a write that an SN slot sends
+again and of a parked line, which wait on SN TXREQ credits and on the SLC (the
+eviction queue's own reissue is proved in ``slc_evict_wait``), the put-back part of
+an eviction entry's life, whose cache write has no bound (``slc_evict_store``), the
+SF victim buffer and eviction queue waits with neighbour waits over 8 cycles or
+without the neighbour bounds the jobs assume, the wake of a tracker entry that waits
+for such an entry to leave (the tracker job keeps both buffers idle), the SN's Comp
+events to the flow sequencer, its WriteDataCancel messages and error records, and
+the fields of the requests and data it sends, the pick-wait bound with the default
+set and bank counts (the harness has 4 sets in 2 banks, where as in the default
+build two passes on one set always share a bank), the per-pair grant order at the
+shipped queue of 64 (``rxreq_retry_fair64`` follows the RetryAck's own entry and
+relies on the queue keeping push order, which ``entries_in_order`` of
+``jun_fifo_head`` checks in simulation, while the count of the pair's retries ahead
+closed at 8 but not within 25 minutes at 64), the retry bound while retries wait in
+the overflow (the specification states none), the held-way records, and monitor
+replacement when full. The SLC port bounds are proved in grants, not cycles.
 
 Not yet covered
 ===============
