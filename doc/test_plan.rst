@@ -2398,19 +2398,20 @@ read and writes took 429 cycles against 442, in ``victim_waits_for_eviction``. W
 the offer terms cut to one offer, both checkers fired in ``random_sf_pressure`` and
 ``sf_victim_slc_meet``.
 
-``slc_evict_store`` shows that the put-back cache write of a line has no bound. Such
-a write is offered only in a cycle with no eviction read waiting to be offered,
-because the way it writes may be one whose dirty line was just pushed. In the
-counterexample the pick grants a parked line's put-back pass at step 3, the pass
-writes its way at step 4, and the entry waits for its cache write from step 5. Dirty
-victims are pushed at steps 3 to 7 and then about every second cycle, and each is
-offered and taken at once (READ_TAKE 1), so a read waits in every cycle up to step
-20. Another entry's put-back write is offered first at step 22, and at step 23 the
-watched entry has waited 18 cycles. The pushes can go on for as long as the SN
-answers fast enough to keep two entries free, and the line's requests wait all that
-time. The interface specification gives no bound for this wait. We propose that a
-put-back cache write wait only for the eviction reads pushed before its put-back
-pass wrote the way, so that it is taken within one round of the read offer.
+``slc_evict_store`` shows that the put-back cache write of a line can wait longer
+than two rounds of the read offer, and the traffic that holds it can go on, so the
+wait has no bound. Such a write is offered only in a cycle with no eviction read
+waiting to be offered, because the way it writes may be one whose dirty line was
+just pushed. In the counterexample the pick grants a parked line's put-back pass at
+step 3, the pass writes its way at step 4, and the entry waits for its cache write
+from step 5. Dirty victims are pushed at step 1 and then in every second cycle from
+step 4 to step 20, and each is offered and taken at once (READ_TAKE 1), so a read
+waits in every cycle from step 5 to step 22. At step 23 the watched entry has waited
+18 cycles. The same pattern of pushes can repeat for as long as the SN answers fast
+enough to keep two entries free, and the line's requests wait all that time. The
+interface specification gives no bound for this wait. We propose that a put-back
+cache write wait only for the eviction reads pushed before its put-back pass wrote
+the way, so that it is taken within one round of the read offer.
 
 The first induction of ``sn_slots`` failed on the write data sequencer, in a state
 where beats of an aborted write still waited on SN TXDAT when the slot's generation
