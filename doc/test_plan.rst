@@ -2384,19 +2384,20 @@ on the unchanged queue, so the eviction bound is not shown to be reached. Its wo
 case needs 7 entries ahead of the watched one at both offers.
 
 In the simulator ``jun_tb_victim_wait`` and ``jun_tb_evict_wait`` are bound into
-``jun_sf_victim`` and ``jun_slc_tag_evict`` in every top-level test. They measure the
-neighbour waits of the two bounds at the unit's ports, in each entry's own life, and
-check the entry's life, or its reads and writes, against the bound with those waits.
-``victim_waits_for_eviction``, ``back_invalidation_evict_queue``,
+``jun_sf_victim`` and ``jun_slc_tag_evict`` in every top-level test. They measure
+the neighbour waits of the two bounds at the unit's ports, in each entry's own life,
+and check the entry's life, or its reads and writes, against the bound with those
+waits. ``victim_waits_for_eviction``, ``back_invalidation_evict_queue``,
 ``victim_write_fail``, ``sf_victim_slc_meet``, ``recovery_sf_pressure``,
 ``back_invalidation_rn_timeout``, ``dirty_victim_parked``, ``random_sf_pressure``,
 ``random_set_pressure``, ``put_back_queue_full``, ``random``,
 ``victim_write_after_drain`` and ``sf_victim_accepted_write`` ran on seed 1 and
 passed. The longest victim buffer life was 1,514 cycles against a bound of 1,520, in
 ``back_invalidation_rn_timeout``, whose RN answers late, and the longest eviction
-read and writes took 429 cycles against 442, in ``victim_waits_for_eviction``. With
-the offer terms cut to one offer, both checkers fired in ``random_sf_pressure`` and
-``sf_victim_slc_meet``.
+read and writes took 429 cycles against 442, in ``victim_waits_for_eviction``. In
+Verilator, ``back_invalidation_evict_queue`` and ``sf_victim_slc_meet`` passed on
+seed 1 with both checkers. With the offer terms cut to one offer, both checkers
+fired in ``random_sf_pressure`` and ``sf_victim_slc_meet``.
 
 ``slc_evict_store`` shows that the put-back cache write of a line can wait longer
 than two rounds of the read offer, and the traffic that holds it can go on, so the
