@@ -2379,9 +2379,10 @@ TAKE 2 and the other bounds 1) and, for a life with a replay, at step 26, so the
 bound is reached. A ``jun_slc_tag_evict`` that sent a failed write again whatever
 its reissue bit failed ``a_evict_answered`` at step 31, and one that kept a failed
 write waiting for an answer without sending it again failed at step 31 of a run of
-depth 40. With the bound one cycle lower, a run of 30 steps found no counterexample
-on the unchanged queue, so the eviction bound is not shown to be reached. Its worst
-case needs 7 entries ahead of the watched one at both offers.
+depth 40. With the bound one cycle lower, a run of 40 steps found no counterexample
+for a first write on the unchanged queue, so the eviction bound is not shown to be
+reached. It counts 7 entries ahead of the watched one at each offer, and the passes
+stop pushing at one free entry.
 
 In the simulator ``jun_tb_victim_wait`` and ``jun_tb_evict_wait`` are bound into
 ``jun_sf_victim`` and ``jun_slc_tag_evict`` in every top-level test. They measure
