@@ -34,7 +34,8 @@ module fv_sn (
     input logic                                  dbuf_write_ready,
     input logic                                  error_poison,
     input logic [                           1:0] wait_abort,
-    input logic                                  put_back_done_offer
+    input logic                                  put_back_done_offer,
+    input logic [                           1:0] credit_wait_offer
 );
 
   import jun_pkg::*;
@@ -654,6 +655,92 @@ module fv_sn (
       h_out_pointers : assert (out_pointers_sane);
       h_message : assert (message_sane);
       h_put_back : assert (put_back_sane);
+    end
+  end
+`endif
+
+`ifdef FV_RESEND
+  // RESEND WAIT
+  // The subordinate returns a TXREQ credit at the latest in the CREDIT-th cycle in which the
+  // slice has held none, CREDIT chosen freely from 1 to 4 in the reset cycle. A write owed a
+  // second attempt is then sent again within two credits, one for the other slot's write. New
+  // requests wait while a write is owed, so the lower slot can go ahead of a higher one only
+  // once, with its own first attempt.
+  localparam logic [2:0] OUT_PHASE = 3'd1;  // shadow phases, as the checker numbers them
+  localparam logic [2:0] RESEND_PHASE = 3'd3;
+
+  logic [2:0] credit_limit_q;
+  logic [2:0] dry_q;  // cycles the slice has held no TXREQ credit before this one
+  logic [SLOTS-1:0][4:0] resend_time_q;
+  logic [SLOTS-1:0] resending;
+  logic [SLOTS-1:0] steal;  // may still send again ahead of a higher slot
+  logic [4:0] resend_bound;
+
+  always_ff @(posedge clk) begin
+    if (!reset_done_q) credit_limit_q <= 3'(credit_wait_offer) + 1'b1;
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : gen_resending
+    assign resending[s] = u_check.phase_q[s] == RESEND_PHASE;
+    assign steal[s] = resending[s] || (u_check.phase_q[s] == OUT_PHASE && !u_check.again_q[s]
+                                       && !u_check.parked_q[s]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dry_q         <= '0;
+      resend_time_q <= '0;
+    end else begin
+      dry_q <= (txreq_given_q == '0 && !txreq_credit_return) ? dry_q + 1'b1 : '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        resend_time_q[s] <= resending[s] ? resend_time_q[s] + 1'b1 : '0;
+      end
+    end
+  end
+
+  assign resend_bound = 5'(2) * (5'(credit_limit_q) + 5'd2);
+
+  always_comb begin
+    if (reset_done_q) begin
+      m_credit : assume (txreq_given_q != '0 || txreq_credit_offer
+                         || dry_q + 1'b1 < credit_limit_q);
+    end
+  end
+
+  // Cycles to the next send with the credits held, and to the one after it
+  logic [3:0] link_credits;
+  logic       link_flit;
+  logic [4:0] first_send;
+  logic [4:0] second_send;
+
+  assign link_credits = u_dut.u_issue.u_link.credits_q;
+  assign link_flit = u_dut.u_issue.u_link.flit_valid;
+
+  always_comb begin
+    if (link_credits != '0) first_send = 5'd1;
+    else if (link_flit) first_send = 5'(credit_limit_q) + 5'd2;
+    else first_send = 5'(credit_limit_q) - 5'(dry_q) + 5'd1;
+    second_send = first_send + ((link_credits > 4'd1) ? 5'd1 : 5'(credit_limit_q) + 5'd2);
+  end
+
+  always_comb begin
+    if (reset_done_q && rst_n) begin
+      h_credit : assert (credit_limit_q inside {[1 : 4]} && dry_q < credit_limit_q
+                         && (txreq_given_q == '0 || dry_q == '0)
+                         && 32'(txreq_given_q) == 32'(link_credits) + 32'(link_flit));
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : gen_resend
+    always_comb begin
+      if (reset_done_q && rst_n) begin
+        if (resending[s]) begin
+          h_resend : assert (resend_time_q[s] + ((s > 0 && steal[0]) ? second_send
+                                                                       : first_send)
+                             <= resend_bound);
+        end
+        a_resend_sent : assert (!resending[s] || resend_time_q[s] < resend_bound);
+      end
     end
   end
 `endif
