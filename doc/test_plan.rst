@@ -1950,6 +1950,10 @@ each report's outcome from them. It follows the events where ``jun_sn`` joins it
 parts (a slot opened, a message taken, write data started and sent, an abort
 taken, a report made) and checks the unit's outputs and slot table against them.
 
+``sn_resend`` adds a bound on the subordinate's TXREQ credits to the same harness.
+It returns one at the latest in the CREDIT-th cycle in which the slice holds none,
+CREDIT chosen freely from 1 to 4 in the reset cycle.
+
 In the simulator the checker runs in every top-level test at 32 slots. With it,
 ``silent_sn_dwt``, ``silent_sn_dmt``, ``silent_sn_after_dbid``,
 ``victim_write_fail``, ``recovery_sn_choices``, ``flow_writes``,
@@ -2047,7 +2051,11 @@ same harness, and nothing else.
   flight, and that once an attempt's data has started every beat of the slot is
   of that attempt. ``sn_report_bound`` adds that a Comp waiting for the write's
   data belongs to an unaborted write of Home's data, and that at most one slot
-  holds a late Comp event, which goes out within a cycle.
+  holds a late Comp event, which goes out within a cycle. ``sn_resend`` adds that
+  the harness's TXREQ credits equal the link's credits and the flit on its way, and
+  that a slot owing a second attempt has waited at most its bound less the cycles
+  to the next credit, or to the one after it while the other slot can still go
+  first.
 * In the tracker job they state that each entry's valid bit and phase follow the
   shadow and its first pass sits in the pipeline at most once, that an entry with
   an older live entry on its line waits on the youngest of them and only the
@@ -2185,6 +2193,14 @@ same harness, and nothing else.
        interface specification.
      - prove, induction of 8 steps
      - ``a_report_bound`` in ``jun_tb_sn_slots``
+   * - ``sn_resend``
+     - as ``sn_slots``
+     - The properties of ``sn_slots``, and a write that a slot owes a second attempt
+       is sent again within 2 x (CREDIT + 2) cycles. New requests wait while a
+       write is owed, so the lower slot goes first at most once, with its own first
+       attempt. The bound is reached.
+     - prove, induction of 4 steps
+     - none
 
    * - ``pocq_cover``
      - as ``pocq_tracker``
@@ -2277,7 +2293,9 @@ machine loaded to 17 to 36 runnable processes on 8 cores (``common`` 57 s,
 ``link_credits`` 11 s, ``sf_victim_wait`` 10 s, ``slc_evict_wait`` 21 s,
 ``slc_evict_store`` 96 s). In single runs ``sf_victim_wait`` took 6 to 12 s and
 ``slc_evict_wait`` 12 to 23 s. ``slc_evict_store`` took 352 s with the helper
-invariants checked in each step, so its bounded run leaves them out.
+invariants checked in each step, so its bounded run leaves them out. ``sn_resend``,
+added after that run, took 14 s alone. ``sn_resend``, added after that run, took 14
+s alone.
 
 Before those three jobs, all 15 jobs passed together in ``make formal JOBS=2``, in
 14 minutes 35 seconds of wall time and 14 minutes 8 seconds of processor time, on a
@@ -2384,6 +2402,12 @@ for a first write on the unchanged queue, so the eviction bound is not shown to 
 reached. It counts 7 entries ahead of the watched one at each offer, and the passes
 stop pushing at one free entry.
 
+``sn_resend`` was run in bounded mode, with its own helper invariants left out. With
+new requests taken ahead of an owed write (``jun_sn_issue`` gating the resend by a
+new request instead of the reverse), ``a_resend_sent`` failed at step 12, and with
+the bound one cycle lower the unchanged unit failed at step 14, where with CREDIT 2
+the lower slot's write failed while the higher one waited and took the next credit.
+
 In the simulator ``jun_tb_victim_wait`` and ``jun_tb_evict_wait`` are bound into
 ``jun_sf_victim`` and ``jun_slc_tag_evict`` in every top-level test. They measure
 the neighbour waits of the two bounds at the unit's ports, in each entry's own life,
@@ -2451,23 +2475,24 @@ data from and writes its read data to that line only, and offers a parked line f
 put-back once, with its owner and line.
 
 Not proved: the SN report bound beyond two slots (``jun_tb_sn_slots`` checks it at
-32 slots in every top-level test), the progress of a write that an SN slot sends
-again and of a parked line, which wait on SN TXREQ credits and on the SLC (the
-eviction queue's own reissue is proved in ``slc_evict_wait``), the put-back part of
-an eviction entry's life, whose cache write has no bound (``slc_evict_store``), the
-SF victim buffer and eviction queue waits with neighbour waits over 8 cycles or
-without the neighbour bounds the jobs assume, the wake of a tracker entry that waits
-for such an entry to leave (the tracker job keeps both buffers idle), the SN's Comp
-events to the flow sequencer, its WriteDataCancel messages and error records, and
-the fields of the requests and data it sends, the pick-wait bound with the default
-set and bank counts (the harness has 4 sets in 2 banks, where as in the default
-build two passes on one set always share a bank), the per-pair grant order at the
-shipped queue of 64 (``rxreq_retry_fair64`` follows the RetryAck's own entry and
-relies on the queue keeping push order, which ``entries_in_order`` of
-``jun_fifo_head`` checks in simulation, while the count of the pair's retries ahead
-closed at 8 but not within 25 minutes at 64), the retry bound while retries wait in
-the overflow (the specification states none), the held-way records, and monitor
-replacement when full. The SLC port bounds are proved in grants, not cycles.
+32 slots in every top-level test), the end of a write that an SN slot sends again,
+which waits on the SN's answers (``sn_resend`` proves that it is sent again and
+``slc_evict_wait`` proves the eviction queue's own reissue), the progress of a
+parked line and of the put-back part of an eviction entry's life, whose cache write
+in the eviction queue has no bound (``slc_evict_store``), the SF victim buffer and
+eviction queue waits with neighbour waits over 8 cycles or without the neighbour
+bounds the jobs assume, the wake of a tracker entry that waits for such an entry to
+leave (the tracker job keeps both buffers idle), the SN's Comp events to the flow
+sequencer, its WriteDataCancel messages and error records, and the fields of the
+requests and data it sends, the pick-wait bound with the default set and bank counts
+(the harness has 4 sets in 2 banks, where as in the default build two passes on one
+set always share a bank), the per-pair grant order at the shipped queue of 64
+(``rxreq_retry_fair64`` follows the RetryAck's own entry and relies on the queue
+keeping push order, which ``entries_in_order`` of ``jun_fifo_head`` checks in
+simulation, while the count of the pair's retries ahead closed at 8 but not within
+25 minutes at 64), the retry bound while retries wait in the overflow (the
+specification states none), the held-way records, and monitor replacement when full.
+The SLC port bounds are proved in grants, not cycles.
 
 Not yet covered
 ===============
