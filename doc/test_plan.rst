@@ -2283,32 +2283,33 @@ same harness, and nothing else.
      - bmc, depth 26
      - none
 
-The 17 passing jobs last passed together in ``make formal JOBS=2``, in 11 minutes 22
-seconds of wall time, with ``slc_evict_store`` run first and failing as listed, on a
-machine loaded to 17 to 36 runnable processes on 8 cores (``common`` 57 s,
-``rxreq_excl`` 122 s, ``rxreq_reserve`` 107 s, ``rxreq_retry`` 210 s,
-``rxreq_retry_fair`` 6 s, ``rxreq_retry_fair64`` 35 s, ``pocq_tracker`` 247 s,
-``pocq_cover`` 136 s, ``pocq_pick_turn`` 50 s, ``pocq_pick_wait`` 35 s, ``sn_slots``
-22 s, ``sn_report_bound`` 47 s, ``slc_port_wait`` 26 s, ``slc_port_cover`` 24 s,
-``link_credits`` 11 s, ``sf_victim_wait`` 10 s, ``slc_evict_wait`` 21 s,
-``slc_evict_store`` 96 s). In single runs ``sf_victim_wait`` took 6 to 12 s and
-``slc_evict_wait`` 12 to 23 s. ``slc_evict_store`` took 352 s with the helper
-invariants checked in each step, so its bounded run leaves them out. ``sn_resend``,
-added after that run, took 14 s alone. ``sn_resend``, added after that run, took 14
-s alone.
+The 18 passing jobs last passed together in ``make formal JOBS=2``, in 8 minutes 35
+seconds of wall time, with ``slc_evict_store`` run first and failing as listed in
+102 s, on a machine loaded to 21 to 29 runnable processes on 8 cores (``common`` 15
+s, ``rxreq_excl`` 67 s, ``rxreq_reserve`` 84 s, ``rxreq_retry`` 151 s,
+``rxreq_retry_fair`` 6 s, ``rxreq_retry_fair64`` 33 s, ``pocq_tracker`` 198 s,
+``pocq_cover`` 83 s, ``pocq_pick_turn`` 33 s, ``pocq_pick_wait`` 19 s, ``sn_slots``
+17 s, ``sn_report_bound`` 35 s, ``sn_resend`` 14 s, ``slc_port_wait`` 18 s,
+``slc_port_cover`` 16 s, ``link_credits`` 4 s, ``sf_victim_wait`` 7 s,
+``slc_evict_wait`` 14 s). An earlier run of the same jobs without ``sn_resend``, at
+a load of 17 to 36, took 11 minutes 22 seconds, with ``sf_victim_wait`` at 10 s,
+``slc_evict_wait`` at 21 s and ``slc_evict_store`` at 96 s. ``slc_evict_store`` took
+352 s with the helper invariants checked in each step, so its bounded run leaves
+them out.
 
-Before those three jobs, all 15 jobs passed together in ``make formal JOBS=2``, in
-14 minutes 35 seconds of wall time and 14 minutes 8 seconds of processor time, on a
-machine loaded to 42 to 45 runnable processes on 8 cores (``common`` 38 s,
-``rxreq_excl`` 150 s, ``rxreq_reserve`` 198 s, ``rxreq_retry`` 355 s,
-``rxreq_retry_fair`` 11 s, ``rxreq_retry_fair64`` 99 s, ``pocq_tracker`` 400 s,
-``pocq_cover`` 158 s, ``pocq_pick_turn`` 93 s, ``pocq_pick_wait`` 40 s, ``sn_slots``
-32 s, ``sn_report_bound`` 75 s, ``slc_port_wait`` 40 s, ``slc_port_cover`` 39 s,
-``link_credits`` 7 s). Run alone, ``slc_port_wait`` and ``slc_port_cover`` took 16 s
-of processor time each and ``link_credits`` 4 s. A run of the same jobs before
-``slc_port_wait`` watched a bank, at a load of 37 to 50, took 8 minutes 3 seconds,
-and an earlier run of 14 jobs at a load of 46 to 89 took 17 minutes 8 seconds, with
-``pocq_tracker`` at 540 s of the 600 s limit.
+Before the SF victim buffer, eviction queue and resend jobs, all 15 jobs passed
+together in ``make formal JOBS=2``, in 14 minutes 35 seconds of wall time and 14
+minutes 8 seconds of processor time, on a machine loaded to 42 to 45 runnable
+processes on 8 cores (``common`` 38 s, ``rxreq_excl`` 150 s, ``rxreq_reserve`` 198
+s, ``rxreq_retry`` 355 s, ``rxreq_retry_fair`` 11 s, ``rxreq_retry_fair64`` 99 s,
+``pocq_tracker`` 400 s, ``pocq_cover`` 158 s, ``pocq_pick_turn`` 93 s,
+``pocq_pick_wait`` 40 s, ``sn_slots`` 32 s, ``sn_report_bound`` 75 s,
+``slc_port_wait`` 40 s, ``slc_port_cover`` 39 s, ``link_credits`` 7 s). Run alone,
+``slc_port_wait`` and ``slc_port_cover`` took 16 s of processor time each and
+``link_credits`` 4 s. A run of the same jobs before ``slc_port_wait`` watched a
+bank, at a load of 37 to 50, took 8 minutes 3 seconds, and an earlier run of 14 jobs
+at a load of 46 to 89 took 17 minutes 8 seconds, with ``pocq_tracker`` at 540 s of
+the 600 s limit.
 
 Before that, the jobs were run in two groups, each with the six older jobs and
 without the other group's new jobs. The SN group ran in ``make formal`` with ``JOBS=2`` and
