@@ -324,17 +324,18 @@ We built ``tb_jun_hn`` and the unit tests ``rxreq``, ``pocq``, ``ram``, ``sn`` a
 ``slc_scrub`` with ``COVERAGE=1`` through the Makefile's rules, ran every test of
 ``TOP_PASSING`` once on seed 1, and counted the passing runs with
 ``dv/coverage/summary.py``. A ``make coverage`` run on the same builds then gave the
-same figures. The ``dbuf`` unit test failed in the coverage build and is out of
-the figures. Its model read the poison policy in a call whose argument order is
-not defined, and the coverage build's order gave it the policy of the wrong edge.
-That is fixed, the test passes in the coverage build on seed 1 and it is back in
-``COVERAGE_UNITS``, but the coverage run has not been repeated. ``bandwidth`` and ``mode_sweep`` were stopped after more than two minutes
-each, so ``COVERAGE_TOP_TESTS`` left them out. ``bandwidth`` has ended in Verilator
-since and passed in the coverage build on seed 1 in 118 s, so it is back in the
-list, but not in the figures below. ``mode_sweep`` passed there in 368 s and stays
-out. ``dbuf_bit_flip`` and ``direct_data_faults`` then failed in Verilator and are
-out of the figures. They pass there since the testbench race below was fixed and are
-back in ``COVERAGE_TOP_TESTS``. The other 72 top-level runs and the five unit runs
+same figures. The ``dbuf`` unit test failed in the coverage build and is out of the
+figures. Its model read the poison policy in a call whose argument order is not
+defined, and the coverage build's order gave it the policy of the wrong edge. That
+is fixed, the test passes in the coverage build on seed 1 and it is back in
+``COVERAGE_UNITS``, but the coverage run has not been repeated. ``bandwidth`` and
+``mode_sweep`` were stopped after more than two minutes each, so
+``COVERAGE_TOP_TESTS`` left them out. ``bandwidth`` has ended in Verilator since and
+passed in the coverage build on seed 1 in 118 s, so it is back in the list, but not
+in the figures below. ``mode_sweep`` passed there in 368 s and stays out.
+``dbuf_bit_flip`` and ``direct_data_faults`` then failed in Verilator and are out of
+the figures. They pass there since the testbench race below was fixed and are back
+in ``COVERAGE_TOP_TESTS``. The other 72 top-level runs and the five unit runs
 passed:
 
 .. list-table::
@@ -475,14 +476,15 @@ times, all by ``write_unique_self_allocate``, and ``copy_back_clean_fill`` fille
 seven ways counted clean in ``cg_copy_back_fill``.
 
 The random and reset tests, ``own_write_fail``, ``rn_timeout``, ``ram_flip_sweep``
-and the ``slc_scrub`` unit test failed in Verilator in an earlier run and pass now. ``rn_timeout`` and ``ram_flip_sweep`` met a testbench race. A thread
-of the test that started an APB access in the time step in which another thread had
-set the bus idle drove ``psel`` and ``penable`` through the clocking block in the
-same step, and Verilator applied the two threads' drives out of order, which left
-``penable`` without ``psel``. A thread now takes the bus a clock after another
-thread set it idle. The others pass without a change of ours. The ``dbuf`` unit
-test failed in the coverage build alone, from the argument order of a call in its
-model, and passes there since that call was split.
+and the ``slc_scrub`` unit test failed in Verilator in an earlier run and pass now.
+``rn_timeout`` and ``ram_flip_sweep`` met a testbench race. A thread of the test
+that started an APB access in the time step in which another thread had set the bus
+idle drove ``psel`` and ``penable`` through the clocking block in the same step, and
+Verilator applied the two threads' drives out of order, which left ``penable``
+without ``psel``. A thread now takes the bus a clock after another thread set it
+idle. The others pass without a change of ours. The ``dbuf`` unit test failed in the
+coverage build alone, from the argument order of a call in its model, and passes
+there since that call was split.
 
 ``dbuf_bit_flip`` and ``direct_data_faults`` met a second APB race in Verilator.
 The test thread was woken at a clock edge by a flag that the response thread set in
@@ -1892,7 +1894,8 @@ Formal
 with its harness beside it) and prints one line per job with its mode, engine and
 depth. A job passes only when its proof closes, its bounded check finds nothing or
 every cover is reached. A counterexample, an undecided proof, a timeout or a run
-that cannot start fails the target.
+that cannot start fails the target. The jobs listed in ``FORMAL_KNOWN_FAIL`` of the
+Makefile run first and are counted apart, without deciding the target.
 
 Each harness drives the unit's inputs with free values, made legal by the rules of
 the neighbouring units, and keeps a shadow model written from the specification.
@@ -1910,11 +1913,12 @@ simulator.
 The harnesses share one small configuration, ``FV_CFG`` in ``fv_cfg_pkg``: two RNs,
 8 tracker entries, SF and SLC of 4 sets in 2 banks, one SF victim buffer entry, one
 eviction queue entry, a link buffer of 2 and ``init_sets`` 1. The exclusive monitor
-job widens it to 4 monitor entries. ``jun_pkg`` is read unchanged, so the port
-arrays keep their 64 slots. ``jun_pocq`` holds the entries past the configured depth
-at zero, and ``jun_rxreq_retry`` keeps credits and overflow counts only for the
-pairs of the configured RNs, so those slots stay clear, which the helper invariants
-below include.
+job widens it to 4 monitor entries, and the SF victim buffer and eviction queue jobs
+widen those buffers to the 8 entries of the default build (``fv_cfg_buffers``).
+``jun_pkg`` is read unchanged, so the port arrays keep their 64 slots. ``jun_pocq``
+holds the entries past the configured depth at zero, and ``jun_rxreq_retry`` keeps
+credits and overflow counts only for the pairs of the configured RNs, so those slots
+stay clear, which the helper invariants below include.
 
 The tracker harness drives ``jun_pocq`` with this configuration, so the init sweep
 is one pass and ends in cycle 5. The SF victim buffer and the eviction queue are
@@ -1974,6 +1978,10 @@ each report's outcome from them. It follows the events where ``jun_sn`` joins it
 parts (a slot opened, a message taken, write data started and sent, an abort
 taken, a report made) and checks the unit's outputs and slot table against them.
 
+``sn_resend`` adds a bound on the subordinate's TXREQ credits to the same harness.
+It returns one at the latest in the CREDIT-th cycle in which the slice holds none,
+CREDIT chosen freely from 1 to 4 in the reset cycle.
+
 In the simulator the checker runs in every top-level test at 32 slots. With it,
 ``silent_sn_dwt``, ``silent_sn_dmt``, ``silent_sn_after_dbid``,
 ``victim_write_fail``, ``recovery_sn_choices``, ``flow_writes``,
@@ -2009,12 +2017,53 @@ enable and the pops are free. The TXSNP valid is a free input of ``jun_tx``, so 
 proof holds for ``jun_link_tx`` at 15 credits in any unit, SN TXREQ and SN TXDAT
 included.
 
-Every job but the two cover jobs closes a proof. The jobs that close by induction
-(``smtbmc`` with Bitwuzla, one step unless the table gives more) carry helper
-invariants on the unit's internal state, named ``h_*`` in the harness and read by
-hierarchical name. Each is proved with the property. ``pocq_pick_wait`` assumes the
-two properties that ``pocq_pick_turn`` proves on the same harness, and nothing
-else.
+The SF victim harness drives ``jun_sf_victim`` alone. It plays the pass, which
+pushes a way with a presence bit set only while an entry is free and never a line
+the buffer holds, the snoop engine, which completes only a back-invalidation it
+took, the pick, which grants only a requesting entry, and the flow sequencer, which
+ends a granted victim pass with a replay (with or without a wait on any eviction
+entry) or a release. Each of these may come in any cycle, and the eviction queue's
+free pulses are free. The line compare is left idle, because it changes no entry.
+One entry, chosen freely in the reset cycle, is watched, and five wait bounds of
+its neighbours, each chosen freely from 1 to 8 cycles in the reset cycle, are
+assumed:
+
+* TAKE: the snoop engine takes an offered back-invalidation, of any entry, in the
+  TAKE-th cycle of the offer at the latest.
+* RESPOND: the last snoop response of the watched entry comes within RESPOND cycles
+  of the take.
+* PICK: its pass request is granted within PICK cycles.
+* PLACE: its pass is replayed or released within PLACE cycles of the grant.
+* EVICT: the eviction entry a replay waits on frees within EVICT cycles, the replay
+  cycle counted as the first.
+
+By the flows specification a victim pass replays only while the eviction queue holds
+its line, which can happen once in an entry's life, and the harness allows three
+replays. The specification bounds some of these waits (Pick wait for tracker
+entries, the SN's 512 cycles and the watchdog for an SN write), but neither the
+snoop engine's take nor the RNs' snoop responses, so the job proves the entry's
+bound as a function of the five.
+
+The eviction queue harness drives ``jun_slc_tag_evict`` alone. Passes push a dirty
+victim only while two entries are free, or one for the victim of a put-back pass
+that writes its way, and never a line the queue holds. An owner (a tracker entry or
+SF victim buffer line that the subordinate requester parked) asks for the put-back
+of its line and holds the request until it is answered. The data unit, the
+subordinate, the pick and the put-back pass answer only what they took, in any
+cycle, and any write may fail. One entry, chosen freely in the reset cycle, is
+watched from its push as an eviction. The data unit takes an offered read or cache
+write in the READ_TAKE-th cycle at the latest and completes the watched read within
+READ cycles, and the subordinate requester takes an offered write in the
+WRITE_TAKE-th cycle at the latest and the SN answers the watched write, with or
+without an error, within ANSWER cycles of the take, each bound chosen freely from 1
+to 8.
+
+Every job but the two cover jobs closes a proof. The jobs
+that close by induction (``smtbmc`` with Bitwuzla, one step unless the table gives
+more) carry helper invariants on the unit's internal state, named ``h_*`` in the
+harness and read by hierarchical name. Each is proved with the property.
+``pocq_pick_wait`` assumes the two properties that ``pocq_pick_turn`` proves on the
+same harness, and nothing else.
 
 * In the retry and reservation jobs they state that the grant queue holds only
   pairs of configured RNs and its pointers agree with its count, that the pending
@@ -2030,7 +2079,11 @@ else.
   flight, and that once an attempt's data has started every beat of the slot is
   of that attempt. ``sn_report_bound`` adds that a Comp waiting for the write's
   data belongs to an unaborted write of Home's data, and that at most one slot
-  holds a late Comp event, which goes out within a cycle.
+  holds a late Comp event, which goes out within a cycle. ``sn_resend`` adds that
+  the harness's TXREQ credits equal the link's credits and the flit on its way, and
+  that a slot owing a second attempt has waited at most its bound less the cycles
+  to the next credit, or to the one after it while the other slot can still go
+  first.
 * In the tracker job they state that each entry's valid bit and phase follow the
   shadow and its first pass sits in the pipeline at most once, that an entry with
   an older live entry on its line waits on the youngest of them and only the
@@ -2049,6 +2102,16 @@ else.
   state that the bank round robin's pointer marks the banks above its last pick,
   and that the passes so far and the banks still ahead of the watched one add up
   to at most three.
+* In ``sf_victim_wait`` and ``slc_evict_wait`` they state that each offer register
+  holds an entry of a state it offers and its round robin points past that entry,
+  that the harness's entries awaiting an answer are those in the unit's waiting
+  states, and that the cycles the watched entry has spent plus what the bounds
+  leave of its present state fit its bound. While it waits for an offer, what is
+  left is the rest of the present offer and one offer for each round-robin position
+  ahead of it, its own included. With no offer made, at most one entry waits for
+  the snoop offer or the read offer (the one pushed last cycle), but two can wait
+  for the write offer, because a read done and a failed write can make a candidate
+  each in one cycle.
 * In ``link_credits`` they state that each receiver's count equals the flits the
   harness counts in it, and that the head register is full whenever the tail
   behind it holds a flit.
@@ -2165,6 +2228,14 @@ else.
        interface specification.
      - prove, induction of 8 steps
      - ``a_report_bound`` in ``jun_tb_sn_slots``
+   * - ``sn_resend``
+     - as ``sn_slots``
+     - The properties of ``sn_slots``, and a write that a slot owes a second attempt
+       is sent again within 2 x (CREDIT + 2) cycles. New requests wait while a
+       write is owed, so the lower slot goes first at most once, with its own first
+       attempt. The bound is reached.
+     - prove, induction of 4 steps
+     - none
 
    * - ``pocq_cover``
      - as ``pocq_tracker``
@@ -2222,6 +2293,23 @@ else.
        ``jun_link_tx``, ``flit_needs_credit``, ``credits_conserved``,
        ``credits_accounted``, ``owed_credit_sent`` and ``credit_after_enable`` in
        ``jun_link_rx``
+   * - ``sf_victim_wait``
+     - ``jun_sf_victim`` with 8 entries and an eviction queue of 8, as shipped
+     - An entry leaves the SF victim buffer within 8 x TAKE + RESPOND + PICK + PLACE
+       cycles of its push, its last cycle included, and EVICT - 1 + PICK + PLACE
+       more for each replay of its victim pass. The bound is reached, with and
+       without a replay.
+     - prove, induction
+     - ``a_victim_leaves`` in ``jun_tb_victim_wait``
+   * - ``slc_evict_wait``
+     - ``jun_slc_tag_evict`` with 8 entries, as shipped, in an SLC of 4 sets
+     - An entry pushed as an eviction has its read done and each of its writes
+       answered within 8 x READ_TAKE + READ + *W* cycles of its push, *W* being
+       8 x WRITE_TAKE + 1 + ANSWER for each write sent. A failed write is sent once
+       more, so after a second failure the entry asks for its put-back pass and
+       no write is sent a third time.
+     - prove, induction
+     - ``a_evict_answered`` in ``jun_tb_evict_wait``
    * - ``slc_evict_store``
      - ``jun_slc_tag_evict`` with 8 entries, as shipped, in an SLC of 4 sets
      - The put-back cache write of a twice-failed line or an owner's parked line is
@@ -2233,26 +2321,39 @@ else.
      - ``a_store_after_reads`` and ``a_reads_ahead_unread`` for the order, none
        for the bound
 
-All 15 jobs last passed together in ``make formal JOBS=2``, in 14 minutes 35 seconds
-of wall time and 14 minutes 8 seconds of processor time, on a machine loaded to 42
-to 45 runnable processes on 8 cores (``common`` 38 s, ``rxreq_excl`` 150 s,
-``rxreq_reserve`` 198 s, ``rxreq_retry`` 355 s, ``rxreq_retry_fair`` 11 s,
-``rxreq_retry_fair64`` 99 s, ``pocq_tracker`` 400 s, ``pocq_cover`` 158 s,
-``pocq_pick_turn`` 93 s, ``pocq_pick_wait`` 40 s, ``sn_slots`` 32 s,
-``sn_report_bound`` 75 s, ``slc_port_wait`` 40 s, ``slc_port_cover`` 39 s,
-``link_credits`` 7 s). Run alone, ``slc_port_wait`` and ``slc_port_cover`` took
-16 s of processor time each and ``link_credits`` 4 s. A run of the same jobs before
-``slc_port_wait`` watched a bank, at a load of 37 to 50, took 8 minutes 3 seconds,
-and an earlier run of 14 jobs at a load of 46 to 89 took 17 minutes 8 seconds, with
-``pocq_tracker`` at 540 s of the 600 s limit.
+The other 18 jobs last passed together in ``make formal JOBS=2``, in 8 minutes 35
+seconds of wall time, on a machine loaded to 21 to 29 runnable processes on 8 cores
+(``common`` 15 s, ``rxreq_excl`` 67 s, ``rxreq_reserve`` 84 s, ``rxreq_retry`` 151
+s, ``rxreq_retry_fair`` 6 s, ``rxreq_retry_fair64`` 33 s, ``pocq_tracker`` 198 s,
+``pocq_cover`` 83 s, ``pocq_pick_turn`` 33 s, ``pocq_pick_wait`` 19 s, ``sn_slots``
+17 s, ``sn_report_bound`` 35 s, ``sn_resend`` 14 s, ``slc_port_wait`` 18 s,
+``slc_port_cover`` 16 s, ``link_credits`` 4 s, ``sf_victim_wait`` 7 s,
+``slc_evict_wait`` 14 s). ``slc_evict_store`` was then a bounded check of the earlier
+eviction queue and failed, as below. On the present queue it closes by induction in
+142 s, and ``slc_evict_wait`` passes again with the new helper ``h_masks``, both run
+alone.
+
+Before the SF victim buffer, eviction queue and resend jobs, all 15 jobs passed
+together in ``make formal JOBS=2``, in 14 minutes 35 seconds of wall time and 14
+minutes 8 seconds of processor time, on a machine loaded to 42 to 45 runnable
+processes on 8 cores (``common`` 38 s, ``rxreq_excl`` 150 s, ``rxreq_reserve`` 198
+s, ``rxreq_retry`` 355 s, ``rxreq_retry_fair`` 11 s, ``rxreq_retry_fair64`` 99 s,
+``pocq_tracker`` 400 s, ``pocq_cover`` 158 s, ``pocq_pick_turn`` 93 s,
+``pocq_pick_wait`` 40 s, ``sn_slots`` 32 s, ``sn_report_bound`` 75 s,
+``slc_port_wait`` 40 s, ``slc_port_cover`` 39 s, ``link_credits`` 7 s). Run alone,
+``slc_port_wait`` and ``slc_port_cover`` took 16 s of processor time each and
+``link_credits`` 4 s. A run of the same jobs before ``slc_port_wait`` watched a
+bank, at a load of 37 to 50, took 8 minutes 3 seconds, and an earlier run of 14 jobs
+at a load of 46 to 89 took 17 minutes 8 seconds, with ``pocq_tracker`` at 540 s of
+the 600 s limit.
 
 Before that, the jobs were run in two groups, each with the six older jobs and
-without the other group's new jobs. The SN group ran in ``make formal`` with ``JOBS=2`` and
-passed, in 10 minutes 8 seconds of wall time, on a machine shared with other runs
-(``common`` 65 s, ``rxreq_excl`` 259 s, ``rxreq_retry`` 102 s, ``rxreq_retry_fair`` 9 s,
-``rxreq_reserve`` 182 s, ``pocq_tracker`` 509 s, ``sn_slots`` 16 s,
-``sn_report_bound`` 34 s). ``sn_slots`` took 29 to 48 s and ``sn_report_bound`` 43 s
-in single runs beside other jobs. The pick group passed in
+without the other group's new jobs. The SN group ran in ``make formal`` with
+``JOBS=2`` and passed, in 10 minutes 8 seconds of wall time, on a machine shared
+with other runs (``common`` 65 s, ``rxreq_excl`` 259 s, ``rxreq_retry`` 102 s,
+``rxreq_retry_fair`` 9 s, ``rxreq_reserve`` 182 s, ``pocq_tracker`` 509 s,
+``sn_slots`` 16 s, ``sn_report_bound`` 34 s). ``sn_slots`` took 29 to 48 s and
+``sn_report_bound`` 43 s in single runs beside other jobs. The pick group passed in
 ``FORMAL_TIMEOUT=1500 make formal JOBS=3``, all ten of its jobs in 8 minutes 43
 seconds of wall time and 9 minutes 36 seconds of processor time, on a machine loaded
 to 43 to 55 runnable processes on 8 cores (``common`` 30 s, ``rxreq_excl`` 244 s,
@@ -2260,10 +2361,10 @@ to 43 to 55 runnable processes on 8 cores (``common`` 30 s, ``rxreq_excl`` 244 s
 ``rxreq_retry_fair64`` 58 s, ``pocq_tracker`` 430 s, ``pocq_cover`` 185 s,
 ``pocq_pick_turn`` 71 s, ``pocq_pick_wait`` 43 s). In an earlier run at a load of 55
 to 72, ``pocq_tracker`` and ``pocq_cover`` (then still writing VCD traces) reached
-the default limit of 600 s. At a load of 12 to 20 the six older jobs took 8 s to
-122 s each (``pocq_tracker`` 122 s). With one job per core the wall time is that of
-the longest job. The limit of a job is now 1,200 s (``FORMAL_TIMEOUT``), about twice
-the longest job seen on a loaded machine, so that load alone does not fail a proof.
+the default limit of 600 s. At a load of 12 to 20 the six older jobs took 8 s to 122
+s each (``pocq_tracker`` 122 s). With one job per core the wall time is that of the
+longest job. The limit of a job is now 1,200 s (``FORMAL_TIMEOUT``), about twice the
+longest job seen on a loaded machine, so that load alone does not fail a proof.
 
 PDR on an early form of ``sn_slots``, before the fault below was fixed, had proved
 16 of its assertions after 14 minutes and was stopped, so the SN jobs run by
@@ -2303,13 +2404,13 @@ be reached with two slots is not shown. The faults are not kept.
 With every bank pointer moved on every new grant, whatever its bank, the other
 requester entered the watched one's bank twice at step 3 (``a_enter_once``, with the
 helper invariants left out). With the held grant no longer bypassing the arbiters,
-``a_request_held`` failed at step 2. With the bank round robin's pointer held
-still, a fixed priority, ``a_bank_turn`` failed at step 5, and with its bound cut
-to two passes it failed at step 4 on the unchanged unit. A bounded run in which the other requester may
-never enter the bank during the wait failed at step 2, and ``slc_port_cover`` shows
-the rest of the reach. In the simulator ``a_slc_enter_once`` held in
-``slc_bank_wait`` on seeds 1 and 2, and in ``random``, ``random_set_pressure`` and
-the three reset tests on seed 1.
+``a_request_held`` failed at step 2. With the bank round robin's pointer held still,
+a fixed priority, ``a_bank_turn`` failed at step 5, and with its bound cut to two
+passes it failed at step 4 on the unchanged unit. A bounded run in which the other
+requester may never enter the bank during the wait failed at step 2, and
+``slc_port_cover`` shows the rest of the reach. In the simulator
+``a_slc_enter_once`` held in ``slc_bank_wait`` on seeds 1 and 2, and in ``random``,
+``random_set_pressure`` and the three reset tests on seed 1.
 
 ``link_credits`` was run in bounded mode against three copies of the link units. A
 ``jun_link_tx`` that dropped a returned credit when a flit was offered without one
@@ -2320,6 +2421,64 @@ on a credit returned in the same cycle passed, which is right, because the
 partner counts that credit as given before the flit reaches it. In the link unit
 test ``credits_counted`` fired on a copy that expected one credit more than it was
 given.
+
+``sf_victim_wait`` and ``slc_evict_wait`` were run in bounded mode, with the helper
+invariants left out, against copies of their units. With the round robin of
+``jun_buffer_offer`` held still (a fixed priority), lower entries that were pushed
+again took the snoop offer ahead of the watched entry, and ``a_victim_leaves``
+failed at step 25. With a replay that set its eviction wait without masking an
+eviction entry freed in the same cycle, the watched entry waited for a free that had
+already passed, and ``a_victim_leaves`` failed at step 16. With the bound one cycle
+lower, the unchanged ``jun_sf_victim`` failed at step 24 (a life of 19 cycles, with
+TAKE 2 and the other bounds 1) and, for a life with a replay, at step 26, so the
+bound is reached. A ``jun_slc_tag_evict`` that sent a failed write again whatever
+its reissue bit failed ``a_evict_answered`` at step 31, and one that kept a failed
+write waiting for an answer without sending it again failed at step 31 of a run of
+depth 40. With the bound one cycle lower, a run of 40 steps found no counterexample
+for a first write on the unchanged queue, so the eviction bound is not shown to be
+reached. It counts 7 entries ahead of the watched one at each offer, and the passes
+stop pushing at one free entry.
+
+``sn_resend`` was run in bounded mode, with its own helper invariants left out. With
+new requests taken ahead of an owed write (``jun_sn_issue`` gating the resend by a
+new request instead of the reverse), ``a_resend_sent`` failed at step 12, and with
+the bound one cycle lower the unchanged unit failed at step 14, where with CREDIT 2
+the lower slot's write failed while the higher one waited and took the next credit.
+
+In the simulator ``jun_tb_victim_wait`` and ``jun_tb_evict_wait`` are bound into
+``jun_sf_victim`` and ``jun_slc_tag_evict`` in every top-level test. They measure
+the neighbour waits of the two bounds at the unit's ports, in each entry's own life,
+and check the entry's life, or its reads and writes, against the bound with those
+waits. ``victim_waits_for_eviction``, ``back_invalidation_evict_queue``,
+``victim_write_fail``, ``sf_victim_slc_meet``, ``recovery_sf_pressure``,
+``back_invalidation_rn_timeout``, ``dirty_victim_parked``, ``random_sf_pressure``,
+``random_set_pressure``, ``put_back_queue_full``, ``random``,
+``victim_write_after_drain`` and ``sf_victim_accepted_write`` ran on seed 1 and
+passed. The longest victim buffer life was 1,514 cycles against a bound of 1,520, in
+``back_invalidation_rn_timeout``, whose RN answers late, and the longest eviction
+read and writes took 429 cycles against 442, in ``victim_waits_for_eviction``. In
+Verilator, ``back_invalidation_evict_queue`` and ``sf_victim_slc_meet`` passed on
+seed 1 with both checkers. With the offer terms cut to one offer, both checkers
+fired in ``random_sf_pressure`` and ``sf_victim_slc_meet``.
+
+``slc_evict_store``, first written as a bounded check at depth 26, found a fault.
+The put-back cache write of a line could wait longer than two rounds of the read
+offer, and the traffic that held it could go on, so the wait had no bound. Such a
+write was offered only in a cycle with no eviction read waiting to be offered,
+because the way it writes may be one whose dirty line was just pushed. In the
+counterexample the pick grants a parked line's put-back pass at step 3, the pass
+writes its way at step 4, and the entry waits for its cache write from step 5. Dirty
+victims are pushed at step 1 and then in every second cycle from step 4 to step 20,
+and each is offered and taken at once (READ_TAKE 1), so a read waits in every cycle
+from step 5 to step 22. At step 23 the watched entry has waited 18 cycles. The same
+pattern of pushes can repeat for as long as the SN answers fast enough to keep two
+entries free, and the line's requests wait all that time. The queue now keeps, for
+each entry, the eviction reads still to be requested when its put-back pass wrote
+the way, its own victim's among them (``reads_ahead_q``), and the cache write waits
+for those alone. Later victims are of other ways, because the way stays held until
+the write is done. The flows now state the rule and its bound of 2 x 8 x *L* + 2
+cycles, which the job proves by induction. On the earlier queue the job's bounded
+run fails at step 23.
 
 The first induction of ``sn_slots`` failed on the write data sequencer, in a state
 where beats of an aborted write still waited on SN TXDAT when the slot's generation
@@ -2357,19 +2516,23 @@ data from and writes its read data to that line only, and offers a parked line f
 put-back once, with its owner and line.
 
 Not proved: the SN report bound beyond two slots (``jun_tb_sn_slots`` checks it at
-32 slots in every top-level test), the progress of a write sent again and of a
-parked line, which wait on SN TXREQ credits and on the SLC, the SN's Comp events to
-the flow sequencer, its WriteDataCancel messages and error records, and the fields
-of the requests and data it sends, the pick-wait bound with the default set and
-bank counts (the harness has 4 sets in 2 banks, where as in the default build two
-passes on one set always share a bank), the per-pair grant order at the shipped
-queue of 64 (``rxreq_retry_fair64`` follows the RetryAck's own entry and relies on
-the queue keeping push order, which ``entries_in_order`` of ``jun_fifo_head`` checks
-in simulation, while the count of the pair's retries ahead closed at 8 but not
-within 25 minutes at 64), the retry bound while retries wait in the overflow (the
-specification states none), the SF victim buffer and eviction-queue waits of the
-tracker, the held-way records, and monitor replacement when full. The SLC port
-bounds are proved in grants, not cycles.
+32 slots in every top-level test), the end of a write that an SN slot sends again,
+which waits on the SN's answers (``sn_resend`` proves that it is sent again and
+``slc_evict_wait`` proves the eviction queue's own reissue), the progress of a
+parked line beyond its put-back cache write (``slc_evict_store`` bounds that write),
+the SF victim buffer and eviction queue waits with neighbour waits over 8 cycles or
+without the neighbour bounds the jobs assume, the wake of a tracker entry that waits
+for such an entry to leave (the tracker job keeps both buffers idle), the SN's Comp
+events to the flow sequencer, its WriteDataCancel messages and error records, and
+the fields of the requests and data it sends, the pick-wait bound with the default
+set and bank counts (the harness has 4 sets in 2 banks, where as in the default
+build two passes on one set always share a bank), the per-pair grant order at the
+shipped queue of 64 (``rxreq_retry_fair64`` follows the RetryAck's own entry and
+relies on the queue keeping push order, which ``entries_in_order`` of
+``jun_fifo_head`` checks in simulation, while the count of the pair's retries ahead
+closed at 8 but not within 25 minutes at 64), the retry bound while retries wait in
+the overflow (the specification states none), the held-way records, and monitor
+replacement when full. The SLC port bounds are proved in grants, not cycles.
 
 Not yet covered
 ===============
