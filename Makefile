@@ -194,7 +194,7 @@ MUTANT_RESULTS = $(patsubst %,$(BUILD)/mutants/%.result,$(shell python3 dv/mutan
 # FORMAL_SLOW, longest first, start ahead of the others. FORMAL_KNOWN_FAIL lists the
 # jobs that fail today, each in the README's known issues. They run and are
 # reported, but do not decide the target.
-FORMAL_SLOW ?= pocq_tracker rxreq_retry rxreq_reserve pocq_cover rxreq_excl rxreq_retry_fair64 \
+FORMAL_SLOW ?= pocq_tracker rxreq_retry slc_evict_store rxreq_reserve pocq_cover rxreq_excl rxreq_retry_fair64 \
   pocq_pick_turn sn_report_bound
 FORMAL_KNOWN_FAIL ?=
 FORMAL_ALL = $(filter-out $(FORMAL_KNOWN_FAIL),$(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby)))
