@@ -796,7 +796,9 @@
     handle = null;
     case (target)
       RAM_SLC_DATA, RAM_TAG0, RAM_TAG1: begin
-        write_line(rn_a, WRITE_UNIQUE_FULL, addr);
+        // The random traffic may have left dwt set, and a DWT write leaves nothing in the
+        // SLC to flip. An ordered write never takes DWT.
+        request(rn_a, WRITE_UNIQUE_FULL, addr, tb_random::line(), 0, ORDER_REQUEST);
         if (target != RAM_SLC_DATA) hold_traffic(hold_taken);
 
         // The SLC write may follow the completion by some cycles. Until the data has
