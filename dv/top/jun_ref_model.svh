@@ -373,7 +373,9 @@ class jun_ref_model;
   // SLC CAPACITY
   // Victim choice is not modelled. Once a set has held more valid or held lines than it
   // has ways, any clean line of it may have been dropped silently, and the flows accept
-  // both outcomes for it. Dirty victims show up as writes and are followed exactly.
+  // both outcomes for it. Dirty victims show up as writes and are followed exactly. A
+  // line whose request has not passed here counts as held, because the slice may have
+  // passed it already and taken a way for it.
 
   function int slc_set_of(line_addr_t line);
     return int'(line[SLC_SET_W-1:0]);
@@ -397,7 +399,9 @@ class jun_ref_model;
     members  = slc_members[set_index];
     occupied = 0;
     foreach (members[index])
-    if (slc_valid(lines[members[index]]) || way_taken(lines[members[index]])) occupied++;
+    if (slc_valid(lines[members[index]]) || way_taken(lines[members[index]]) ||
+        pass_unseen(lines[members[index]]))
+      occupied++;
     if (occupied < cfg.slc_ways) return;
 
     // A request waiting on a dirty line of a full set can be overtaken by a later request
@@ -431,7 +435,11 @@ class jun_ref_model;
   endfunction
 
   function bit sf_line_may_hold(tb_line_state state);
-    if (state.presence != '0) return 1;
+    return state.presence != '0 || pass_unseen(state);
+  endfunction
+
+  // A request of the line, accepted or not yet answered, that has not passed here
+  function bit pass_unseen(tb_line_state state);
     foreach (state.queue[index]) if (!state.queue[index].passed) return 1;
     foreach (unresolved[index])
     if (unresolved[index].line == state.line && !unresolved[index].retry_expected) return 1;
@@ -720,7 +728,9 @@ class jun_ref_model;
     end else begin
       unresolved.push_back(txn);
       by_requester[requester_key(req.src_id, req.txn_id)] = txn;
+      void'(line_state(txn.line));
     end
+    refresh_slc_set(txn.line);
   endfunction
 
   function int requester_key(int src, int txn_id);
