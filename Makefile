@@ -108,6 +108,7 @@ TOP_PASSING += sf_victim_write_silent
 TOP_PASSING += sf_victim_reissue_fail eviction_reissue_fail
 TOP_PASSING += rn_timeout_reused_entry
 TOP_PASSING += read_shared_self
+TOP_PASSING += write_data_behind_fill
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(SEEDS))

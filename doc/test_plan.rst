@@ -74,7 +74,10 @@ for, so a message that arrives early is reported as early.
   CompData. Its SN TxnID may be reused from then on.
 * Victim choice is not modelled. Once an SLC set has held more valid lines than it
   has ways, each clean line of it is marked as possibly dropped. A line counts from
-  the pass that allocates it, not from its fill data. For such a line the
+  the pass that allocates it, not from its fill data. A line whose request has
+  arrived but has not yet passed in the model counts too, because the slice may
+  already have passed it and taken a way (a request with AllowRetry set passes in
+  the model only once a message shows that it was accepted). For such a line the
   model accepts both outcomes: CompData from Home or a memory read, and for dirty
   data placed on it either a merge into the copy or the miss path (allocation or a
   downstream write, which for a write with a CMO to memory carries the written
@@ -1000,6 +1003,15 @@ change.
        the last request
      - the eviction that the placed snoop data causes is answered before the memory
        compare
+     - SLC allocation
+     - P
+   * - ``write_data_behind_fill``
+     - Fifteen dirty lines and one clean line in a set, a WriteUniqueFull to each
+       with its data held, and a ReadOnce fill of a new line, with the clean line's
+       data let go 0 to 5 cycles after the fill arrives (one set per delay)
+     - the fill can evict only the clean copy, and where it passed before the place
+       pass, the data goes down with the write's QoS before the fill's ReadNoSnp,
+       which the model accepts, and at least one round does
      - SLC allocation
      - P
 

@@ -524,6 +524,7 @@ class jun_rn_model;
   tb_data_fault_t write_fault[line_addr_t];  // taken by the next write data of the line
   tb_data_fault_t snoop_fault[line_addr_t];  // taken by the next snoop data of the line
   bit drop_before_data[line_addr_t];  // silent drop before CopyBack data
+  bit data_held[line_addr_t];  // write data of the line waits while set
   int comp_ack_delay;  // extra cycles before each CompAck
   bit snoop_keeps_shared;  // a sharing snoop of a UD line always leaves SC
   tb_bad_snoop bad_snoop[line_addr_t];  // misbehaving answer for the next snoop of a line
@@ -759,6 +760,7 @@ class jun_rn_model;
     if (info.flow == FLOW_WRITE_ZERO || request.data_sent) return;
     // A reset during the delay drops the write, as it drops the messages in the mesh
     repeat (tb_random::range(0, settings.rn_delay_max)) @(vif.cb);
+    while (data_held.exists(line)) @(vif.cb);
     if (mesh.epoch != start) return;
     if (info.flow == FLOW_COPY_BACK && drop_before_data.exists(line)) begin
       // A clean copy may go silently at any time, also under a CopyBack

@@ -30,6 +30,7 @@ class jun_trace_tests;
       "full_write_dropped_copy": full_write_dropped_copy();
       "clean_invalid_holds_way": clean_invalid_holds_way();
       "victim_write_after_drain": victim_write_after_drain();
+      "write_data_behind_fill": write_data_behind_fill();
       default: found = 0;
     endcase
   endtask
@@ -40,6 +41,16 @@ class jun_trace_tests;
   task automatic fill_set(int set_index, int first, int count);
     for (int way = first; way < first + count; way++)
       base.request(way, READ_ONCE, set_line(set_index, way));
+  endtask
+
+  task automatic wait_request(logic [ADDR_W-1:0] addr);
+    bit seen;
+    seen = 0;
+    while (!seen) begin
+      @(env.vif.mon);
+      seen = env.vif.mon.rxreq_flit_valid &&
+          line_of(env.vif.mon.rxreq_flit.addr) == line_of(addr);
+    end
   endtask
 
   task automatic wait_sn_request(logic [ADDR_W-1:0] addr);
@@ -199,6 +210,92 @@ class jun_trace_tests;
     $display("full_write_dropped_copy: %0d of %0d writes went downstream from a place pass",
              written_down, cfg.slc_ways);
     if (written_down == 0) env.error("no write met a dropped clean copy at its place pass");
+    else env.scoreboard.checks++;
+  endtask
+
+  // Fifteen dirty lines and one clean line fill a set. Full writes to every line have
+  // their data held, so the dirty hits hold their ways and the write to the clean line
+  // waits for a place pass. A ReadOnce of a new line then can only evict the clean copy,
+  // and the clean line's data is let go a few cycles after that read arrives. Where the
+  // read passed first, the place pass writes the data downstream with the write's QoS,
+  // before the read's ReadNoSnp shows its pass at a port.
+  task automatic write_data_behind_fill();
+    localparam logic [3:0] WriteQos = 4'd9;
+    int delay;
+    int latency;
+    int written_down;
+    delay = env.settings.rn_delay_max;
+    latency = env.settings.rx_latency_max;
+    written_down = 0;
+    for (int round = 0; round < 6; round++) begin
+      int set_index;
+      logic [ADDR_W-1:0] clean_line;
+      bit watching;
+      bit missed;
+      set_index = 10 + round;
+      clean_line = set_line(set_index, 0);
+      base.request(0, READ_ONCE, clean_line);
+      for (int way = 1; way < cfg.slc_ways; way++)
+        base.write_line(way, WRITE_UNIQUE_FULL, set_line(set_index, way));
+      env.drain();
+
+      // The place pass's miss path, told from an eviction by its QoS
+      watching = 1;
+      missed = 0;
+      fork
+        while (watching) begin
+          @(env.vif.mon);
+          if (env.vif.mon.sn_txreq_flit_valid &&
+              line_of(env.vif.mon.sn_txreq_flit.addr) == line_of(clean_line) &&
+              env.vif.mon.sn_txreq_flit.qos == WriteQos)
+            missed = 1;
+        end
+      join_none
+
+      // Writes with their data held
+      for (int way = 0; way < cfg.slc_ways; way++)
+        env.rns[way % cfg.rn_count].data_held[line_of(set_line(set_index, way))] = 1;
+      env.settings.rn_delay_max = 0;
+      env.settings.rx_latency_max = 0;
+      fork
+        begin
+          req_flit_t flit;
+          flit = env.rns[0].make_request(WRITE_UNIQUE_FULL, clean_line);
+          flit.qos = WriteQos;
+          env.rns[0].transact(flit, tb_random::line());
+        end
+        begin
+          for (int way = 1; way < cfg.slc_ways; way++)
+          fork
+            automatic int index = way;
+            base.write_line(index, WRITE_UNIQUE_FULL, set_line(set_index, index));
+          join_none
+          wait fork;
+        end
+        begin
+          repeat (100) @(env.vif.cb);
+          fork
+            base.request(1, READ_ONCE, set_line(set_index, cfg.slc_ways));
+            begin
+              wait_request(set_line(set_index, cfg.slc_ways));
+              repeat (round) @(env.vif.cb);
+              env.rns[0].data_held.delete(line_of(clean_line));
+            end
+          join
+          for (int way = 1; way < cfg.slc_ways; way++)
+            env.rns[way % cfg.rn_count].data_held.delete(line_of(set_line(set_index, way)));
+        end
+      join
+      env.settings.rn_delay_max = delay;
+      env.settings.rx_latency_max = latency;
+      env.drain();
+      watching = 0;
+      @(env.vif.mon);
+      if (missed) written_down++;
+    end
+    $display("write_data_behind_fill: %0d of 6 clean-line writes went downstream from a place pass",
+             written_down);
+    if (written_down == 0) env.error("no place pass found its clean copy evicted by the read");
     else env.scoreboard.checks++;
   endtask
 
