@@ -149,7 +149,8 @@ hold, it allocates an SF way. If the set is full, a way chosen by pseudo-LRU (ne
 one held by a live transaction) moves to the SF victim buffer and is
 back-invalidated (see SLC allocation). The pass replays if the victim buffer is
 full. A transaction holds the SF way and the SLC way of its line from its pass
-until its release. A request that has been accepted but has not passed holds
+until its release, except the clean copy under data left to a place pass (SLC
+allocation). A request that has been accepted but has not passed holds
 neither, so its line can become an SF victim while it waits, and it then passes
 after the back-invalidation.
 
@@ -669,6 +670,11 @@ write or clean CopyBack data from leaving a clean copy marked dirty.
 On an SLC hit it overwrites the copy, which becomes dirty. On a miss, dirty snoop data
 of a read or dataless request allocates under snoop_dirty, and all other data is
 written downstream.
+
+The first pass of such a write or CopyBack does not hold the way of the clean copy.
+Another line's pass can therefore evict the copy before the data arrives, and the
+place pass then misses and writes the data downstream with the request's QoS, also
+when write_unique or copy_back allocation is on.
 
 An SF victim is back-invalidated with SnpCleanInvalid to the RNs present in its
 entry. Any dirty data is placed by a victim pass, which overwrites the SLC copy on a
