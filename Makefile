@@ -141,7 +141,7 @@ VERILATOR_RESULTS = $(call per_seed,$(BUILD)/verilator)
 # on the first seed from random initial state. TOP_VERILATOR_KNOWN_FAIL lists the
 # tests that fail in Verilator alone, each in the README's known issues. They run
 # and are reported, but do not decide the target.
-TOP_VERILATOR_KNOWN_FAIL ?= full_write_dropped_copy
+TOP_VERILATOR_KNOWN_FAIL ?=
 TOP_VERILATOR_TESTS ?= $(filter-out $(TOP_VERILATOR_KNOWN_FAIL),$(TOP_PASSING))
 TOP_VERILATOR_SEEDS ?= $(firstword $(SEEDS))
 verilator_top_runs = $(foreach test,$(1),$(foreach seed,$(TOP_VERILATOR_SEEDS),$(BUILD)/verilator-top/$(test)/seed$(seed).result))
