@@ -230,8 +230,8 @@ class jun_trace_tests;
     for (int round = 0; round < 6; round++) begin
       int set_index;
       logic [ADDR_W-1:0] clean_line;
-      bit watching;
-      bit missed;
+      tb_flag watching;
+      tb_flag missed;
       set_index = 10 + round;
       clean_line = set_line(set_index, 0);
       base.request(0, READ_ONCE, clean_line);
@@ -240,15 +240,16 @@ class jun_trace_tests;
       env.drain();
 
       // The place pass's miss path, told from an eviction by its QoS
-      watching = 1;
-      missed = 0;
+      watching = new();
+      watching.value = 1;
+      missed = new();
       fork
-        while (watching) begin
+        while (watching.value) begin
           @(env.vif.mon);
           if (env.vif.mon.sn_txreq_flit_valid &&
               line_of(env.vif.mon.sn_txreq_flit.addr) == line_of(clean_line) &&
               env.vif.mon.sn_txreq_flit.qos == WriteQos)
-            missed = 1;
+            missed.value = 1;
         end
       join_none
 
@@ -289,9 +290,9 @@ class jun_trace_tests;
       env.settings.rn_delay_max = delay;
       env.settings.rx_latency_max = latency;
       env.drain();
-      watching = 0;
+      watching.value = 0;
       @(env.vif.mon);
-      if (missed) written_down++;
+      if (missed.value) written_down++;
     end
     $display("write_data_behind_fill: %0d of 6 clean-line writes went downstream from a place pass",
              written_down);
