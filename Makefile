@@ -110,6 +110,7 @@ TOP_PASSING += rn_timeout_reused_entry
 TOP_PASSING += read_shared_self
 TOP_PASSING += tx_credit_edges
 TOP_PASSING += rn_wait_logged_once
+TOP_PASSING += write_data_behind_fill
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(SEEDS))
@@ -156,7 +157,7 @@ VERILATOR_RESULTS = $(call per_seed,$(BUILD)/verilator)
 # on the first seed from random initial state. TOP_VERILATOR_KNOWN_FAIL lists the
 # tests that fail in Verilator alone, each in the README's known issues. They run
 # and are reported, but do not decide the target.
-TOP_VERILATOR_KNOWN_FAIL ?= full_write_dropped_copy
+TOP_VERILATOR_KNOWN_FAIL ?=
 TOP_VERILATOR_TESTS ?= $(filter-out $(TOP_VERILATOR_KNOWN_FAIL),$(TOP_PASSING))
 TOP_VERILATOR_SEEDS ?= $(firstword $(SEEDS))
 verilator_top_runs = $(foreach test,$(1),$(foreach seed,$(TOP_VERILATOR_SEEDS),$(BUILD)/verilator-top/$(test)/seed$(seed).result))
