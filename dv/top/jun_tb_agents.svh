@@ -1201,6 +1201,33 @@ class tb_sn_line_trace;
   endfunction
 endclass
 
+// Snoop data that RNs return, by line, as it crossed the ports. A snoop's TxnID
+// names its line until the next snoop with that TxnID.
+class tb_snoop_data_trace;
+  line_addr_t snoop_line[int];  // by snoop TxnID
+  dat_opcode_e opcode[line_addr_t][$];
+  resp_e resp[line_addr_t][$];
+  int src_id[line_addr_t][$];
+  bit running = 1;
+  string label;  // each answer is logged under this name when set
+
+  function void observe(bit snp_valid, snp_flit_t snp, bit dat_valid, dat_flit_t dat);
+    line_addr_t line;
+    if (snp_valid) snoop_line[snp.txn_id] = snp.line_addr;
+    if (!dat_valid || dat.beat != 0 || !(dat.opcode inside {SNP_RESP_DATA, SNP_RESP_DATA_PTL}))
+      return;
+    if (!snoop_line.exists(dat.txn_id)) return;
+    line = snoop_line[dat.txn_id];
+    opcode[line].push_back(dat.opcode);
+    resp[line].push_back(dat.resp);
+    src_id[line].push_back(dat.src_id);
+    if (label != "")
+      $display("%s: line %h snoop answer %s %s from node %0d, %0d bytes enabled in beat 0",
+               label, line, dat.opcode.name(), resp_name(dat.resp), dat.src_id,
+               $countones(dat.byte_enable));
+  endfunction
+endclass
+
 // Records read and freed by a test's own poller, with the cycle each overflow bit was
 // read and the cycle each record was freed
 class tb_record_sweep;

@@ -53,6 +53,7 @@ class jun_coherence_tests;
       "requester_held_flows": requester_held_flows();
       "silent_persist_owed": silent_persist_owed();
       "ordered_read_receipt": ordered_read_receipt();
+      "partial_snoop_read_miss": partial_snoop_read_miss();
       default: found = 0;
     endcase
   endtask
@@ -665,6 +666,139 @@ class jun_coherence_tests;
         plain(3, READ_SHARED, addr);
       end
     endcase
+  endtask
+
+  // PARTIAL SNOOP DATA ON AN SLC MISS
+
+  // RN1 holds a line in UDP that the SLC does not hold, with read fills off, and RN0
+  // reads it. RN1 answers SnpRespDataPtl_I_PD, so Home merges the snooped bytes over
+  // a memory read, and the dirty bytes go downstream.
+  task automatic partial_snoop_read_miss();
+    req_opcode_e reads[$] = '{READ_NOT_SHARED_DIRTY, READ_SHARED, READ_CLEAN};
+    alloc_policy_t alloc;
+    tb_snoop_data_trace answers;
+    tb_sn_line_trace downstream;
+
+    // Known memory content
+    foreach (reads[variant]) base.write_memory_line(3, line_address(1100 + variant));
+    alloc = ALLOC_RESET;
+    alloc.read_fill = 0;
+    env.apb_write(REG_ALLOC, 32'(alloc));
+
+    // Snoop answers and SN requests, logged as they cross the ports
+    answers = new();
+    answers.label = "partial_snoop_read_miss";
+    downstream = new();
+    fork
+      while (answers.running) begin
+        @(env.vif.mon);
+        answers.observe(env.vif.mon.txsnp_flit_valid, env.vif.mon.txsnp_flit,
+                        env.vif.mon.rxdat_flit_valid, env.vif.mon.rxdat_flit);
+        downstream.observe(env.mesh.cycle, env.vif.mon.sn_txreq_flit_valid,
+                           env.vif.mon.sn_txreq_flit, env.vif.mon.sn_rxrsp_flit_valid,
+                           env.vif.mon.sn_rxrsp_flit);
+        if (env.vif.mon.sn_txreq_flit_valid)
+          $display("%s: line %h SN request %s TxnID %0d", answers.label,
+                   line_of(env.vif.mon.sn_txreq_flit.addr),
+                   env.vif.mon.sn_txreq_flit.opcode.name(), env.vif.mon.sn_txreq_flit.txn_id);
+        if (env.vif.mon.sn_txdat_flit_valid)
+          $display("%s: SN write data TxnID %0d beat %0d, %0d bytes enabled", answers.label,
+                   env.vif.mon.sn_txdat_flit.txn_id, env.vif.mon.sn_txdat_flit.beat,
+                   $countones(env.vif.mon.sn_txdat_flit.byte_enable));
+      end
+    join_none
+
+    foreach (reads[variant]) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      tb_line_t old_memory;
+      tb_line_t dirty;
+      tb_line_t merged;
+      tb_line_t expected;
+      string what;
+      string why;
+      string requests;
+      int answer_from;
+      int answer_count;
+      int request_from;
+      bit read_seen;
+      bit write_seen;
+      addr = line_address(1100 + variant);
+      line = line_of(addr);
+      what = $sformatf("%s line %h", reads[variant].name(), line);
+      old_memory = env.sn.read_memory(line);
+
+      // RN1 in UDP
+      hold_line(4, addr);
+      env.drain();
+      if (env.rns[1].line_state(line) != RN_UDP) begin
+        env.error($sformatf("%s: RN1 holds the line in %s, not UDP", what,
+                            env.rns[1].line_state(line).name()));
+        continue;
+      end
+      dirty = env.rns[1].cache[line];
+      answer_from = answers.opcode.exists(line) ? answers.opcode[line].size() : 0;
+      request_from = downstream.request_opcode.exists(line) ?
+          downstream.request_opcode[line].size() : 0;
+
+      // Read from RN0
+      plain(0, reads[variant], addr);
+      env.drain();
+
+      // A write the model does not expect is not awaited by drain, so the SN is given
+      // time to take its data before memory is read.
+      for (int waited = 0; waited < 400; waited++) begin
+        if (waited >= 20 && env.sn.waiting_data.size() == 0 && env.sn.assembly.size() == 0)
+          break;
+        @(env.vif.cb);
+      end
+
+      // Snoop answer
+      answer_count = answers.opcode.exists(line) ? answers.opcode[line].size() - answer_from : 0;
+      if (answer_count != 1)
+        env.error($sformatf("%s: %0d snoop data answers, expected one from RN1", what,
+                            answer_count));
+      else if (answers.opcode[line][answer_from] != SNP_RESP_DATA_PTL ||
+               answers.resp[line][answer_from] != RESP_I_PD ||
+               answers.src_id[line][answer_from] != env.rns[1].id)
+        env.error($sformatf("%s: snoop answer %s %s from node %0d, expected %s", what,
+                            answers.opcode[line][answer_from].name(),
+                            resp_name(answers.resp[line][answer_from]),
+                            answers.src_id[line][answer_from], "SnpRespDataPtl_I_PD from RN1"));
+      else
+        $display("%s: %s: RN1 answered SnpRespDataPtl_I_PD, %0d of 64 bytes dirty",
+                 answers.label, what, $countones(dirty.valid));
+
+      // Downstream requests
+      requests = "";
+      read_seen = 0;
+      write_seen = 0;
+      if (downstream.request_opcode.exists(line))
+        for (int index = request_from; index < downstream.request_opcode[line].size();
+             index++) begin
+          req_opcode_e opcode;
+          opcode = downstream.request_opcode[line][index];
+          requests = {requests, " ", opcode.name()};
+          if (opcode == READ_NO_SNP) read_seen = 1;
+          if (opcode inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL}) write_seen = 1;
+        end
+      $display("%s: %s: SN requests%s", answers.label, what, requests == "" ? " none" : requests);
+      if (!read_seen)
+        env.error($sformatf("%s: no SN read of the line, so the SLC did not miss", what));
+      if (!write_seen) env.error($sformatf("%s: no SN write of the snooped dirty bytes", what));
+
+      // Memory holds the dirty bytes over the old line
+      merged = merge_line(old_memory, dirty);
+      merged.valid = '1;
+      if (!env.model.expected_memory(line, expected))
+        env.error($sformatf("%s: the model gives no expected memory content", what));
+      else if (!lines_match(merged, expected, why))
+        env.error($sformatf("%s: the model's memory is not the merged line: %s", what, why));
+      else if (!lines_match(expected, env.sn.read_memory(line), why))
+        env.error($sformatf("%s: SN memory: %s", what, why));
+    end
+    answers.running = 0;
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
   endtask
 
   // RACES
