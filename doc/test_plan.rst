@@ -797,6 +797,13 @@ Shared lines and races
      - snoops, data, states left
      - Reads, Dataless requests, Snoops
      - P
+   * - ``partial_snoop_read_miss``
+     - ReadNotSharedDirty, ReadShared and ReadClean from RN0, each on a line that
+       RN1 holds UDP and the SLC does not hold, with read fills off
+     - the snoop answer is SnpRespDataPtl_I_PD, memory is read, the snooped bytes go
+       down as WriteNoSnpPtl, and memory holds them over its old bytes
+     - SLC allocation
+     - KF
    * - ``shared_line_cmo``
      - The same with the CMOs
      - snoops, downstream CMO
