@@ -1106,10 +1106,11 @@ entry, and one at 64 or above follows CompData that the SN sent directly.
    * - Request to the SN
      - ``tgt_id`` is ``sn_node_id``, ``src_id`` is ``hn_node_id`` and
        ``txn_id`` is the SN TxnID. ``allow_retry`` and ``order`` are zero.
-       ``qos``, ``size``, ``addr``, ``ns`` and ``mem_attr`` come from the
-       request that caused it, also when a place pass or a CMO writes dirty
-       data downstream for it. Victim write-backs (SLC evictions and dirty SF
-       victim data) have ``qos`` zero and ``mem_attr`` cacheable. An SLC
+       ``qos``, ``addr``, ``ns`` and ``mem_attr`` come from the request that
+       caused it, also when a place pass or a CMO writes dirty data downstream
+       for it. ``size`` is the request's on ReadNoSnp and on a direct write,
+       and 6 on every other SN request. Victim write-backs (SLC evictions and
+       dirty SF victim data) have ``qos`` zero and ``mem_attr`` cacheable. An SLC
        eviction is always WriteNoSnpFull, and SF victim data goes down as
        WriteNoSnpFull or WriteNoSnpPtl by the bytes the RN returned. A
        reissued write is the write alone with a new TxnID. A full or partial
@@ -1205,8 +1206,8 @@ following rules. The watchdog and the recovery rules depend on them.
   the same line observes that write, even when the write's data arrives after
   the request.
 
-The slice handles a late message to a dead slot (an aborted slot, or a TxnID
-whose generation has moved on) as follows. A late DBIDResp or CompDBIDResp is
+The slice handles a late message to a dead slot (a TxnID of 64 or more that
+names no live request) as follows. A late DBIDResp or CompDBIDResp is
 answered with a WriteDataCancel, so the SN is never left waiting for data.
 The SN ignores such a WriteDataCancel when the request carried no data
 (WriteNoSnpZero). Other late messages are dropped. Both are logged as protocol
@@ -1418,8 +1419,14 @@ the order NDERR, DERR, then EXOKAY or OK.
 * A response that the slice sends after waiting for an SN response takes the
   mapped value of that response's error (``SN_NDERR`` or ``SN_DERR``), or
   ``SN_TIMEOUT`` if the wait was aborted.
-* A response that does not wait for the SN but is sent after the SN's answer
-  arrived takes the mapped value too.
+* A response that does not wait for the SN takes its RespErr when it is
+  granted TXRSP, the cycle before it leaves on TXRSP. It takes the mapped value
+  when it is granted 3 or more cycles after the SN's answer counts for the flow
+  (Responses and what they wait for), and may carry either value before that.
+  A Comp or CompDBIDResp counts from the cycle it leaves the SN RXRSP receive
+  buffer, or for a write of Home's data from the cycle its second data beat is
+  on SN TXDAT if that is later. An error that the SN gives only on a DBIDResp
+  or CompCMO counts from the request's report (SN slot report).
 * A response sent before the SN answered keeps OK. A later failure of that
   write is handled by reissue and poisoning, never by a second response.
 * Write data faults (parity, poison) never change a write's RespErr. The
@@ -1485,9 +1492,9 @@ of its waits. A poisoned line behaves as follows.
   RespErr by the poison rule.
 * It is never chosen as a victim. A pass that needs a victim in a set whose
   free ways are all poisoned takes the path that does not allocate.
-* A CMO leaves it in place and writes nothing downstream for it, and the CMO's
-  completion carries the ``POISON`` RespErr, because the data did not reach
-  memory.
+* A CMO that reaches memory leaves it in place and writes nothing downstream
+  for it, and the CMO's completion carries the ``POISON`` RespErr, because the
+  data did not reach memory. A dataless CMO that reaches Home completes with OK.
 * A partial write merges into it and leaves it poisoned in every word, even a
   word whose eight bytes the write replaces. A full-line write, MakeUnique or
   MakeInvalid ends the poisoned state.
@@ -1585,6 +1592,9 @@ Error records
 -------------
 
 Each detected fault writes one record into the lowest-numbered free record.
+An SN request that fails writes one SN_NDERR, SN_DERR or SN_TIMEOUT record,
+for the most severe RespErr among its messages, or SN_TIMEOUT if a wait was
+aborted.
 Faults detected in the same cycle are recorded in any order, so tests compare
 the set of records. When all records are valid the fault is not recorded. The
 ``overflow`` bit of each valid record of the same type is then set, and so is
@@ -1636,7 +1646,8 @@ source NodeID and the syndrome depend on the type.
      - [7:0] SN TxnID
    * - PROTOCOL
      - The line of the transaction or SN request that the message names, or
-       zero when it names none
+       zero when it names none. For a request it is the request's line, and
+       zero for opcode 0 and for a PCrdReturn
      - ``src_id`` of the message
      - [7:0] TxnID of the message. [12:8] reason. [15:13] channel (0 RXREQ, 1
        RXRSP, 2 RXDAT, 3 SN RXRSP, 4 SN RXDAT)
@@ -1691,6 +1702,9 @@ A protocol error has one of these reasons:
        than a plain Immediate write)
      - As the flows give for that message
 
+An SN message with a nonzero opcode whose TxnID is 64 or more and names no live
+request is reason 6, whatever the slot's history. Below 64 it is reason 5.
+
 A snoop data message is one fault. Its protocol record is written at its beat with
 DataID 0, and reason 8 takes precedence over reason 4 when both apply.
 
@@ -1700,8 +1714,8 @@ Interrupt
 ``IRQ_STATUS`` has one bit per error type (bits 1 to 15, numbered as the
 record type), bit 16 set by any uncontained fault, and bit 17 set when a fault
 found no free record. A bit is set on detection whether or not a record was
-written. ``irq_err`` is high while any bit of ``IRQ_STATUS`` and
-``IRQ_ENABLE`` is set in both.
+written. ``irq_err`` follows ``IRQ_STATUS`` and ``IRQ_ENABLE`` one cycle late.
+It is high in each cycle after one in which any bit is set in both.
 
 Reset and initialization
 ========================
@@ -1746,10 +1760,11 @@ Registers
 
 The registers sit on APB4 with zero wait states. Once ``pready`` has risen
 after reset it stays high, so every later access phase lasts one cycle. A
-write takes effect at the end of its access phase. An access to an offset not
-in the map completes with ``pslverr`` asserted. It reads zero and writes
-nothing. Writes to read-only registers and fields are ignored without an
-error, and reserved bits read zero.
+write takes effect at the end of its access phase. A read returns the register
+as it stood one cycle before its access phase ends, which is the setup phase
+once ``pready`` is high. An access to an offset not in the map completes with
+``pslverr`` asserted. It reads zero and writes nothing. Writes to read-only
+registers and fields are ignored without an error, and reserved bits read zero.
 
 .. list-table::
    :header-rows: 1
@@ -2422,7 +2437,9 @@ Event counters
 --------------
 
 The event counters are 32 bits wide and wrap. They count while
-``EVT_CTRL.enable`` is set, and from the end of the init sweep only.
+``EVT_CTRL.enable`` is set, and from the end of the init sweep only. A counted
+cycle or event shows in the counter one cycle later, because the counter is
+incremented at the end of the cycle after it.
 
 .. list-table::
    :header-rows: 1
@@ -2492,20 +2509,19 @@ Each target is measured by the make target named, on the default build.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 52 14 20
+   :widths: 16 64 20
 
    * - Target
      - Condition and requirement
      - Make target
-     - Result
    * - Bandwidth
-     - Eight RN models send full-line WriteBackFull that hits the SLC (each RN
-       takes its lines back with MakeUnique before writing them again), with
-       an SN model that answers in 40 cycles. Over 20,000 consecutive cycles,
-       starting with the first RXREQ flit, RXDAT carries at least 18,000 beats
-       (0.9 a cycle).
+     - Eight RN models each write back lines of their own that the SLC holds,
+       alternating each WriteBackFull with a ReadUnique that takes back a line
+       written back earlier, 8 requests in flight per RN. Every WriteBackFull
+       hits the SLC, and an SN model answers in 40 cycles. Over 20,000
+       consecutive cycles, starting with the first RXREQ flit, RXDAT carries at
+       least 18,000 beats (0.9 a cycle).
      - ``make bandwidth``
-     - not yet measured
    * - Latency
      - A WriteUniqueFull (cacheable, EWA set, Order none, TagOp Invalid) that
        misses the SF, with ``dwt`` clear and ``rsp_combined`` set, the init
@@ -2514,13 +2530,11 @@ Each target is measured by the make target named, on the default build.
        is high with the request, and ``txrsp_flit_valid`` is high with its
        CompDBIDResp in cycle 8 or earlier.
      - ``make latency``
-     - not yet measured
    * - Retry fairness
      - A grant is one PCrdGrant sent on TXRSP. From the RetryAck of a request
        to the PCrdGrant for its RN and class, at most 64 grants are sent,
        that one included, while no more than 64 retries are pending.
      - ``make test``
-     - not yet measured
    * - Recovery
      - A random run with faults injected on 1% of transactions (single and
        double SRAM bit flips, poisoned flits, parity faults, NDERR and DERR
@@ -2528,9 +2542,7 @@ Each target is measured by the make target named, on the default build.
        completes with the RespErr given above within the recovery bound, and
        all faults are logged.
      - ``make recovery``
-     - not yet measured
    * - Clock
      - 400 MHz (2.5 ns) on ASAP7 at the slow corner, after synthesis and after
        routing, with no negative setup or hold slack.
      - ``make synth``, ``make pnr``
-     - not yet measured
