@@ -1191,6 +1191,7 @@ without CMO. CopyBack data cannot be cancelled. When Home receives WriteDataCanc
   so the line's value is the one it had before the write.
 - An SLC way that the pass allocated for the write is undone, and nothing of the
   write goes downstream. A cancelled write leaves the value of the line as it was.
+  A cancelled write with TagOp Match gets no TagMatch.
 - The CMO part still runs. For a CMO that reaches memory, Home merges the dirty data
   it holds (dirty snoop data over the SLC copy, or a dirty SLC copy) into one line
   and sends it downstream as one WriteNoSnpFull or WriteNoSnpPtl with DoDWT clear.
@@ -1201,8 +1202,8 @@ without CMO. CopyBack data cannot be cancelled. When Home receives WriteDataCanc
   CleanInv forms. CompCMO, Persist or CompPersist wait for that write and that CMO.
 - A requester with ExpCompAck set still sends CompAck after Comp.
 
-With DWT the cancel goes to the SN, which still sends its Comp (and CompCMO), and the
-flow goes on unchanged.
+With DWT the cancel goes to the SN, which still sends its Comp (and CompCMO) and may
+still send TagMatch, and the flow goes on unchanged.
 
 Ordering
 ========
