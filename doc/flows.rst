@@ -1163,8 +1163,9 @@ from Home or the SN (or CompPersist), as the CMO tables above give.
 
 When the CMO reaches Home, the CopyBack data is placed as for a plain CopyBack, and
 CompCMO needs nothing downstream. Dirty snoop data that the CMO's snoops bring in is
-kept at Home and put by a place pass, whatever the Resp of the CopyBack data. This
-matters when the CopyBack data comes with Resp I because another RN took the line
+kept at Home and put by a place pass, whatever the Resp of the CopyBack data. That
+place pass comes after the CopyBack data has arrived, or after the snoop responses
+for a CopyBack answered with Comp alone, which brings no data. This matters when the CopyBack data comes with Resp I because another RN took the line
 first. When it reaches memory, dirty CopyBack data and
 any dirty copy at Home go downstream without DWT, with the same downstream choices
 as Immediate Write with CMO (non-persist) or Immediate Write with Persist CMO
