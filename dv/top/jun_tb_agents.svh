@@ -503,6 +503,7 @@ endclass
 
 // Snoop answers outside the protocol, for the next snoop of one line. Only
 // snoop_data_extra sets them, and no other path of the RN model sends such traffic.
+// A test may also ask for nothing but a fixed delay of a legal answer.
 class tb_bad_snoop;
   bit clean_data;  // SnpRespData_I of the copy although RetToSrc is clear
   bit dirty_data;  // SnpRespData_I_PD of dirty_line from a copy that is only SC
@@ -1101,7 +1102,8 @@ class jun_rn_model;
     end else if (current == RN_UD) begin
       header.resp = flit.opcode inside {SNP_UNIQUE, SNP_CLEAN_INVALID} ? RESP_I_PD : RESP_SC_PD;
       data = cache[line];
-    end else if (!bad.twice && flit.opcode inside {SNP_UNIQUE, SNP_CLEAN_INVALID}) begin
+    end else if (!bad.twice && flit.opcode inside {SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_CLEAN_SHARED})
+    begin
       // Only the delay is asked for, and SnpResp_I is legal from any clean state
       rsp_flit_t rsp;
       rsp = '0;
@@ -1280,6 +1282,7 @@ class jun_sn_model;
   int late_cycles = 1200;
   int hold_cycles = 300;
   int line_write_failures;  // NDERR for this many writes, all to the first line written
+  bit early_comp[line_addr_t];  // next write of the line: Comp right after DBIDResp, ahead of the data
   bit failing_line_known;
   line_addr_t failing_line;
 
@@ -1672,6 +1675,15 @@ class jun_sn_model;
     waiting_data[write.dbid] = write;
     if (request.do_dwt) begin
       send_direct_rsp(request, DBID_RESP, NOTICE_DBID_RESP, RESP_ERR_OK, write.dbid);
+      return;
+    end
+    if (early_comp.exists(line_of(request.addr))) begin
+      early_comp.delete(line_of(request.addr));
+      dbid_flit = response(request, DBID_RESP);
+      dbid_flit.dbid = DBID_W'(write.dbid);
+      rsp_queue.put(dbid_flit);
+      rsp_queue.put(with_error(request, COMP, resp_err));
+      write.combined = 1;
       return;
     end
     if (tb_random::chance(50) && op_info(request.opcode).cmo == CMO_NONE) begin
