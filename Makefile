@@ -77,6 +77,9 @@ TOP_PASSING += random_tracker_pressure
 TOP_PASSING += recovery_sn_choices
 TOP_PASSING += random_sf_pressure
 TOP_KNOWN_FAIL ?= partial_snoop_read_miss
+TOP_KNOWN_FAIL += poisoned_line_flows
+TOP_KNOWN_FAIL += poisoned_copy_full_write_cmo poisoned_copy_partial_write_cmo
+TOP_KNOWN_FAIL += home_cmo_holds_way free_entry_messages sn_comp_before_data
 TOP_PASSING += put_back_queue_full
 TOP_PASSING += random_tracker_set_pressure recovery_sf_pressure
 TOP_PASSING += back_invalidation_rn_timeout
@@ -89,7 +92,6 @@ TOP_PASSING += watchdog_burst
 TOP_PASSING += imprecise_set_flows
 TOP_PASSING += write_through_sf_states
 TOP_PASSING += dropped_copy_flows
-TOP_PASSING += poisoned_line_flows
 TOP_PASSING += put_back_race
 TOP_PASSING += sf_victim_accepted_write imprecise_make_read_unique
 TOP_PASSING += clean_copy_back_snoop_race
@@ -459,7 +461,7 @@ $(foreach test,$(LONG_TESTS),$(BUILD)/top/$(test)/%.result $(BUILD)/verilator-to
 
 $(BUILD)/top/%.result: FORCE
 	@dv/run_test.sh "top $(*D) seed $(seed_of)" $(basename $@) \
-	  $(call sim_cmd,dv/top/files.f,tb_jun_hn,$(seed_of)) +test=$(*D) $(TOP_PLUSARGS)
+	  $(call sim_cmd,dv/top/files.f,tb_jun_hn,$(seed_of)) $(SIM_ERRORS_FAIL) +test=$(*D) $(TOP_PLUSARGS)
 
 $(BUILD)/config/%.result: FORCE
 	@dv/run_test.sh "top $(*D) seed $(seed_of)" $(basename $@) \

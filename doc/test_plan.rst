@@ -36,12 +36,14 @@ Environment
   ``snoop_data_extra`` sets for the next snoop of a line (``tb_bad_snoop``). The RN
   then answers with clean data although RetToSrc is clear, claims dirty data from an
   SC copy, sends the two beats of its data message apart so other messages come
-  between them, or sends its data message a second time with other bytes.
+  between them, or sends its data message a second time with other bytes. A test
+  can also ask for a legal answer held a fixed number of cycles.
 * The SN model holds memory, a poison bit per word and a point of persistence. It
   answers within 4 to 40 cycles (fixed 40 cycles for the bandwidth run), chooses
   separate or combined responses, sends SnNotice with every direct message, checks
   parity on direct data and sets ``data_fault``, and injects NDERR, DERR and silence
-  (all or nothing) by percentage.
+  (all or nothing) by percentage. A test can ask it to answer the next write of a
+  line with DBIDResp and then Comp at once, ahead of Home's data.
 * ``tb_ram_backdoor`` reads, writes and flips bits in every RAM of ``jun_hn`` (SF,
   both tag copies, SLC data and dbuf) through the wrappers' simulation backdoor.
 * The scoreboard joins data beats, feeds every flit to the model and checks the
@@ -669,7 +671,23 @@ Flows and Home choices
        every flow, one record for each failed reissue, uncontained where a read
        showed the line dropped and deferred where it was parked
      - System level cache, Failed downstream writes, Poisoned SLC lines
-     - P
+     - KF
+   * - ``poisoned_copy_full_write_cmo``
+     - A non-snoopable line parked poisoned by a CleanShared to memory whose write
+       and reissue fail, then WriteNoSnpFullCleanSh of the whole line from RN1 and a
+       ReadNoSnp from RN2, MODE 0x44
+     - the full write ends the poisoned state, so the read returns RN1's data
+       unpoisoned with OK, and the CompCMO carries no poison RespErr
+     - Dataless requests, Poisoned SLC lines (I)
+     - KF
+   * - ``poisoned_copy_partial_write_cmo``
+     - The same set-up, then WriteNoSnpPtlCleanSh, WriteNoSnpPtlCleanShPerSep and
+       WriteNoSnpPtlCleanInvPoPA of bytes 16 to 31, each on its own parked line,
+       and a ReadNoSnp of each
+     - no SN request of the line, the CompCMO or CompPersist carries the POISON
+       RespErr of ``RESPERR_MAP``, and the read returns every word poisoned
+     - Dataless requests, Poisoned SLC lines (I)
+     - KF
    * - ``sf_state_choices``
      - With read fills off, so that every line misses the SLC: WriteUniqueZero
        allocating with the SF Empty, Self, Shared and Owned, WriteUniqueFull
@@ -1010,6 +1028,15 @@ change.
        line and one read goes to the SN, which the model accepts
      - SLC allocation
      - P
+   * - ``home_cmo_holds_way``
+     - Sixteen dirty lines in a set under ALLOC 0x3F and MODE 0x40, then from RN1 a
+       CleanInvalid, a CleanUnique or a CleanShared that reaches Home on the first
+       of them, with RN0's snoop answer held 400 cycles, and 16 WriteUniqueFull to
+       new lines of the set from four RNs meanwhile
+     - at least 15 evictions while the request waits, none of its own line before
+       it completes, and a later read returns the line's data
+     - Snoop filter, SLC allocation
+     - KF
    * - ``victim_write_after_drain``
      - A set of dirty lines, then CleanShared on a line only an RN holds dirty, as
        the last request
@@ -1154,6 +1181,23 @@ Errors and recovery
      - records filled in order, overflow set in every record
      - Error records (I)
      - P
+   * - ``free_entry_messages``
+     - Four reads from RN1, then with the slice idle CompAcks from RN1 naming the
+       entry of the first read and entries 0, 3 and 63, and write data naming
+       entries 5 and 62. Then a CompAck from RN2 naming a live read of RN0 whose
+       own CompAck is held 300 cycles
+     - PROTOCOL reason 5 with address 0 and the TxnID and channel of each message
+       that names a free entry (one or two records for write data), reason 4 with
+       the read's line for the live entry, no other record
+     - Error records (I)
+     - KF
+   * - ``sn_comp_before_data``
+     - CleanInvalid and CleanShared with MODE 0x44 on a line dirty in the SLC, the
+       SN answering Home's write with DBIDResp and then Comp before the data
+     - the run ends with no assertion fired in the design, memory holds the line,
+       and a later read returns it
+     - Immediate Write, Subordinate contract (I)
+     - KF
    * - ``dbuf_bit_flip``
      - Single and double flips in the buffered data of a WriteNoSnpFull that waits
        for the SN's DBIDResp

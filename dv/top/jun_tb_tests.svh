@@ -455,6 +455,7 @@ class jun_tests;
   jun_register_tests registers;
   jun_check_tests checks;
   jun_pressure_tests pressure;
+  jun_fault_tests faults;
 
   function new(jun_env env);
     this.env = env;
@@ -617,6 +618,10 @@ class jun_tests;
         if (!found) begin
           cover_tests = new(env, this);
           cover_tests.run(name, found);
+        end
+        if (!found) begin
+          faults = new(env, this);
+          faults.run(name, found);
         end
         if (!found) env.error($sformatf("no test named %s", name));
       end

@@ -1,0 +1,461 @@
+// DIRECTED FAULT TESTS
+
+class jun_fault_tests;
+  jun_env   env;
+  jun_tests base;
+  jun_cfg_t cfg;
+
+  localparam mode_t ModeHome = MODE_RESET;  // 0x40, CMOs reach Home
+  localparam logic [3:0] CmoQos = 4'd5;
+
+  // SN requests of one line while a test watches, with the cycle of the first
+  tb_flag watching;
+  int sn_requests;
+  int first_sn_cycle;
+  req_opcode_e first_sn_opcode;
+
+  function new(jun_env env, jun_tests base);
+    this.env = env;
+    this.base = base;
+    cfg = env.cfg;
+    watching = new();
+  endfunction
+
+  // Way-th line of one SLC set, clear of the lines of the other tests
+  function logic [ADDR_W-1:0] set_line(int set_index, int way);
+    return base.base + ADDR_W'(6000 * cfg.slc_sets + set_index) * 64 +
+        ADDR_W'(way) * 64 * ADDR_W'(cfg.slc_sets);
+  endfunction
+
+  // DISPATCH
+
+  task automatic run(string name, output bit found);
+    found = 1;
+    case (name)
+      "poisoned_copy_full_write_cmo": poisoned_copy_full_write_cmo();
+      "poisoned_copy_partial_write_cmo": poisoned_copy_partial_write_cmo();
+      "home_cmo_holds_way": home_cmo_holds_way();
+      "free_entry_messages": free_entry_messages();
+      "sn_comp_before_data": sn_comp_before_data();
+      default: found = 0;
+    endcase
+  endtask
+
+  // HELPERS
+
+  task automatic issue(int rn, req_opcode_e opcode, logic [ADDR_W-1:0] addr, tb_line_t data,
+                       output tb_rn_request done, input int qos = -1);
+    req_flit_t flit;
+    flit = env.rns[rn].make_request(opcode, addr);
+    if (qos >= 0) flit.qos = 4'(qos);
+    env.rns[rn].transact_request(flit, data, 0, done);
+  endtask
+
+  task automatic set_mode_value(logic [7:0] value);
+    base.set_mode(mode_t'(value));
+  endtask
+
+  // Counts SN requests of one line until watching is cleared
+  task automatic watch_sn(logic [ADDR_W-1:0] addr);
+    sn_requests = 0;
+    first_sn_cycle = -1;
+    watching.value = 1;
+    fork
+      while (watching.value) begin
+        @(env.vif.mon);
+        if (env.vif.mon.sn_txreq_flit_valid &&
+            line_of(env.vif.mon.sn_txreq_flit.addr) == line_of(addr)) begin
+          if (sn_requests == 0) begin
+            first_sn_cycle  = env.cycle;
+            first_sn_opcode = env.vif.mon.sn_txreq_flit.opcode;
+          end
+          sn_requests++;
+        end
+      end
+    join_none
+  endtask
+
+  task automatic stop_watch();
+    watching.value = 0;
+    @(env.vif.mon);
+  endtask
+
+  // A line of dirty data whose downstream write and reissue both fail during a
+  // CleanShared to memory, so the SLC keeps it poisoned
+  task automatic park_poisoned(logic [ADDR_W-1:0] addr);
+    tb_rn_request done;
+    tb_line_state state;
+    env.apb_write(REG_ALLOC, 32'h3E);
+    set_mode_value(8'h40);
+    issue(0, WRITE_NO_SNP_FULL, addr, tb_random::line(), done);
+    env.drain();
+    set_mode_value(8'h44);
+    env.sn.line_write_failures = 2;
+    env.sn.failing_line_known = 1;
+    env.sn.failing_line = line_of(addr);
+    issue(0, CLEAN_SHARED, addr, '0, done);
+    env.drain();
+    env.sn.line_write_failures = 0;
+    env.sn.failing_line_known = 0;
+    state = env.model.line_state(line_of(addr));
+    if (state.slc != SLC_ST_POISONED || state.park_unsure || state.slc_maybe)
+      env.error($sformatf("line %h is not parked poisoned after two failed writes (SLC %s)",
+                          line_of(addr), state.slc.name()));
+  endtask
+
+  // CompCMO or CompPersist to one RN, with its RespErr
+  task automatic watch_cmo_comp(int rn, tb_flag seen, ref logic [1:0] resp_err);
+    while (!seen.value) begin
+      @(env.vif.mon);
+      if (env.vif.mon.txrsp_flit_valid && env.vif.mon.txrsp_flit.tgt_id == NODE_ID_W'(rn) &&
+          env.vif.mon.txrsp_flit.opcode inside {COMP_CMO, COMP_PERSIST}) begin
+        resp_err   = env.vif.mon.txrsp_flit.resp_err;
+        seen.value = 1;
+      end
+    end
+  endtask
+
+  // POISONED SLC COPY UNDER A WRITE WITH A CMO TO MEMORY
+
+  // A full write with CleanShared to memory over a parked poisoned line ends its
+  // poisoned state, so a later read returns the written data without poison
+  task automatic poisoned_copy_full_write_cmo();
+    logic [ADDR_W-1:0] addr;
+    tb_line_t written;
+    tb_rn_request done;
+    string why;
+    addr = set_line(1, 0);
+    park_poisoned(addr);
+
+    written = tb_random::line();
+    issue(1, WRITE_NO_SNP_FULL_CLEAN_SH, addr, written, done);
+    env.drain();
+    issue(2, READ_NO_SNP, addr, '0, done);
+    if (!lines_match(written, done.comp_data, why))
+      env.error($sformatf("read after the full write with CleanShared: %s", why));
+    else env.scoreboard.checks++;
+    if (done.resp_err != RESP_ERR_OK)
+      env.error($sformatf("read after the full write with CleanShared: RespErr %0d, expected OK",
+                          done.resp_err));
+    else env.scoreboard.checks++;
+  endtask
+
+  // Partial writes with a CMO to memory over a parked poisoned line. Nothing goes
+  // downstream, the copy stays poisoned and the CMO's completion carries the poison
+  // RespErr.
+  task automatic poisoned_copy_partial_write_cmo();
+    req_opcode_e forms[$] = '{
+        WRITE_NO_SNP_PTL_CLEAN_SH,
+        WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP,
+        WRITE_NO_SNP_PTL_CLEAN_INV_POPA
+    };
+    foreach (forms[form]) begin
+      logic [ADDR_W-1:0] addr;
+      tb_line_t written;
+      tb_rn_request done;
+      tb_flag cmo_seen;
+      logic [1:0] cmo_resp_err;
+      logic [1:0] poison_err;
+      addr = set_line(2 + form, 0);
+      park_poisoned(addr);
+      poison_err = env.model.mapped(ERR_POISON);
+
+      // Bytes 16 to 31
+      written = tb_random::line();
+      written.valid = '0;
+      written.valid[31:16] = '1;
+      cmo_seen = new();
+      watch_sn(addr);
+      fork
+        watch_cmo_comp(1, cmo_seen, cmo_resp_err);
+        begin
+          issue(1, forms[form], addr, written, done);
+          env.drain();
+          cmo_seen.value = 1;
+        end
+      join
+      stop_watch();
+      if (sn_requests != 0)
+        env.error($sformatf("%s over a poisoned copy: %0d SN requests of the line, the first %s at cycle %0d",
+                            forms[form].name(), sn_requests, first_sn_opcode.name(),
+                            first_sn_cycle));
+      else env.scoreboard.checks++;
+      if (cmo_resp_err != poison_err)
+        env.error($sformatf("%s over a poisoned copy: CMO completion RespErr %0d, expected %0d",
+                            forms[form].name(), cmo_resp_err, poison_err));
+      else env.scoreboard.checks++;
+
+      issue(2, READ_NO_SNP, addr, '0, done);
+      if (done.comp_data.poison != '1 || done.resp_err != poison_err)
+        env.error($sformatf("%s over a poisoned copy: read has poison %02h and RespErr %0d",
+                            forms[form].name(), done.comp_data.poison, done.resp_err));
+      else env.scoreboard.checks++;
+    end
+  endtask
+
+  // SLC WAY HELD FROM PASS TO RELEASE
+
+  // A CMO at Home or a CleanUnique hits a dirty line L and waits for a snoop answer
+  // held 400 cycles, while 16 full writes to other lines of L's set allocate. L's
+  // way is held, so L must not be written to the SN before the request completes.
+  task automatic home_cmo_holds_way();
+    req_opcode_e flows[$] = '{CLEAN_INVALID, CLEAN_UNIQUE, CLEAN_SHARED};
+    foreach (flows[flow]) begin
+      logic [ADDR_W-1:0] line;
+      tb_line_t data;
+      tb_rn_request done;
+      tb_line_state state;
+      tb_bad_snoop held;
+      tb_flag snooped;
+      tb_flag cmo_done;
+      int evictions;
+      int request_cycle;
+      string why;
+      env.drain();
+      set_mode_value(8'(ModeHome));
+      env.apb_write(REG_ALLOC, 32'h3F);
+
+      // Sixteen dirty lines, L the first, and RN 0 holding L clean
+      line = set_line(10 + flow, 0);
+      data = tb_random::line();
+      issue(3, WRITE_UNIQUE_FULL, line, data, done);
+      for (int way = 1; way < cfg.slc_ways; way++)
+        issue(3, WRITE_UNIQUE_FULL, set_line(10 + flow, way), tb_random::line(), done);
+      if (flows[flow] == CLEAN_UNIQUE) begin
+        issue(0, READ_SHARED, line, '0, done);
+        issue(1, READ_SHARED, line, '0, done);
+        // The snoop may have left RN 0 in I, and its SF bit with it
+        if (env.rns[0].line_state(line_of(line)) == RN_I) issue(0, READ_SHARED, line, '0, done);
+      end else issue(0, READ_UNIQUE, line, '0, done);
+      env.drain();
+      state = env.model.line_state(line_of(line));
+      if (state.slc != SLC_ST_DIRTY || state.slc_maybe || !state.presence[0] ||
+          (flows[flow] == CLEAN_UNIQUE && env.rns[1].line_state(line_of(line)) != RN_SC)) begin
+        env.error($sformatf("%s: set-up left line %h with SLC %s and presence %h",
+                            flows[flow].name(), line_of(line), state.slc.name(), state.presence));
+        continue;
+      end
+
+      // Snoop answer held, then the writes once the snoop is out
+      held = new();
+      held.delay = 400;
+      env.rns[0].bad_snoop[line_of(line)] = held;
+      snooped = new();
+      cmo_done = new();
+      evictions = 0;
+      watch_sn(line);
+      request_cycle = env.cycle;
+      fork
+        begin
+          issue(1, flows[flow], line, '0, done, CmoQos);
+          cmo_done.value = 1;
+        end
+        begin
+          while (!snooped.value && !cmo_done.value) begin
+            @(env.vif.mon);
+            if (env.vif.mon.txsnp_flit_valid && env.vif.mon.txsnp_flit.line_addr == line_of(line))
+              snooped.value = 1;
+          end
+          fork
+            while (!cmo_done.value) begin
+              @(env.vif.mon);
+              if (env.vif.mon.sn_txreq_flit_valid &&
+                  env.vif.mon.sn_txreq_flit.opcode == WRITE_NO_SNP_FULL &&
+                  line_of(env.vif.mon.sn_txreq_flit.addr) != line_of(line))
+                evictions++;
+            end
+          join_none
+          for (int rn = 2; rn < 6; rn++)
+          fork
+            automatic int writer = rn;
+            for (int index = 0; index < 4; index++)
+              base.write_line(writer, WRITE_UNIQUE_FULL,
+                              set_line(10 + flow, cfg.slc_ways + 4 * (writer - 2) + index));
+          join_none
+        end
+      join
+      stop_watch();
+      $display("home_cmo_holds_way: %s of %h issued at cycle %0d, done at cycle %0d, %0d evictions meanwhile",
+               flows[flow].name(), line_of(line), request_cycle, env.cycle, evictions);
+      if (held.snoop_id < 0) env.error($sformatf("%s: RN 0 was not snooped", flows[flow].name()));
+      if (evictions < cfg.slc_ways - 1)
+        env.error($sformatf("%s: only %0d evictions while the request waited", flows[flow].name(),
+                            evictions));
+      if (sn_requests != 0)
+        env.error($sformatf("%s: line %h sent to the SN (%s at cycle %0d) before the request completed",
+                            flows[flow].name(), line_of(line), first_sn_opcode.name(),
+                            first_sn_cycle));
+      else env.scoreboard.checks++;
+      env.drain();
+
+      // L keeps its data
+      issue(6, READ_ONCE, line, '0, done);
+      if (!lines_match(data, done.comp_data, why))
+        env.error($sformatf("%s: read of line %h after the writes: %s", flows[flow].name(),
+                            line_of(line), why));
+      else env.scoreboard.checks++;
+    end
+  endtask
+
+  // MESSAGES NAMING A FREE TRACKER ENTRY
+
+  // CompAck and write data from RN 1 naming free tracker entries, one of which served
+  // a read, must be logged PROTOCOL reason 5 with address 0. A CompAck from the wrong
+  // RN naming a live entry is reason 4 with its line.
+  task automatic free_entry_messages();
+    int free_ids[$] = '{0, 3, 63};
+    int ack_ids[$];
+    int data_ids[$];
+    bit used[int];
+    tb_rn_request done;
+    tb_flag read_seen;
+    logic [ADDR_W-1:0] live_addr;
+    int served_entry;
+    int live_entry;
+    read_seen = new();
+    fork
+      watch_comp_data(1, read_seen, served_entry);
+      for (int index = 0; index < 4; index++) issue(1, READ_SHARED, set_line(20, index), '0, done);
+    join
+    env.drain();
+    repeat (50) @(env.vif.cb);
+    env.sweep_records();
+    env.records.delete();
+
+    // Every entry is free once the slice is idle
+    ack_ids.push_back(served_entry);
+    foreach (free_ids[index])
+    if (free_ids[index] != served_entry && free_ids[index] < cfg.tracker_depth)
+      ack_ids.push_back(free_ids[index]);
+    data_ids = '{5, cfg.tracker_depth - 2};
+    foreach (ack_ids[index]) begin
+      send_comp_ack(1, ack_ids[index]);
+      repeat (20) @(env.vif.cb);
+    end
+    foreach (data_ids[index]) begin
+      dat_flit_t header;
+      dat_flit_t beats[2];
+      tb_line_t line;
+      line = tb_random::line();
+      header = '0;
+      header.tgt_id = NODE_ID_W'(cfg.hn_node_id);
+      header.src_id = NODE_ID_W'(1);
+      header.txn_id = TXN_ID_W'(data_ids[index]);
+      header.opcode = NON_COPY_BACK_WR_DATA;
+      beats[0] = line_to_beat(header, line, 0);
+      beats[1] = line_to_beat(header, line, 1);
+      env.mesh.send_dat(beats);
+      repeat (20) @(env.vif.cb);
+    end
+    repeat (50) @(env.vif.cb);
+    env.sweep_records();
+    foreach (ack_ids[index]) expect_protocol(used, 1, ack_ids[index], 1, 5, '0);
+    foreach (data_ids[index]) expect_protocol(used, 1, data_ids[index], 2, 5, '0);
+
+    // A live read whose CompAck is late, and a CompAck for it from RN 2
+    live_addr = set_line(20, 8);
+    env.rns[0].comp_ack_delay = 300;
+    read_seen = new();
+    fork
+      issue(0, READ_SHARED, live_addr, '0, done);
+      begin
+        watch_comp_data(0, read_seen, live_entry);
+        repeat (20) @(env.vif.cb);
+        send_comp_ack(2, live_entry);
+      end
+    join
+    env.rns[0].comp_ack_delay = 0;
+    env.drain();
+    repeat (50) @(env.vif.cb);
+    env.sweep_records();
+    expect_protocol(used, 2, live_entry, 1, 4, {line_of(live_addr), 6'b0});
+
+    foreach (env.records[index])
+    if (!used.exists(index))
+      env.error($sformatf("unexpected %s record, address %h, source %0d, syndrome %h",
+                          env.records[index].err_type.name(), env.records[index].addr,
+                          env.records[index].source, env.records[index].syndrome));
+  endtask
+
+  // DBID of the first CompData to one RN, which names its tracker entry
+  task automatic watch_comp_data(int rn, tb_flag seen, output int entry);
+    entry = -1;
+    while (!seen.value) begin
+      @(env.vif.mon);
+      if (env.vif.mon.txdat_flit_valid && env.vif.mon.txdat_flit.tgt_id == NODE_ID_W'(rn) &&
+          env.vif.mon.txdat_flit.opcode == COMP_DATA) begin
+        entry = int'(env.vif.mon.txdat_flit.dbid);
+        seen.value = 1;
+      end
+    end
+  endtask
+
+  task automatic send_comp_ack(int rn, int txn_id);
+    rsp_flit_t ack;
+    ack = '0;
+    ack.tgt_id = NODE_ID_W'(cfg.hn_node_id);
+    ack.src_id = NODE_ID_W'(rn);
+    ack.txn_id = TXN_ID_W'(txn_id);
+    ack.opcode = COMP_ACK;
+    env.mesh.send_rsp(ack);
+  endtask
+
+  // The matching PROTOCOL records, one for a response. Write data may be logged once
+  // per beat, so up to two are taken for it.
+  function void expect_protocol(ref bit used[int], input int source, int txn_id, int channel,
+                                int reason, logic [51:0] addr);
+    int found;
+    found = 0;
+    foreach (env.records[index]) begin
+      if (used.exists(index) || env.records[index].err_type != ERR_PROTOCOL) continue;
+      if (env.records[index].source != 7'(source)) continue;
+      if (env.records[index].syndrome[7:0] != 8'(txn_id)) continue;
+      if (env.records[index].syndrome[15:13] != 3'(channel)) continue;
+      if (found == (channel == 2 ? 2 : 1)) continue;
+      used[index] = 1;
+      found++;
+      if (env.records[index].syndrome[12:8] != 5'(reason) || env.records[index].addr !== addr)
+        env.error($sformatf("PROTOCOL record for TxnID %0d from node %0d on channel %0d: reason %0d, address %h, expected reason %0d, address %h",
+                            txn_id, source, channel, env.records[index].syndrome[12:8],
+                            env.records[index].addr, reason, addr));
+      else env.scoreboard.checks++;
+    end
+    if (found == 0)
+      env.error($sformatf("no PROTOCOL record for TxnID %0d from node %0d on channel %0d", txn_id,
+                          source, channel));
+  endfunction
+
+  // SN COMP AHEAD OF HOME'S WRITE DATA
+
+  // CMOs to memory over a dirty SLC copy, with the SN answering Home's write with
+  // DBIDResp and then Comp before the data arrives. Memory must end with the line.
+  task automatic sn_comp_before_data();
+    req_opcode_e forms[$] = '{CLEAN_INVALID, CLEAN_SHARED};
+    set_mode_value(8'h44);
+    foreach (forms[form]) begin
+      logic [ADDR_W-1:0] addr;
+      tb_line_t data;
+      tb_rn_request done;
+      string why;
+      addr = set_line(30 + form, 0);
+      data = tb_random::line();
+      issue(1, WRITE_UNIQUE_FULL, addr, data, done);
+      env.drain();
+      if (env.model.line_state(line_of(addr)).slc != SLC_ST_DIRTY)
+        env.error($sformatf("line %h is not dirty in the SLC", line_of(addr)));
+      env.sn.early_comp[line_of(addr)] = 1;
+      issue(0, forms[form], addr, '0, done);
+      env.drain();
+      if (env.sn.early_comp.exists(line_of(addr)))
+        env.error($sformatf("%s: Home wrote no data of line %h to the SN", forms[form].name(),
+                            line_of(addr)));
+      if (!lines_match(data, env.sn.read_memory(line_of(addr)), why))
+        env.error($sformatf("%s: memory of line %h: %s", forms[form].name(), line_of(addr), why));
+      else env.scoreboard.checks++;
+      issue(2, READ_ONCE, addr, '0, done);
+      if (!lines_match(data, done.comp_data, why))
+        env.error($sformatf("%s: read of line %h: %s", forms[form].name(), line_of(addr), why));
+      else env.scoreboard.checks++;
+    end
+  endtask
+endclass
