@@ -1927,6 +1927,21 @@ class jun_ref_model;
     if (txn.placed || !txn.passed || !txn.has(EV_DATA) || !txn.has(EV_SNOOPS_DONE)) return;
     txn.placed = 1;
     dirty = txn.copy_back_resp == RESP_UD_PD && txn.has(EV_DBID_SENT);
+
+    // A poisoned copy, as for a write with a CMO: only a full line of dirty data ends
+    // the poisoned state, and otherwise nothing goes downstream
+    if (state.slc == SLC_ST_POISONED && !state.slc_maybe) begin
+      if (dirty && line_full(txn.own_line)) begin
+        state.slc = SLC_ST_CLEAN;
+        state.slc_data = txn.own_line;
+        txn.slc_poisoned_at_pass = 0;
+      end else begin
+        txn.events[EV_WRITE_DOWN_DONE] = 1;
+        txn.events[EV_CMO_DOWN_DONE] = 1;
+        txn.events[EV_PERSIST_DONE] = 1;
+        return;
+      end
+    end
     have_dirty = dirty || state.slc == SLC_ST_DIRTY || txn.snoop_any_pd;
     line = home_data(state);
     if (txn.snoop_any_pd) line = merge_line(line, txn.snoop_line);
