@@ -688,6 +688,14 @@ Flows and Home choices
        RespErr of ``RESPERR_MAP``, and the read returns every word poisoned
      - Dataless requests, Poisoned SLC lines (I)
      - KF
+   * - ``poisoned_copy_copy_back_cmo``
+     - A snoopable line parked poisoned in the same way, which RN1 then reads with
+       ReadUnique, writes whole and copies back with WriteBackFullCleanSh, and a
+       ReadOnce from RN2
+     - the full CopyBack ends the poisoned state, so the read returns RN1's data
+       unpoisoned with OK, and the CompCMO carries no poison RespErr
+     - CopyBack with CMO, Poisoned SLC lines (I)
+     - KF
    * - ``sf_state_choices``
      - With read fills off, so that every line misses the SLC: WriteUniqueZero
        allocating with the SF Empty, Self, Shared and Owned, WriteUniqueFull

@@ -34,6 +34,7 @@ class jun_fault_tests;
     case (name)
       "poisoned_copy_full_write_cmo": poisoned_copy_full_write_cmo();
       "poisoned_copy_partial_write_cmo": poisoned_copy_partial_write_cmo();
+      "poisoned_copy_copy_back_cmo": poisoned_copy_copy_back_cmo();
       "home_cmo_holds_way": home_cmo_holds_way();
       "free_entry_messages": free_entry_messages();
       "sn_comp_before_data": sn_comp_before_data();
@@ -82,12 +83,12 @@ class jun_fault_tests;
 
   // A line of dirty data whose downstream write and reissue both fail during a
   // CleanShared to memory, so the SLC keeps it poisoned
-  task automatic park_poisoned(logic [ADDR_W-1:0] addr);
+  task automatic park_poisoned(logic [ADDR_W-1:0] addr, req_opcode_e write = WRITE_NO_SNP_FULL);
     tb_rn_request done;
     tb_line_state state;
     env.apb_write(REG_ALLOC, 32'h3E);
     set_mode_value(8'h40);
-    issue(0, WRITE_NO_SNP_FULL, addr, tb_random::line(), done);
+    issue(0, write, addr, tb_random::line(), done);
     env.drain();
     set_mode_value(8'h44);
     env.sn.line_write_failures = 2;
@@ -191,6 +192,29 @@ class jun_fault_tests;
                             forms[form].name(), done.comp_data.poison, done.resp_err));
       else env.scoreboard.checks++;
     end
+  endtask
+
+  // A full WriteBackFullCleanSh to memory from the owner over a parked poisoned line
+  // ends the poisoned state, as a full write does
+  task automatic poisoned_copy_copy_back_cmo();
+    logic [ADDR_W-1:0] addr;
+    tb_rn_request done;
+    tb_line_t written;
+    string why;
+    addr = set_line(5, 0);
+    park_poisoned(addr, WRITE_UNIQUE_FULL);
+    base.make_dirty(1, addr);
+    written = env.rns[1].cache[line_of(addr)];
+    issue(1, WRITE_BACK_FULL_CLEAN_SH, addr, '0, done);
+    env.drain();
+    issue(2, READ_ONCE, addr, '0, done);
+    if (!lines_match(written, done.comp_data, why))
+      env.error($sformatf("read after the full CopyBack with CleanShared: %s", why));
+    else env.scoreboard.checks++;
+    if (done.resp_err != RESP_ERR_OK)
+      env.error($sformatf("read after the full CopyBack with CleanShared: RespErr %0d, expected OK",
+                          done.resp_err));
+    else env.scoreboard.checks++;
   endtask
 
   // SLC WAY HELD FROM PASS TO RELEASE
