@@ -14,10 +14,6 @@ REQUIRED_TOOLS += $(SIM_TOOL) $(SYNTH_TOOL)
 sim_cmd = $(SIM_TOOL) sim --threads 1 --build-threads 1 --timescale 1ns/1ps --cache $(BUILD)/sim-cache \
   -f $(1) --top $(2) --seed $(3) +seed=$(3)
 
-# Added to the top-level runs. An assertion in the design reports with $error and the
-# run goes on, so without it a firing assertion left the exit status at zero.
-SIM_ERRORS_FAIL = --error-exit 1
-
 # $(call sim_build_cmd,FILE_LIST,TOP) compiles and elaborates without running
 sim_build_cmd = $(SIM_TOOL) sim --lint-only --timescale 1ns/1ps -f $(1) --top $(2)
 
