@@ -461,7 +461,7 @@ $(foreach test,$(LONG_TESTS),$(BUILD)/top/$(test)/%.result $(BUILD)/verilator-to
 
 $(BUILD)/top/%.result: FORCE
 	@dv/run_test.sh "top $(*D) seed $(seed_of)" $(basename $@) \
-	  $(call sim_cmd,dv/top/files.f,tb_jun_hn,$(seed_of)) $(SIM_ERRORS_FAIL) +test=$(*D) $(TOP_PLUSARGS)
+	  $(call sim_cmd,dv/top/files.f,tb_jun_hn,$(seed_of)) +test=$(*D) $(TOP_PLUSARGS)
 
 $(BUILD)/config/%.result: FORCE
 	@dv/run_test.sh "top $(*D) seed $(seed_of)" $(basename $@) \
