@@ -1586,14 +1586,14 @@ class jun_ref_model;
     end
 
     // CMO to memory over a poisoned copy. A full line ends the poisoned state and goes
-    // down as over a clean copy, and the CompCMO then takes no poison. Anything else
-    // leaves the copy poisoned and sends nothing downstream.
+    // down as over a clean copy, and the CompCMO still takes the poison RespErr of a copy
+    // poisoned at the pass. Anything else leaves the copy poisoned and sends nothing
+    // downstream.
     if (txn.cmo_to_memory && state.slc == SLC_ST_POISONED && !state.slc_maybe) begin
       if (!txn.own_cancelled && line_full(txn.own_line) &&
           !(txn.req.excl && !write_unique(txn) && !txn.exclusive_pass)) begin
         state.slc = SLC_ST_CLEAN;
         state.slc_data = txn.own_line;
-        txn.slc_poisoned_at_pass = 0;
       end else begin
         txn.events[EV_WRITE_DOWN_DONE] = 1;
         txn.events[EV_CMO_DOWN_DONE] = 1;
@@ -1934,7 +1934,6 @@ class jun_ref_model;
       if (dirty && line_full(txn.own_line)) begin
         state.slc = SLC_ST_CLEAN;
         state.slc_data = txn.own_line;
-        txn.slc_poisoned_at_pass = 0;
       end else begin
         txn.events[EV_WRITE_DOWN_DONE] = 1;
         txn.events[EV_CMO_DOWN_DONE] = 1;
