@@ -25,7 +25,8 @@ typedef enum int {
   RE_EXOKAY,
   RE_SN,      // mapped SN error of the waits so far
   RE_DATA,    // poison rule on the data, and any mapped SN error
-  RE_CMO      // mapped SN error, and poison for a CMO on a poisoned line
+  RE_CMO,     // mapped SN error, and poison for a CMO on a poisoned line
+  RE_TIMEOUT  // mapped SN_TIMEOUT alone
 } tb_rerr_rule_e;
 
 typedef enum int {
@@ -99,6 +100,7 @@ class tb_down;
   bit settled;  // a write of Home's data succeeded, or its line is parked or dropped
   bit dead;
   bit direct_data_seen;  // DWT data as the SN stored it
+  bit [1:0] tag_op;  // TagOp of the request, which its data carries too
   tb_txn owner;  // null for a victim
   bit has_alt;  // eviction that may carry the SLC data from before a back-invalidation
   tb_line_t alt_data;
@@ -132,6 +134,7 @@ class tb_txn;
 
   // data
   tb_line_t own_line = '0;  // requester write data
+  tb_beat_tags_t [1:0] own_tags;
   bit own_cancelled;
   bit placed;
   tb_line_t read_line = '0;  // what CompData returns
@@ -1435,6 +1438,7 @@ class jun_ref_model;
     bit exclusive_fail;
     bit [31:0] comp_needs;
     bit combined;
+    bit waits_for_sn;
     others = others_present(txn, state);
     exclusive_fail = 0;
     if (txn.req.excl && !write_unique(txn)) begin
@@ -1457,7 +1461,10 @@ class jun_ref_model;
     txn.write_through = txn.req.tag_op != TAG_OP_INVALID || txn.req.opcode == WRITE_NO_SNP_DEF ||
         txn.req.mem_attr.device || !txn.req.mem_attr.early_write_ack;
     txn.cmo_to_memory = txn.info.cmo != CMO_NONE && cmo_reaches_memory(txn);
-    combined = txn.regs.mode.rsp_combined && !txn.dwt && !ordered(txn) && !txn.write_through;
+    // Of the write-through cases only WriteNoSnpDef and writes with EWA clear wait for the SN
+    waits_for_sn = txn.write_through && (txn.req.opcode == WRITE_NO_SNP_DEF ||
+                                         !txn.req.mem_attr.early_write_ack);
+    combined = txn.regs.mode.rsp_combined && !txn.dwt && !ordered(txn) && !waits_for_sn;
     if (exclusive_fail) txn.dwt = 0;
     if (txn.dwt) begin
       plan_dwt(txn, state);
@@ -1471,7 +1478,7 @@ class jun_ref_model;
       txn.allocates = !slc_valid(state) && txn.alloc_if_miss;
     end
     comp_needs = ev(EV_SNOOPS_DONE, EV_PRED_COMP);
-    if (txn.write_through) comp_needs |= ev(EV_WRITE_DOWN_DONE);
+    if (waits_for_sn) comp_needs |= ev(EV_WRITE_DOWN_DONE);
     if (combined) begin
       void'(expect_rsp(txn, COMP_DBID_RESP, -1, txn.exclusive_pass ? RE_EXOKAY : RE_SN, comp_needs,
                        ev(EV_DBID_SENT, EV_COMP_SENT)));
@@ -2005,6 +2012,7 @@ class jun_ref_model;
         if (txn.slc_poisoned_at_pass) value = worse_resp_err(value, mapped(ERR_POISON));
         return value;
       end
+      RE_TIMEOUT: return mapped(ERR_SN_TIMEOUT);
       default:   return RESP_ERR_OK;
     endcase
   endfunction
@@ -2127,6 +2135,8 @@ class jun_ref_model;
            ));
     if (flit.qos != txn.req.qos)
       fail($sformatf("%s: %s QoS %0d", txn.describe(), flit.opcode.name(), flit.qos));
+    if (flit.opcode == TAG_MATCH && flit.tag_op != TAG_OP_MATCH)
+      fail($sformatf("%s: TagMatch TagOp %0d", txn.describe(), flit.tag_op));
     if (flit.opcode inside {DBID_RESP, DBID_RESP_ORD, COMP_DBID_RESP, COMP} &&
         txn.info.flow != FLOW_ILLEGAL)
       bind_dbid(txn, flit.dbid);
@@ -2221,8 +2231,11 @@ class jun_ref_model;
            ));
     if (message.header.home_nid != cfg.hn_node_id)
       fail($sformatf("%s: CompData HomeNID %0d", txn.describe(), message.header.home_nid));
-    if (message.header.tag_op != TAG_OP_INVALID || message.header.tag != '0)
-      fail($sformatf("%s: CompData carries tags", txn.describe()));
+    if (message.tags != '0)
+      fail($sformatf("%s: CompData carries tags, TagOp %0d and %0d, tags %h and %h, updates %b and %b",
+                     txn.describe(), message.tags[0].tag_op, message.tags[1].tag_op,
+                     message.tags[0].tag, message.tags[1].tag, message.tags[0].tag_update,
+                     message.tags[1].tag_update));
     bind_dbid(txn, message.header.dbid);
     retire(txn, item);
     // Home's own CompData shows that an unsure twice-failed line was parked
@@ -2346,6 +2359,7 @@ class jun_ref_model;
     end
     // The scoreboard has already poisoned the words of beats with bad parity or RespErr
     txn.own_line = message.line;
+    txn.own_tags = message.tags;
     if (txn.info.flow == FLOW_COPY_BACK) begin
       txn.copy_back_resp  = message.header.resp;
       txn.events[EV_DATA] = 1;
@@ -2610,9 +2624,13 @@ class jun_ref_model;
     end
     if (flit.addr != txn.req.addr || flit.ns != txn.req.ns)
       fail($sformatf("%s: SN %s address %h", txn.describe(), flit.opcode.name(), flit.addr));
-    if (flit.tag_op != (txn.req.tag_op == TAG_OP_MATCH && item.down_kind inside
-                        {DOWN_WRITE, DOWN_DWT} ? TAG_OP_MATCH : TAG_OP_INVALID))
-      fail($sformatf("%s: SN %s TagOp %0d", txn.describe(), flit.opcode.name(), flit.tag_op));
+    // The requester's TagOp goes on the write that carries its data, and on a direct write
+    down.tag_op = txn.info.flow == FLOW_IMMEDIATE && !txn.own_cancelled &&
+        item.down_kind inside {DOWN_WRITE, DOWN_WRITE_CMO, DOWN_DWT, DOWN_DWT_CMO} ?
+        txn.req.tag_op : TAG_OP_INVALID;
+    if (flit.tag_op != down.tag_op)
+      fail($sformatf("%s: SN %s TagOp %0d, expected %0d", txn.describe(), flit.opcode.name(),
+                     flit.tag_op, down.tag_op));
     retire(txn, item);
     if (item.miss_path) miss_path_taken(txn, item, line_state(line));
     if (shared_write) begin
@@ -3044,6 +3062,20 @@ class jun_ref_model;
            message.line.valid,
            down.data.valid
            ));
+    begin
+      tb_beat_tags_t [1:0] expected_tags;
+      expected_tags = '0;
+      if (down.tag_op != TAG_OP_INVALID && down.owner != null) expected_tags = down.owner.own_tags;
+      expected_tags[0].tag_op = down.tag_op;
+      expected_tags[1].tag_op = down.tag_op;
+      if (message.tags != expected_tags)
+        fail($sformatf(
+             "SN write data for line %h: TagOp %0d and %0d, tags %h and %h, updates %b and %b, expected TagOp %0d, tags %h and %h, updates %b and %b",
+             down.line, message.tags[0].tag_op, message.tags[1].tag_op, message.tags[0].tag,
+             message.tags[1].tag, message.tags[0].tag_update, message.tags[1].tag_update,
+             down.tag_op, expected_tags[0].tag, expected_tags[1].tag,
+             expected_tags[0].tag_update, expected_tags[1].tag_update));
+    end
     down.data_due = 0;
     down.data_sent = 1;
     if (down.comp_seen && !down.failed) apply_sn_comp(down);
@@ -3081,6 +3113,9 @@ class jun_ref_model;
     down = by_sn_txn[sn_txn_id];
     txn  = down.owner;
     if (txn != null) txn.sn_err = worse_resp_err(txn.sn_err, mapped(ERR_SN_TIMEOUT));
+    // The SN owed the requester its TagMatch, so Home reports a failed match
+    if (txn != null && down.tag_op == TAG_OP_MATCH)
+      void'(expect_rsp(txn, TAG_MATCH, RESP_I, RE_TIMEOUT, 0));
     case (down.kind)
       DOWN_DWT, DOWN_DWT_CMO:
       if (txn != null) begin

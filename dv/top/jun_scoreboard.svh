@@ -91,6 +91,8 @@ class jun_scoreboard;
     message.header.data = '0;
     message.line = rxdat_lines[key];
     message.beats_disagree = rxdat_cancel[key] == 1;
+    message.tags[rxdat_first[key].beat] = beat_tags(rxdat_first[key]);
+    message.tags[flit.beat] = beat_tags(flit);
     if (rxdat_first[key].beat == flit.beat) error($sformatf("RXDAT beat %0d twice", flit.beat));
     rxdat_beats.delete(key);
     model.observe_rxdat(message);
@@ -137,6 +139,7 @@ class jun_scoreboard;
     txdat_open = 0;
     message.header = txdat_first;
     message.line = beat_to_line(flit, txdat_line);
+    message.tags = {beat_tags(flit), beat_tags(txdat_first)};
     if (flit.resp_err != txdat_first.resp_err || flit.resp != txdat_first.resp)
       error("TXDAT beats disagree on Resp or RespErr");
     void'(model.observe_txdat(message));
@@ -168,6 +171,7 @@ class jun_scoreboard;
     sn_txdat_open  = 0;
     message.header = sn_txdat_first;
     message.line   = beat_to_line(flit, sn_txdat_line);
+    message.tags   = {beat_tags(flit), beat_tags(sn_txdat_first)};
     void'(model.observe_sn_txdat(message));
   endfunction
 

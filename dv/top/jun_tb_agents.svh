@@ -499,6 +499,15 @@ class tb_rn_request;
   int              issue_cycle;
   int              first_issue_cycle;  // before any retry
   int              done_cycle;
+
+  // tags
+  tb_beat_tags_t [1:0] write_tags;  // tag and tag_update of each beat of the write data
+  bit              need_tag_match;
+  int              tag_matches;
+  int              tag_matches_home;  // of them, sent by Home
+  logic      [2:0] tag_match_resp;
+  logic      [1:0] tag_match_resp_err;
+  int              tag_match_cycle = -1;
 endclass
 
 // Snoop answers outside the protocol, for the next snoop of one line. Only
@@ -541,6 +550,7 @@ class jun_rn_model;
   int comp_ack_delay;  // extra cycles before each CompAck
   bit snoop_keeps_shared;  // a sharing snoop of a UD line always leaves SC
   tb_bad_snoop bad_snoop[line_addr_t];  // misbehaving answer for the next snoop of a line
+  tb_rn_request match_writes[int];  // last write with TagOp Match of each TxnID
 
   function new(int id, jun_cfg_t cfg, tb_settings settings, jun_mesh_model mesh,
                virtual jun_hn_if vif);
@@ -557,6 +567,7 @@ class jun_rn_model;
     outstanding.delete();
     foreach (retried[class_id]) retried[class_id].delete();
     credits = '{default: 0};
+    match_writes.delete();
   endfunction
 
   function rn_state_e line_state(line_addr_t line);
@@ -616,6 +627,9 @@ class jun_rn_model;
     request.need_persist = flit.opcode == CLEAN_SHARED_PERSIST_SEP ||
         (request.need_cmo && op_info(flit.opcode).cmo == CMO_PERSIST_SEP);
     request.need_receipt = flit.opcode inside {READ_NO_SNP, READ_ONCE} && flit.order != ORDER_NONE;
+    request.need_tag_match = flit.tag_op == TAG_OP_MATCH && flit.opcode inside
+        {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL, WRITE_NO_SNP_DEF, WRITE_UNIQUE_PTL, WRITE_UNIQUE_FULL};
+    if (request.need_tag_match) match_writes[txn_id] = request;
     request.issue_cycle = mesh.cycle;
     request.first_issue_cycle = mesh.cycle;
     outstanding[txn_id] = request;
@@ -633,6 +647,10 @@ class jun_rn_model;
     start = mesh.epoch;
     if (flit.opcode == PCRD_GRANT) begin
       grant(int'(flit.pcrd_type));
+      return;
+    end
+    if (flit.opcode == TAG_MATCH) begin
+      receive_tag_match(flit);
       return;
     end
     if (!outstanding.exists(flit.txn_id)) begin
@@ -686,10 +704,34 @@ class jun_rn_model;
         request.receipts++;
         if (request.receipt_cycle < 0) request.receipt_cycle = mesh.cycle;
       end
-      TAG_MATCH: ;
       default: error($sformatf("unexpected %s", flit.opcode.name()));
     endcase
     check_done(request);
+  endfunction
+
+  // TagMatch from Home or from the SN. A write waits for exactly one, and one that
+  // comes after it is counted against the write it names.
+  function void receive_tag_match(rsp_flit_t flit);
+    tb_rn_request request;
+    if (!match_writes.exists(flit.txn_id)) begin
+      error($sformatf("TagMatch from node %0d for txn %0d, which no write with TagOp Match used",
+                      flit.src_id, flit.txn_id));
+      return;
+    end
+    request = match_writes[flit.txn_id];
+    request.tag_matches++;
+    if (flit.src_id == cfg.hn_node_id) request.tag_matches_home++;
+    if (request.tag_matches > 1) begin
+      error($sformatf("TagMatch number %0d for %s txn %0d, from node %0d", request.tag_matches,
+                      request.flit.opcode.name(), flit.txn_id, flit.src_id));
+      return;
+    end
+    request.tag_match_resp = flit.resp;
+    request.tag_match_resp_err = flit.resp_err;
+    request.tag_match_cycle = mesh.cycle;
+    if (flit.tag_op != TAG_OP_MATCH)
+      error($sformatf("TagMatch for txn %0d with TagOp %0d", flit.txn_id, flit.tag_op));
+    if (outstanding.exists(flit.txn_id) && outstanding[flit.txn_id] == request) check_done(request);
   endfunction
 
   // Comp for a dataless request or a CopyBack answered with Comp alone
@@ -787,6 +829,7 @@ class jun_rn_model;
     header.src_id = NODE_ID_W'(id);
     header.txn_id = TXN_ID_W'(request.dbid);
     header.tag_op = request.flit.tag_op;
+    if (request.flit.tag_op == TAG_OP_INVALID) request.write_tags = '0;
     if (info.flow == FLOW_COPY_BACK) begin
       header.opcode = COPY_BACK_WR_DATA;
       case (line_state(
@@ -816,6 +859,10 @@ class jun_rn_model;
     end
     beats[0] = line_to_beat(header, request.write_line, 0);
     beats[1] = line_to_beat(header, request.write_line, 1);
+    for (int beat = 0; beat < 2; beat++) begin
+      beats[beat].tag = request.write_tags[beat].tag;
+      beats[beat].tag_update = request.write_tags[beat].tag_update;
+    end
     if (header.opcode != WRITE_DATA_CANCEL && (info.flow != FLOW_COPY_BACK ||
                                                header.resp == RESP_UD_PD))
       add_data_fault(beats, request.write_line, line, write_fault, request);
@@ -827,6 +874,7 @@ class jun_rn_model;
       direct.data.header = beats[0];
       direct.data.header.data = '0;
       direct.data.line = beat_to_line(beats[1], beat_to_line(beats[0], '0));
+      direct.data.tags = {beat_tags(beats[1]), beat_tags(beats[0])};
       direct.parity_flip[0] = beats[0].parity ^ byte_parity(beats[0].data);
       direct.parity_flip[1] = beats[1].parity ^ byte_parity(beats[1].data);
       direct.to_rn = -1;
@@ -876,6 +924,10 @@ class jun_rn_model;
       receive_dat_beat(beat, 1);
       beat = line_to_beat(message.data.header, message.data.line, 1);
       receive_dat_beat(beat, 1);
+      return;
+    end
+    if (message.rsp.opcode == TAG_MATCH) begin
+      receive_tag_match(message.rsp);
       return;
     end
     if (!outstanding.exists(message.rsp.txn_id)) return;
@@ -959,6 +1011,7 @@ class jun_rn_model;
 
     // ReadReceipt and CompData may come in either order
     if (request.need_receipt && request.receipts == 0) return;
+    if (request.need_tag_match && request.tag_matches == 0) return;
     request.done = 1;
     request.done_cycle = mesh.cycle;
     outstanding.delete(request.flit.txn_id);
@@ -1151,6 +1204,21 @@ class tb_sn_write;
   bit              silent;  // direct DBIDResp sent, nothing more
 endclass
 
+// One write as the SN received its request and data. A struct, because an object made
+// in the SN's threads would draw on their random streams.
+typedef struct {
+  int                  cycle;  // data complete
+  int                  sn_txn_id;
+  line_addr_t          line;
+  req_opcode_e         opcode;
+  logic          [1:0] request_tag_op;
+  int                  return_nid;
+  bit                  do_dwt;
+  bit                  cancelled;
+  tb_line_t            data;  // bytes enabled as sent
+  tb_beat_tags_t [1:0] tags;
+} tb_sn_write_record_t;
+
 // A downstream write that the SN failed, as Home receives the answer
 class tb_sn_failure;
   int         cycle;
@@ -1275,7 +1343,9 @@ class jun_sn_model;
   int silent_count;
   int errors;
   tb_line_t assembly[int];  // Home's write beats by TxnID
+  tb_beat_tags_t [1:0] assembly_tags[int];
   int beats[int];
+  tb_sn_write_record_t write_records[$];  // every write whose data arrived
   tb_sn_fault_e line_fault[line_addr_t];
   int late_cycles = 1200;
   int hold_cycles = 300;
@@ -1297,6 +1367,7 @@ class jun_sn_model;
     while (rsp_queue.try_get(rsp) != 0) rsp = '0;
     while (dat_queue.try_get(dat) != 0) dat = '0;
     assembly.delete();
+    assembly_tags.delete();
     beats.delete();
     waiting_data.delete();
     zero_dbids.delete();
@@ -1689,11 +1760,15 @@ class jun_sn_model;
     start = mesh.epoch;
     assembly[beat.txn_id] =
         beat_to_line(beat, assembly.exists(beat.txn_id) ? assembly[beat.txn_id] : '0);
+    if (!assembly_tags.exists(beat.txn_id)) assembly_tags[beat.txn_id] = '0;
+    assembly_tags[beat.txn_id][beat.beat] = beat_tags(beat);
     beats[beat.txn_id]++;
     if (beats[beat.txn_id] < 2) return;
     message.header = beat;
     message.line   = assembly[beat.txn_id];
+    message.tags   = assembly_tags[beat.txn_id];
     assembly.delete(beat.txn_id);
+    assembly_tags.delete(beat.txn_id);
     beats.delete(beat.txn_id);
     fork
       finish_write(message, 0, start);
@@ -1730,6 +1805,7 @@ class jun_sn_model;
     write = waiting_data[message.header.txn_id];
     waiting_data.delete(message.header.txn_id);
     line  = line_of(write.request.addr);
+    record_write(write.request, message);
     fault = message.line.poison != '0;
     if (direct) begin
       for (int beat = 0; beat < 2; beat++) begin
@@ -1770,6 +1846,21 @@ class jun_sn_model;
       rsp_queue.put(with_error(write.request, COMP_CMO, RESP_ERR_OK));
     end
   endtask
+
+  function void record_write(req_flit_t request, tb_data_msg_t message);
+    tb_sn_write_record_t record;
+    record.cycle = mesh.cycle;
+    record.sn_txn_id = request.txn_id;
+    record.line = line_of(request.addr);
+    record.opcode = request.opcode;
+    record.request_tag_op = request.tag_op;
+    record.return_nid = request.return_nid;
+    record.do_dwt = request.do_dwt;
+    record.cancelled = message.header.opcode == WRITE_DATA_CANCEL;
+    record.data = message.line;
+    record.tags = message.tags;
+    write_records.push_back(record);
+  endfunction
 
   function void error(string text);
     errors++;

@@ -21,13 +21,25 @@ typedef enum int {
   CH_SN_RXDAT
 } tb_channel_e;
 
+// Tag fields of one beat
+typedef struct packed {
+  bit [1:0] tag_op;
+  bit [7:0] tag;
+  bit [1:0] tag_update;
+} tb_beat_tags_t;
+
 // Both beats of one data message, joined
 typedef struct {
-  dat_flit_t  header;            // beat 0 fields, data cleared
-  tb_line_t   line;
-  logic [1:0] resp_err_beat[2];
-  bit         beats_disagree;    // one beat WriteDataCancel, the other not
+  dat_flit_t           header;            // beat 0 fields, data cleared
+  tb_line_t            line;
+  logic          [1:0] resp_err_beat[2];
+  bit                  beats_disagree;    // one beat WriteDataCancel, the other not
+  tb_beat_tags_t [1:0] tags;              // by beat
 } tb_data_msg_t;
+
+function automatic tb_beat_tags_t beat_tags(input dat_flit_t flit);
+  return '{tag_op: flit.tag_op, tag: flit.tag, tag_update: flit.tag_update};
+endfunction
 
 // RN cache states
 typedef enum int {
