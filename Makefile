@@ -77,6 +77,8 @@ TOP_PASSING += random_tracker_pressure
 TOP_PASSING += recovery_sn_choices
 TOP_PASSING += random_sf_pressure
 TOP_KNOWN_FAIL ?= partial_snoop_read_miss
+TOP_KNOWN_FAIL += tag_write_through tag_match_silent_sn partial_snoop_read_once \
+  partial_snoop_poisoned_memory partial_snoop_sn_derr
 TOP_PASSING += put_back_queue_full
 TOP_PASSING += random_tracker_set_pressure recovery_sf_pressure
 TOP_PASSING += back_invalidation_rn_timeout

@@ -31,7 +31,8 @@ Environment
   the state it holds when the snoop arrives, and picks among the legal responses at
   random. It sends exclusive loads and stores with an LPID when a test asks for them. It chooses WriteDataCancel, CAH, separate or combined CompAck, ExpCompAck
   and the QoS class per request, and re-sends a retried request after its PCrdGrant,
-  oldest first for each class.
+  oldest first for each class. A write with TagOp Match completes only after exactly
+  one TagMatch, from the SN or from Home, and the RN flags any TagMatch beyond it.
 * The RN model sends traffic outside the protocol only in one mode, which
   ``snoop_data_extra`` sets for the next snoop of a line (``tb_bad_snoop``). The RN
   then answers with clean data although RetToSrc is clear, claims dirty data from an
@@ -41,7 +42,8 @@ Environment
   answers within 4 to 40 cycles (fixed 40 cycles for the bandwidth run), chooses
   separate or combined responses, sends SnNotice with every direct message, checks
   parity on direct data and sets ``data_fault``, and injects NDERR, DERR and silence
-  (all or nothing) by percentage.
+  (all or nothing) by percentage. It keeps a record of every write whose data
+  arrived, with the request's TagOp, return IDs and the tags of each beat.
 * ``tb_ram_backdoor`` reads, writes and flips bits in every RAM of ``jun_hn`` (SF,
   both tag copies, SLC data and dbuf) through the wrappers' simulation backdoor.
 * The scoreboard joins data beats, feeds every flit to the model and checks the
@@ -648,6 +650,17 @@ Flows and Home choices
      - responses, snoops, memory
      - Data placement without DWT, Write Zero
      - P
+   * - ``tag_write_through``
+     - WriteUniqueFull, WriteNoSnpFull and WriteNoSnpPtl with TagOp Transfer, Update
+       and Match, each with ``dwt`` clear and set, then a read of the line through
+       Home. A WriteNoSnpFull with TagOp Transfer whose first SN write fails with
+       NDERR.
+     - the SN request carries the requester's TagOp, the SN write data its TagOp and
+       the requester's tag and tag_update per beat, one TagMatch from the SN for
+       Match, CompData with TagOp Invalid and zero tags, the reissue with TagOp
+       Invalid and no tags
+     - Data placement without DWT, DWT, Flit formats (I)
+     - KF
    * - ``dropped_copy_flows``
      - More clean lines than ways in one SLC set, then CopyBacks (plain, with
        CleanSh and CleanShPerSep, WriteCleanFull, WriteEvictOrEvict with
@@ -803,6 +816,26 @@ Shared lines and races
      - the snoop answer is SnpRespDataPtl_I_PD, memory is read, the snooped bytes go
        down as WriteNoSnpPtl, and memory holds them over its old bytes
      - SLC allocation
+     - KF
+   * - ``partial_snoop_read_once``
+     - ReadOnce from RN10 on a line that RN2 holds UDP with bytes 41 to 46, with
+       ``ALLOC`` 0x1A and the SLC missing
+     - one SN write, WriteNoSnpPtl with only the snooped bytes enabled, memory holds
+       them over its old bytes
+     - SLC allocation
+     - KF
+   * - ``partial_snoop_poisoned_memory``
+     - The same with words 0, 5 and 6 of memory poisoned, and RN2 holding all of
+       word 5 and bytes 50 to 52
+     - as above, and word 5 reaches memory unpoisoned while words 0 and 6 stay
+       poisoned
+     - SLC allocation, Poison (I)
+     - KF
+   * - ``partial_snoop_sn_derr``
+     - The same as ``partial_snoop_read_once`` with the memory read answered with
+       DERR under ``sn_error_poison``
+     - as above, and no word of memory is poisoned
+     - SLC allocation, Poison (I)
      - KF
    * - ``shared_line_cmo``
      - The same with the CMOs
@@ -1188,6 +1221,17 @@ Errors and recovery
        then a write and a read of the line complete
      - Silent subordinate
      - P
+   * - ``tag_match_silent_sn``
+     - Writes with TagOp Match under ``WDOG_TICK`` 4 and ``WDOG_LIMIT`` 40 and the
+       SN_TIMEOUT field of ``RESPERR_MAP`` at NDERR: WriteNoSnpFull and
+       WriteUniqueFull whose SN stays silent, DWT writes silent before and after the
+       DBIDResp, then WriteNoSnpFull with and without DWT that the SN answers
+     - after an abort one TagMatch from Home with Resp 0b000, TagOp Match and the
+       SN_TIMEOUT RespErr, the write completes, one SN_TIMEOUT record, the reissue
+       with Home's return IDs and TagOp Invalid and no second TagMatch. One TagMatch
+       from the SN and none from Home where the SN answers.
+     - Silent subordinate, Flit formats (I)
+     - KF
    * - ``silent_sn_dmt``
      - Reads the SN may answer straight to the requester, each hit by a silent SN
      - one SN_TIMEOUT record each, at least one read sent with DMT, responses as

@@ -22,6 +22,7 @@ package jun_tb_pkg;
   typedef class jun_check_tests;
   typedef class jun_trace_tests;
   typedef class jun_cover_tests;
+  typedef class jun_tag_tests;
   `include "jun_tb_tests.svh"
   `include "jun_tb_tests_reach.svh"
   `include "jun_tb_tests_coherence.svh"
@@ -30,4 +31,5 @@ package jun_tb_pkg;
   `include "jun_tb_tests_pressure.svh"
   `include "jun_tb_tests_trace.svh"
   `include "jun_tb_tests_cover.svh"
+  `include "jun_tb_tests_tags.svh"
 endpackage

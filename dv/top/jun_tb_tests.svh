@@ -452,6 +452,7 @@ class jun_tests;
   jun_coherence_tests coherence;
   jun_trace_tests trace;
   jun_cover_tests cover_tests;
+  jun_tag_tests tag_tests;
   jun_register_tests registers;
   jun_check_tests checks;
   jun_pressure_tests pressure;
@@ -617,6 +618,10 @@ class jun_tests;
         if (!found) begin
           cover_tests = new(env, this);
           cover_tests.run(name, found);
+        end
+        if (!found) begin
+          tag_tests = new(env, this);
+          tag_tests.run(name, found);
         end
         if (!found) env.error($sformatf("no test named %s", name));
       end
