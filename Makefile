@@ -80,6 +80,8 @@ TOP_KNOWN_FAIL ?= partial_snoop_read_miss
 TOP_KNOWN_FAIL += poisoned_line_flows
 TOP_KNOWN_FAIL += poisoned_copy_full_write_cmo poisoned_copy_partial_write_cmo poisoned_copy_copy_back_cmo
 TOP_KNOWN_FAIL += home_cmo_holds_way free_entry_messages sn_comp_before_data
+TOP_KNOWN_FAIL += tag_write_through tag_match_silent_sn partial_snoop_read_once \
+  partial_snoop_poisoned_memory partial_snoop_sn_derr
 TOP_PASSING += put_back_queue_full
 TOP_PASSING += random_tracker_set_pressure recovery_sf_pressure
 TOP_PASSING += back_invalidation_rn_timeout

@@ -23,6 +23,7 @@ package jun_tb_pkg;
   typedef class jun_trace_tests;
   typedef class jun_cover_tests;
   typedef class jun_fault_tests;
+  typedef class jun_tag_tests;
   `include "jun_tb_tests.svh"
   `include "jun_tb_tests_reach.svh"
   `include "jun_tb_tests_coherence.svh"
@@ -32,4 +33,5 @@ package jun_tb_pkg;
   `include "jun_tb_tests_trace.svh"
   `include "jun_tb_tests_cover.svh"
   `include "jun_tb_tests_faults.svh"
+  `include "jun_tb_tests_tags.svh"
 endpackage
