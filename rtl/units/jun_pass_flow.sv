@@ -89,6 +89,18 @@ module jun_pass_flow
     output tag_action_e  tag_action
 );
 
+  // POISONED COPY UNDER A CMO TO MEMORY
+  // A full line of write or CopyBack data ends the poisoned state at the pass. If that data
+  // never comes, the copy goes down as a dirty copy would, still poisoned in every word. Any other
+  // poisoned copy stays, a partial write merges into it, and nothing goes down for the line.
+  logic poison_replaced;
+  logic poison_kept;
+  logic cmo_copy;  // copy left clean, or invalid for CleanInv
+
+  assign poison_replaced = slc_poisoned && info.full_line && !comp_alone;
+  assign poison_kept     = slc_poisoned && !poison_replaced;
+  assign cmo_copy        = slc_valid_copy || poison_replaced;
+
   always_comb begin
     flow                  = '0;
     flow.kind             = kind;
@@ -254,10 +266,12 @@ module jun_pass_flow
             flow.cmo_down       = 1'b1;
             flow.cmo_gather     = 1'b1;
             flow.cmo_combined   = cmo_combined;
-            flow.cmo_dirty_home = slc_dirty && !slc_poisoned;
+            flow.cmo_dirty_home = slc_dirty && !poison_kept;
+            flow.cmo_skip       = poison_kept;
             flow.slc_read_now   = slc_hit;
-            flow.cmo_slc_clean  = slc_valid_copy && !cmo_invalidating;
-            if (slc_valid_copy) tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
+            flow.cmo_slc_clean  = cmo_copy && !cmo_invalidating;
+            if (cmo_copy) tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
+            if (poison_kept) flow.place = PLACE_SLC_MERGE;
           end else if (write_through) begin
             // A copy is invalidated by a place pass once the data is in, so that a cancelled
             // write leaves a dirty copy in place.
@@ -291,10 +305,11 @@ module jun_pass_flow
             flow.cmo_down       = 1'b1;
             flow.cmo_gather     = 1'b1;
             flow.cmo_combined   = cmo_combined;
-            flow.cmo_dirty_home = slc_dirty && !slc_poisoned;
+            flow.cmo_dirty_home = slc_dirty && !poison_kept;
+            flow.cmo_skip       = poison_kept;
             flow.slc_read_now   = slc_hit;
-            flow.cmo_slc_clean  = slc_valid_copy && !cmo_invalidating;
-            if (slc_valid_copy) tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
+            flow.cmo_slc_clean  = cmo_copy && !cmo_invalidating;
+            if (cmo_copy) tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
           end
           if (comp_alone) begin
             flow.rsp_comp   = 1'b1;
