@@ -432,7 +432,10 @@ jun_pass, jun_pocq and jun_wflow
      - pass to pocq
      - set and way
      - P3. The record is written at the end of P3. A request pass records the SF
-       way it hits or allocates, whether or not it writes the row.
+       way it hits or allocates, whether or not it writes the row, and the SLC
+       way it hits or allocates, except a clean copy whose data is left to a place
+       pass. Later passes of the entry record the way they read, fill or place
+       into. A record is cleared only by the release.
    * - ``result_valid``, ``result``
      - pass to wflow
      - ``pass_result_t``

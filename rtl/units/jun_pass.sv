@@ -571,10 +571,14 @@ module jun_pass
   end
 
   // TRACKER OUTCOME
+  // A request holds the way it hits until its release, so that its line stays in place for any
+  // later read, merge or place pass. A clean copy under data left to a place pass is not held.
   logic slc_held;
+  logic clean_left;
 
-  // A hit read behind a snoop reads its way after the responses, so it holds the way from here.
-  assign slc_held = flow.slc_read_now || flow.read_source == READ_SLC || flow.allocated
+  assign clean_left = flow.place == PLACE_SECOND && slc_valid_copy && !slc_dirty;
+  assign slc_held   = (kind == PASS_REQUEST && slc_hit && !clean_left)
+      || flow.slc_read_now || flow.read_source == READ_SLC || flow.allocated
       || flow.fill || flow.cmo_slc_clean
       || flow.place inside {PLACE_SLC, PLACE_SLC_MERGE, PLACE_DOWN_MERGE, PLACE_THROUGH};
 
