@@ -555,7 +555,7 @@ module jun_pass
   assign tag_cmd_write = p3_live && !replay && tag_lookup_valid && tag_write;
   assign tag_cmd_touch      = p3_live && !replay && tag_lookup_valid
       && tag_action inside {TAG_TOUCH, TAG_HIT_DIRTY, TAG_ALLOCATE};
-  assign tag_cmd_way = tag_action == TAG_ALLOCATE ? tag_lookup.victim_way : tag_lookup.hit_way;
+  assign tag_cmd_way = slc_hit ? tag_lookup.hit_way : tag_lookup.victim_way;
   assign tag_cmd_line = p3_q.line_addr;
   assign tag_cmd_evict_push = tag_cmd_write && tag_action == TAG_ALLOCATE && victim_dirty;
 
