@@ -101,6 +101,15 @@ module jun_pass_flow
   assign poison_kept     = slc_poisoned && !poison_replaced;
   assign cmo_copy        = slc_valid_copy || poison_replaced;
 
+  // A persist CMO that a poisoned copy keeps from the SN gets its Persist from Home, since the
+  // SN never sees the CMO whatever persist_from_sn says.
+  logic persist_skipped;
+  logic persist_local;
+
+  assign persist_skipped = cmo_down && info.cmo == CMO_PERSIST_SEP
+      && (info.flow == FLOW_DATALESS ? slc_poisoned : poison_kept);
+  assign persist_local = persist_home || persist_skipped;
+
   always_comb begin
     flow                  = '0;
     flow.kind             = kind;
@@ -210,9 +219,9 @@ module jun_pass_flow
             // Comp goes last, after Persist from Home or after the SN has finished the CMO and
             // noticed its Persist, so that the requester has every message once it sees Comp.
             flow.comp_wait_cmo = 1'b1;
-            flow.comp_persist    = opcode == CLEAN_SHARED_PERSIST_SEP && persist_home
+            flow.comp_persist    = opcode == CLEAN_SHARED_PERSIST_SEP && persist_local
                 && mode.rsp_combined;
-            flow.rsp_persist     = opcode == CLEAN_SHARED_PERSIST_SEP && persist_home
+            flow.rsp_persist     = opcode == CLEAN_SHARED_PERSIST_SEP && persist_local
                 && !mode.rsp_combined;
             if (slc_valid_copy) begin
               flow.slc_read_now  = slc_dirty || snoop_send;
@@ -347,8 +356,8 @@ module jun_pass_flow
         if (!unsupported && !excl_fail_write && cmo_any && info.flow != FLOW_DATALESS) begin
           flow.rsp_comp_cmo = 1'b1;
           flow.cmo_poisoned = slc_poisoned;
-          flow.cmo_persist  = persist_home && mode.rsp_combined;
-          flow.rsp_persist  = persist_home && !mode.rsp_combined;
+          flow.cmo_persist  = persist_local && mode.rsp_combined;
+          flow.rsp_persist  = persist_local && !mode.rsp_combined;
         end
       end
 
