@@ -539,7 +539,7 @@ jun_snp, jun_wflow and jun_dbuf
    * - ``full``
      - dbuf to wflow
      - per line
-     - Level, every byte of both beats present.
+     - Level, every byte of both beats present and none of them memory data.
    * - ``line_clear_valid``, ``line_clear_line``
      - top to dbuf
      - line
@@ -987,6 +987,26 @@ Merge and visibility:
   poisoned only when ``sn_error_poison`` is set.
 * Readers get the bytes present, poison and parity rebuilt from the corrected
   data.
+* A FILL byte is memory data unless the fill port has written a byte of its
+  beat since the line was cleared. Memory and SLC fills enable every byte of a
+  beat, so a beat never holds FILL bytes of both kinds. ``full`` counts memory
+  bytes out, so a line that memory completes under partial dirty data goes down
+  in the Ptl form.
+* The SN TXDAT reader writes only what memory lacks. Its byte enables leave out
+  memory bytes, its word poison comes only from the sources of the enabled bytes
+  (a mark and a SECDED error still count), and a word with no enabled byte
+  carries no poison. The data of a byte left out is not specified. SLC fill
+  bytes are dirty data and stay in.
+* Tracker lines keep the tags and tag updates of each beat of own data, whether
+  or not it enables a byte, in flops beside the rank (1,280 bits). The SN TXDAT
+  reader returns the tags of the beat it reads, and they are not specified
+  until an own beat has been written since the clear. The other readers return
+  zero tags, so data to an RN carries none. ``jun_sn`` sends the tags only when
+  the request's TagOp is not Invalid, and the tag updates only with TagOp
+  Update.
+* The memory bytes, tags and word mask of the SN TXDAT reader are looked up
+  with the request and registered beside the source poison, so nothing is added
+  to the bank read stage.
 * Source poison is kept per byte beside the byte's rank, and a word reads as
   poisoned when one of its present bytes came poisoned. A poison bit per word
   would make the result depend on arrival order, as the example under Poison in

@@ -683,6 +683,7 @@ package jun_pkg;
     logic [WORDS_PER_BEAT-1:0] poison;
     logic [BE_W-1:0]           parity;
     logic [TAG_GRANULES*TAG_W-1:0] tag;
+    logic [TAG_GRANULES-1:0]   tag_update;
     logic [DATA_W-1:0]         data;
   } dbuf_write_t;
 
@@ -690,7 +691,8 @@ package jun_pkg;
     logic [BE_W-1:0]           byte_enable;  // bytes present in the line
     logic [WORDS_PER_BEAT-1:0] poison;
     logic [BE_W-1:0]           parity;       // regenerated from checked data
-    logic [TAG_GRANULES*TAG_W-1:0] tag;
+    logic [TAG_GRANULES*TAG_W-1:0] tag;      // requester's tags, SN TXDAT reader only
+    logic [TAG_GRANULES-1:0]   tag_update;
     logic [DATA_W-1:0]         data;
   } dbuf_beat_t;
 

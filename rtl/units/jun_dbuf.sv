@@ -86,7 +86,11 @@ module jun_dbuf
   localparam int unsigned BankWidth = $clog2(Banks);
   localparam int unsigned Pairs = Banks / BEATS_PER_LINE;
   localparam int unsigned TxdatReader = 0;
+  localparam int unsigned SnReader = 1;
   localparam int unsigned SlcReader = 2;
+  localparam int unsigned SlcPort = 2;
+  localparam int unsigned TagWidth = TAG_GRANULES * TAG_W;
+  localparam int unsigned WordBytes = WORD_W / 8;
   localparam logic [Readers-1:0] LineReader = {SLC_LINE_READ, 1'b0, TXDAT_LINE_READ};
 
   function automatic logic line_exists(input int unsigned line);
@@ -97,6 +101,14 @@ module jun_dbuf
 
   function automatic logic [BankWidth-1:0] bank_of(input logic line_odd, input logic beat);
     return {beat, line_odd};
+  endfunction
+
+  function automatic logic [WORDS_PER_BEAT-1:0] words_of(input logic [BE_W-1:0] bytes);
+    logic [WORDS_PER_BEAT-1:0] words;
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      words[word] = |bytes[word*WordBytes+:WordBytes];
+    end
+    return words;
   endfunction
 
   // PORT ARRAYS
@@ -125,28 +137,32 @@ module jun_dbuf
   assign sn_txdat_rsp_valid = rsp_valid[1];
   assign slc_rsp_valid = rsp_valid[2];
   assign txdat_rsp = rsp[0];
-  assign sn_txdat_rsp = rsp[1];
   assign slc_rsp = rsp[2];
 
   // MERGE
-  logic   [Writers-1:0]                                         in_valid_q;
-  write_t                                                       in_write_q       [Writers];
-  logic   [Writers-1:0][WORDS_PER_BEAT-1:0]                     parity_bad_words;
-  logic   [Writers-1:0]                                         push_valid_q;
-  logic   [Writers-1:0][     BankWidth-1:0]                     push_bank_q;
-  logic   [Writers-1:0][   DBUF_LINE_W-1:0]                     push_line_q;
-  logic   [Writers-1:0][          BE_W-1:0]                     push_take_q;
-  logic   [Writers-1:0][          BE_W-1:0]                     push_keep_q;
-  logic   [Writers-1:0][        DATA_W-1:0]                     push_data_q;
-  logic   [Readers-1:0][BEATS_PER_LINE-1:0][          BE_W-1:0] lookup_present;
-  logic   [Readers-1:0][BEATS_PER_LINE-1:0][WORDS_PER_BEAT-1:0] lookup_poison;
-  logic   [Readers-1:0]                                         lookup_marked;
+  logic   [       Writers-1:0]                                         in_valid_q;
+  write_t                                                              in_write_q       [Writers];
+  logic   [       Writers-1:0][WORDS_PER_BEAT-1:0]                     parity_bad_words;
+  logic   [       Writers-1:0]                                         push_valid_q;
+  logic   [       Writers-1:0][     BankWidth-1:0]                     push_bank_q;
+  logic   [       Writers-1:0][   DBUF_LINE_W-1:0]                     push_line_q;
+  logic   [       Writers-1:0][          BE_W-1:0]                     push_take_q;
+  logic   [       Writers-1:0][          BE_W-1:0]                     push_keep_q;
+  logic   [       Writers-1:0][        DATA_W-1:0]                     push_data_q;
+  logic   [       Readers-1:0][BEATS_PER_LINE-1:0][          BE_W-1:0] lookup_present;
+  logic   [       Readers-1:0][BEATS_PER_LINE-1:0][WORDS_PER_BEAT-1:0] lookup_poison;
+  logic   [       Readers-1:0]                                         lookup_marked;
+  logic   [BEATS_PER_LINE-1:0][          BE_W-1:0]                     down_memory;
+  logic   [BEATS_PER_LINE-1:0][      TagWidth-1:0]                     down_tag;
+  logic   [BEATS_PER_LINE-1:0][  TAG_GRANULES-1:0]                     down_tag_update;
 
   jun_dbuf_merge #(
-      .CFG    (CFG),
-      .write_t(write_t),
-      .WRITERS(Writers),
-      .READERS(Readers)
+      .CFG        (CFG),
+      .write_t    (write_t),
+      .WRITERS    (Writers),
+      .READERS    (Readers),
+      .SLC_PORT   (SlcPort),
+      .DOWN_READER(SnReader)
   ) u_merge (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -174,6 +190,9 @@ module jun_dbuf
       .lookup_present    (lookup_present),
       .lookup_poison     (lookup_poison),
       .lookup_marked     (lookup_marked),
+      .down_memory       (down_memory),
+      .down_tag          (down_tag),
+      .down_tag_update   (down_tag_update),
       .full              (full),
       .poisoned          (poisoned)
   );
@@ -199,6 +218,32 @@ module jun_dbuf
       read_marked_q   <= req_ready & lookup_marked;
       result_marked_q <= read_marked_q;
     end
+  end
+
+  // DOWN READER
+  // SN TXDAT writes only what memory lacks. Memory bytes leave its byte enables, a word with no
+  // byte left carries no poison, and the requester's tags of the beat come along. All of it is
+  // taken with the request and applied with the result, off the bank read stage.
+  logic [          BE_W-1:0] down_memory_q;
+  logic [          BE_W-1:0] result_memory_q;
+  logic [WORDS_PER_BEAT-1:0] down_words_q;
+  logic [WORDS_PER_BEAT-1:0] result_words_q;
+  logic [      TagWidth-1:0] down_tag_q;
+  logic [      TagWidth-1:0] result_tag_q;
+  logic [  TAG_GRANULES-1:0] down_tag_update_q;
+  logic [  TAG_GRANULES-1:0] result_tag_update_q;
+
+  always_ff @(posedge clk) begin
+    down_memory_q <= down_memory[sn_txdat_req_beat];
+    down_words_q <= words_of(
+        lookup_present[SnReader][sn_txdat_req_beat] & ~down_memory[sn_txdat_req_beat]
+    );
+    down_tag_q <= down_tag[sn_txdat_req_beat];
+    down_tag_update_q <= down_tag_update[sn_txdat_req_beat];
+    result_memory_q <= down_memory_q;
+    result_words_q <= down_words_q;
+    result_tag_q <= down_tag_q;
+    result_tag_update_q <= down_tag_update_q;
   end
 
   // READER TARGETS
@@ -461,6 +506,14 @@ module jun_dbuf
         end
       end
     end
+  end
+
+  always_comb begin
+    sn_txdat_rsp             = rsp[SnReader];
+    sn_txdat_rsp.byte_enable = rsp[SnReader].byte_enable & ~result_memory_q;
+    sn_txdat_rsp.poison      = rsp[SnReader].poison & result_words_q;
+    sn_txdat_rsp.tag         = result_tag_q;
+    sn_txdat_rsp.tag_update  = result_tag_update_q;
   end
 
   assign slc_rsp_upper   = rsp_upper[SlcReader];

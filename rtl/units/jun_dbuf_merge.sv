@@ -6,7 +6,10 @@ module jun_dbuf_merge
     parameter type write_t = dbuf_write_t,
     parameter int unsigned WRITERS = 3,
     parameter int unsigned READERS = 3,
+    parameter int unsigned SLC_PORT = 2,  // writer whose FILL bytes are SLC data
+    parameter int unsigned DOWN_READER = 1,  // reader of lines written down to memory
     localparam int unsigned Lines = DBUF_LINES_MAX,
+    localparam int unsigned TagWidth = TAG_GRANULES * TAG_W,
     localparam int unsigned BankWidth = $clog2(2 * BEATS_PER_LINE)
 ) (
     input logic clk,
@@ -44,6 +47,11 @@ module jun_dbuf_merge
     output logic [READERS-1:0][BEATS_PER_LINE-1:0][          BE_W-1:0] lookup_present,
     output logic [READERS-1:0][BEATS_PER_LINE-1:0][WORDS_PER_BEAT-1:0] lookup_poison,
     output logic [READERS-1:0]                                         lookup_marked,
+
+    // Memory bytes and requester tags of the line the down reader asks for
+    output logic [BEATS_PER_LINE-1:0][        BE_W-1:0] down_memory,
+    output logic [BEATS_PER_LINE-1:0][    TagWidth-1:0] down_tag,
+    output logic [BEATS_PER_LINE-1:0][TAG_GRANULES-1:0] down_tag_update,
 
     output logic [Lines-1:0] full,
     output logic [Lines-1:0] poisoned
@@ -83,6 +91,16 @@ module jun_dbuf_merge
       present[lane] = (rank[lane] != RANK_EMPTY);
     end
     return present;
+  endfunction
+
+  // FILL bytes are memory data unless the SLC port has filled the beat since the clear. A fill
+  // beat enables every byte, so a beat never holds FILL bytes of both kinds.
+  function automatic logic [BE_W-1:0] memory_of(input beat_rank_t rank, input logic slc_filled);
+    logic [BE_W-1:0] memory;
+    for (int lane = 0; lane < BE_W; lane++) begin
+      memory[lane] = (rank[lane] == RANK_FILL) && !slc_filled;
+    end
+    return memory;
   endfunction
 
   // LINE CLEARS
@@ -168,6 +186,8 @@ module jun_dbuf_merge
   rank_e      [       WRITERS-1:0]                     new_rank;
   logic       [          BE_W-1:0]                     byte_poison_q[Lines] [BEATS_PER_LINE];
   logic       [         Lines-1:0]                     marked_q;
+  logic       [BEATS_PER_LINE-1:0]                     slc_filled_q [Lines];
+  logic       [BEATS_PER_LINE-1:0][          BE_W-1:0] memory_bytes [Lines];
 
   always_comb begin
     beat_rank_t after_rank[WRITERS];
@@ -255,7 +275,30 @@ module jun_dbuf_merge
         end
       end
 
-      assign full[line] = &{present_of(rank_q[line][1]), present_of(rank_q[line][0])};
+      // SLC fill marks
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slc_filled_q[line] <= '0;
+        end else begin
+          if (clear_q[line]) slc_filled_q[line] <= '0;
+          for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+            if (target_q[SLC_PORT][line][beat] && (take[SLC_PORT] != '0)) begin
+              slc_filled_q[line][beat] <= 1'b1;
+            end
+          end
+        end
+      end
+
+      for (genvar beat = 0; beat < BEATS_PER_LINE; beat++) begin : gen_beat
+        assign memory_bytes[line][beat] = memory_of(rank_q[line][beat], slc_filled_q[line][beat]);
+      end
+
+      // Full counts memory bytes out, so a line that memory completes goes down partial.
+      assign full[line] = &{present_of(
+          rank_q[line][1]
+      ) & ~memory_bytes[line][1], present_of(
+          rank_q[line][0]
+      ) & ~memory_bytes[line][0]};
 
       // Byte poison follows the rank, so the flows see it with the line's data.
       always_ff @(posedge clk or negedge rst_n) begin
@@ -280,6 +323,8 @@ module jun_dbuf_merge
       assign rank_q[line]        = '0;
       assign full[line]          = 1'b0;
       assign byte_poison_q[line] = '{default: '0};
+      assign slc_filled_q[line]  = '0;
+      assign memory_bytes[line]  = '0;
       assign poisoned[line]      = 1'b0;
     end
   end
@@ -332,8 +377,30 @@ module jun_dbuf_merge
     end
   end
 
+  // REQUESTER TAGS
+  // Tracker lines keep the tags of each beat of the requester's own data, with or without
+  // enabled bytes, because only that data goes down with a TagOp other than Invalid.
+  logic [BEATS_PER_LINE-1:0][    TagWidth-1:0] tag_q       [TRACKER_MAX];
+  logic [BEATS_PER_LINE-1:0][TAG_GRANULES-1:0] tag_update_q[TRACKER_MAX];
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < WRITERS; port++) begin
+      for (int line = 0; line < TRACKER_MAX; line++) begin
+        for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+          if (target_q[port][line][beat] && (in_write_q[port].source == DBUF_SRC_OWN)) begin
+            tag_q[line][beat]        <= in_write_q[port].tag;
+            tag_update_q[line][beat] <= in_write_q[port].tag_update;
+          end
+        end
+      end
+    end
+  end
+
   // READER LOOKUP
+  // The down reader sees no poison of memory bytes, which it does not write.
   always_comb begin
+    logic [BE_W-1:0] source_poison;
+    source_poison = '0;
     for (int reader = 0; reader < READERS; reader++) begin
       lookup_present[reader] = '0;
       lookup_poison[reader] = '0;
@@ -342,13 +409,29 @@ module jun_dbuf_merge
       if (lookup_line[reader] < DBUF_LINE_W'(Lines)) begin
         lookup_marked[reader] = lookup_marked[reader] || marked_q[lookup_line[reader]];
         for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+          source_poison = byte_poison_q[lookup_line[reader]][beat];
+          if (reader == DOWN_READER) begin
+            source_poison &= ~memory_bytes[lookup_line[reader]][beat];
+          end
           lookup_present[reader][beat] = present_of(rank_q[lookup_line[reader]][beat]);
           for (int word = 0; word < WORDS_PER_BEAT; word++) begin
-            lookup_poison[reader][beat][word] =
-                |byte_poison_q[lookup_line[reader]][beat][word*WordBytes+:WordBytes];
+            lookup_poison[reader][beat][word] = |source_poison[word*WordBytes+:WordBytes];
           end
         end
       end
+    end
+  end
+
+  always_comb begin
+    down_memory     = '0;
+    down_tag        = '0;
+    down_tag_update = '0;
+    if (lookup_line[DOWN_READER] < DBUF_LINE_W'(Lines)) begin
+      down_memory = memory_bytes[lookup_line[DOWN_READER]];
+    end
+    if (lookup_line[DOWN_READER] < DBUF_LINE_W'(TRACKER_MAX)) begin
+      down_tag        = tag_q[lookup_line[DOWN_READER][ENTRY_W-1:0]];
+      down_tag_update = tag_update_q[lookup_line[DOWN_READER][ENTRY_W-1:0]];
     end
   end
 

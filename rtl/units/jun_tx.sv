@@ -308,9 +308,11 @@ module jun_tx #(
     line_in.upper.data   = dbuf_read_data_upper.data;
   end
 
-  // The dbuf reports the bytes present, which CompData does not carry
-  logic [2*BE_W-1:0] unused_byte_enable;
+  // The dbuf reports the bytes present and the tag updates, which CompData does not carry
+  logic [        2*BE_W-1:0] unused_byte_enable;
+  logic [2*TAG_GRANULES-1:0] unused_tag_update;
   assign unused_byte_enable = {dbuf_read_data.byte_enable, dbuf_read_data_upper.byte_enable};
+  assign unused_tag_update  = {dbuf_read_data.tag_update, dbuf_read_data_upper.tag_update};
 
   jun_fifo #(
       .T    (line_t),

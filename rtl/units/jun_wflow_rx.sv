@@ -109,6 +109,7 @@ module jun_wflow_rx
         | {WORDS_PER_BEAT{rxdat_flit.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}}};
     dbuf_write.parity = rxdat_flit.parity;
     dbuf_write.tag = rxdat_flit.tag;
+    dbuf_write.tag_update = rxdat_flit.tag_update;
     dbuf_write.data = rxdat_flit.data;
   end
 

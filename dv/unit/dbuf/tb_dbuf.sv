@@ -222,6 +222,8 @@ module tb_dbuf #(
     endcase
     for (int word = 0; word < WORDS_PER_BEAT; word++)
     write.poison[word] = chance(profile.poison_percent);
+    write.tag = TAG_GRANULES * TAG_W'($urandom());
+    write.tag_update = TAG_GRANULES'($urandom());
     write.parity = byte_parity(write.data);
     if (chance(profile.parity_error_percent)) begin
       write.parity[$urandom_range(BE_W-1, 0)] ^= 1'b1;
@@ -536,6 +538,10 @@ module tb_dbuf #(
     $display("%0d dropped beats over bytes the line held", scoreboard.model.drops_over_held);
     if (scoreboard.model.drops_over_held == 0)
       scoreboard.fail("no dropped beat met a byte the line held");
+    $display("%0d SN TXDAT reads left memory bytes out, %0d carried tags", scoreboard.down_partial_reads,
+             scoreboard.down_tag_reads);
+    if (scoreboard.down_partial_reads == 0 || scoreboard.down_tag_reads == 0)
+      scoreboard.fail("SN TXDAT reads never met a line part from memory or with requester tags");
     if (SLC_LINE_READ) begin
       $display(
           "line reads: %0d and %0d taken within %0d cycles of a write of beat 0 and beat 1, %0d and %0d cycles waiting",

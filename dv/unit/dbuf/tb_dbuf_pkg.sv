@@ -7,7 +7,9 @@ package tb_dbuf_pkg;
   localparam int BYTES = LINE_BYTES;
   localparam int WRITERS = 3;
   localparam int READERS = 3;
+  localparam int SN_READER = 1;
   localparam int SLC_READER = 2;
+  localparam int FILL_PORT = 2;
   localparam int BANKS = 4;
   localparam int ERROR_SLOTS = WRITERS + BANKS + 1;
   localparam int POISON_SLOT = WRITERS + BANKS;
@@ -34,6 +36,8 @@ package tb_dbuf_pkg;
     bit            beat;
     dbuf_beat_t    beat_data;
     bit [BE_W-1:0] known;      // bytes whose data is compared
+    bit            tag_known;  // tags compared
+    bit [BE_W-1:0] memory;     // memory bytes left out of an SN TXDAT read
   } expected_read_t;
 
   // A backdoor bit flip, by line, beat, word and bit within the stored word
@@ -165,6 +169,10 @@ package tb_dbuf_pkg;
     bit poison[LINES][WORDS];  // kept bytes were uncorrectable
     bit byte_poison[LINES][BYTES];  // the source of the byte sent its word poisoned
     bit marked[LINES];  // reads as poisoned in every word until cleared
+    bit slc_filled[LINES][2];  // the fill port took a byte of the beat since the clear
+    bit [TAG_GRANULES*TAG_W-1:0] tag[LINES][2];  // of the last own-data beat
+    bit [TAG_GRANULES-1:0] tag_update[LINES][2];
+    bit tag_known[LINES][2];  // an own-data beat was written since the clear
     bit [CODE_BITS-1:0] flips[LINES][WORDS];
 
     // Poison kept per word instead, where a write that replaces every byte held in a word sets it
@@ -194,6 +202,10 @@ package tb_dbuf_pkg;
         flips[line][word]  = '0;
       end
       foreach (marked[line]) marked[line] = 1'b0;
+      foreach (slc_filled[line, beat]) begin
+        slc_filled[line][beat] = 1'b0;
+        tag_known[line][beat]  = 1'b0;
+      end
     endfunction
 
     function void clear(int line);
@@ -208,6 +220,15 @@ package tb_dbuf_pkg;
         word_rule_poison[line][word] = 1'b0;
       end
       marked[line] = 1'b0;
+      for (int beat = 0; beat < 2; beat++) begin
+        slc_filled[line][beat] = 1'b0;
+        tag_known[line][beat]  = 1'b0;
+      end
+    endfunction
+
+    // A FILL byte is memory data unless the fill port took a byte of its beat since the clear
+    function bit memory_byte(int line, bit beat, int lane);
+      return rank[line][beat*BE_W+lane] == RANK_FILL && !slc_filled[line][beat];
     endfunction
 
     static function int rank_of(dbuf_src_e source);
@@ -253,7 +274,7 @@ package tb_dbuf_pkg;
     endfunction
 
     // Apply one writer beat. Returns the report of the read-modify-write, if it reads.
-    function report_t write(dbuf_write_t beat_in, bit parity_poison);
+    function report_t write(dbuf_write_t beat_in, bit parity_poison, int port);
       int line = beat_in.line;
       int beat = beat_in.beat;
       int new_rank = rank_of(beat_in.source);
@@ -265,6 +286,14 @@ package tb_dbuf_pkg;
       report_t report;
 
       report.valid = 1'b0;
+
+      // Tracker lines keep the tags of every own-data beat, whatever bytes it enables
+      if (beat_in.source == DBUF_SRC_OWN && line < TRACKER_MAX) begin
+        tag[line][beat] = beat_in.tag;
+        tag_update[line][beat] = beat_in.tag_update;
+        tag_known[line][beat] = 1'b1;
+      end
+
       for (int lane = 0; lane < BE_W; lane++) begin
         int index = beat * BE_W + lane;
         if (beat_in.byte_enable[lane] && new_rank != RANK_EMPTY && new_rank >= rank[line][index])
@@ -275,6 +304,7 @@ package tb_dbuf_pkg;
       end
       if (new_rank == RANK_EMPTY && (beat_in.byte_enable & keep) != '0) drops_over_held++;
       if (take == '0) return report;
+      if (port == FILL_PORT) slc_filled[line][beat] = 1'b1;
 
       if (keep != '0) report = check_words(line, beat, kept_words);
 
@@ -312,16 +342,31 @@ package tb_dbuf_pkg;
       return report;
     endfunction
 
-    function expected_read_t read(int line, bit beat, output report_t report);
+    // SN TXDAT (down) reads leave out memory bytes, with their poison, and carry the requester's
+    // tags. The other readers get every byte present and zero tags.
+    function expected_read_t read(int line, bit beat, bit down, output report_t report);
       expected_read_t expected;
       bit [WORDS_PER_BEAT-1:0] present_words = '0;
+      bit [WORDS_PER_BEAT-1:0] enabled_words = '0;
 
       expected.line = line;
       expected.beat = beat;
       expected.beat_data = '0;
       expected.known = '0;
+      expected.memory = '0;
+      expected.tag_known = 1'b1;
       for (int lane = 0; lane < BE_W; lane++) begin
         if (rank[line][beat*BE_W+lane] != RANK_EMPTY) present_words[lane/8] = 1'b1;
+        if (down) expected.memory[lane] = memory_byte(line, beat, lane);
+        if (rank[line][beat*BE_W+lane] != RANK_EMPTY && !expected.memory[lane])
+          enabled_words[lane/8] = 1'b1;
+      end
+      if (down) begin
+        expected.tag_known = line >= TRACKER_MAX || tag_known[line][beat];
+        if (line < TRACKER_MAX && tag_known[line][beat]) begin
+          expected.beat_data.tag = tag[line][beat];
+          expected.beat_data.tag_update = tag_update[line][beat];
+        end
       end
       report = check_words(line, beat, present_words);
       for (int word = 0; word < WORDS_PER_BEAT; word++) begin
@@ -329,16 +374,20 @@ package tb_dbuf_pkg;
         bit uncorrectable = flip_count(line, index) == 2;
         bit supplied_poison = 1'b0;
         for (int lane = word * 8; lane < word * 8 + 8; lane++) begin
-          if (rank[line][beat*BE_W+lane] != RANK_EMPTY && byte_poison[line][beat*BE_W+lane])
+          if (rank[line][beat*BE_W+lane] != RANK_EMPTY && byte_poison[line][beat*BE_W+lane] &&
+              !expected.memory[lane])
             supplied_poison = 1'b1;
         end
         expected.beat_data.poison[word] = marked[line] || (present_words[word] &&
             (poison[line][index] || uncorrectable || supplied_poison));
+        if (down) expected.beat_data.poison[word] &= enabled_words[word];
         for (int lane = word * 8; lane < word * 8 + 8; lane++) begin
           int byte_index = beat * BE_W + lane;
           bit present = rank[line][byte_index] != RANK_EMPTY;
-          expected.beat_data.byte_enable[lane] = present;
-          expected.known[lane] = !present || (!unknown[line][byte_index] && !uncorrectable);
+          expected.beat_data.byte_enable[lane] = present && !expected.memory[lane];
+          // The data of a byte left out of the write is not compared
+          expected.known[lane] = !present || (!unknown[line][byte_index] && !uncorrectable &&
+              !expected.memory[lane]);
           expected.beat_data.data[8*lane+:8] = present ? data[line][byte_index] : 8'h00;
         end
       end
@@ -354,9 +403,11 @@ package tb_dbuf_pkg;
       return 1'b0;
     endfunction
 
+    // Full counts memory bytes out
     function bit full(int line);
       for (int lane = 0; lane < BYTES; lane++) begin
-        if (rank[line][lane] == RANK_EMPTY) return 1'b0;
+        if (rank[line][lane] == RANK_EMPTY || memory_byte(line, lane / BE_W, lane % BE_W))
+          return 1'b0;
       end
       return 1'b1;
     endfunction
@@ -387,6 +438,8 @@ package tb_dbuf_pkg;
     int failures;
     int reports_seen;
     int responses_seen;
+    int down_partial_reads;  // SN TXDAT reads that left out memory bytes and kept others
+    int down_tag_reads;  // SN TXDAT reads whose tags were compared, not all zero
     longint last_cycle;
 
     function new(bit line_read);
@@ -443,7 +496,7 @@ package tb_dbuf_pkg;
             if (poison_report.valid) expected_reports[POISON_SLOT].push_back(poison_report);
           end
 
-          ecc_report = model.write(write, parity_poison);
+          ecc_report = model.write(write, parity_poison, port);
           if (ecc_report.valid) expected_reports[WRITERS+bank].push_back(ecc_report);
         end
       end
@@ -474,6 +527,16 @@ package tb_dbuf_pkg;
       responses_seen++;
       mismatch = (seen.byte_enable != expected.beat_data.byte_enable) ||
           (seen.poison != expected.beat_data.poison) || (seen.parity != byte_parity(seen.data));
+      if (expected.tag_known && (seen.tag != expected.beat_data.tag ||
+                                 seen.tag_update != expected.beat_data.tag_update)) begin
+        mismatch = 1'b1;
+      end
+      if (reader == SN_READER && expected.memory != '0 && expected.beat_data.byte_enable != '0) begin
+        down_partial_reads++;
+      end
+      if (reader == SN_READER && expected.tag_known && expected.beat_data.tag != '0) begin
+        down_tag_reads++;
+      end
       for (int lane = 0; lane < BE_W; lane++) begin
         if (expected.known[lane] && seen.data[8*lane+:8] != expected.beat_data.data[8*lane+:8]) begin
           mismatch = 1'b1;
@@ -483,8 +546,8 @@ package tb_dbuf_pkg;
         fail($sformatf(
              {
                "cycle %0d reader %0d line %0d beat %0d:\n",
-               "  expected be %h poison %b data %h (compared bytes %h)\n",
-               "  seen     be %h poison %b data %h parity %h"
+               "  expected be %h poison %b tag %h/%b data %h (compared bytes %h)\n",
+               "  seen     be %h poison %b tag %h/%b data %h parity %h"
              },
              cycle,
              reader,
@@ -492,10 +555,14 @@ package tb_dbuf_pkg;
              expected.beat,
              expected.beat_data.byte_enable,
              expected.beat_data.poison,
+             expected.beat_data.tag,
+             expected.beat_data.tag_update,
              expected.beat_data.data,
              expected.known,
              seen.byte_enable,
              seen.poison,
+             seen.tag,
+             seen.tag_update,
              seen.data,
              seen.parity
              ));
@@ -588,7 +655,7 @@ package tb_dbuf_pkg;
         if (record.read_taken[reader]) begin
           report_t report;
           expected_read_t expected = model.read(
-              record.read_line[reader], record.read_beat[reader], report
+              record.read_line[reader], record.read_beat[reader], reader == SN_READER, report
           );
           int bank = 2 * int'(record.read_beat[reader]) + (record.read_line[reader] % 2);
           expected.due = record.cycle + 2;
@@ -597,7 +664,7 @@ package tb_dbuf_pkg;
 
           // Beat 1 of a line read, from the other pair of banks
           if (reader == SLC_READER && line_read) begin
-            expected = model.read(record.read_line[reader], 1'b1, report);
+            expected = model.read(record.read_line[reader], 1'b1, 1'b0, report);
             bank = 2 + (record.read_line[reader] % 2);
             expected.due = record.cycle + 2;
             expected_upper.push_back(expected);
