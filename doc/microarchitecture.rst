@@ -615,6 +615,9 @@ jun_wflow and jun_sn
      - wflow to sn
      - ``sn_req_t``
      - Valid/ready. The flit is on SN TXREQ the cycle after the handshake.
+       ``tag_op`` is the requester's on a DWT write and on a write form sent
+       while the entry holds the requester's data (``sn_own_data``), and Invalid
+       otherwise. Match counts only on a plain Immediate write.
    * - ``sn_event_valid``, ``_kind``, ``_owner``, ``_resp_err``
      - sn to wflow
      - ``sn_event_e``
@@ -680,7 +683,7 @@ write whose data has started.
 ``jun_sn`` sends a failed write of Home's data again from its own slot
 (``SLOT_RESEND``) with a new generation, a failed write being one that ends with
 RespErr DERR or NDERR or whose wait was aborted. The resend is the write alone,
-without DWT and with a combined CMO dropped. A Comp of the failed attempt still reaches
+without DWT, with a combined CMO dropped and with TagOp Invalid. A Comp of the failed attempt still reaches
 ``jun_wflow`` as an SN event with its RespErr, and the resend passes on only the
 messages it has not told already. The report of the first failure goes to
 ``retry_*`` in place of a completion, so the slot completion reaches ``jun_wflow``

@@ -61,6 +61,7 @@ module fv_wflow_down (
       .entry_sn_opcode ('0),
       .entry_sn_dwt    ('0),
       .entry_sn_direct ('0),
+      .entry_sn_own_data('0),
       .victim_line     ('0),
       .victim_full     ('0),
       .sn_req_valid    (sn_req_valid),

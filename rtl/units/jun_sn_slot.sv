@@ -105,10 +105,8 @@ module jun_sn_slot
     end else begin
       again.opcode = full_sent ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL;
     end
-    again.direct = 1'b0;
-    if (info.tag_op == TAG_OP_MATCH) begin
-      again.tag_op = TAG_OP_INVALID;
-    end
+    again.direct  = 1'b0;
+    again.tag_op  = TAG_OP_INVALID;
     again.reissue = 1'b1;
     return again;
   endfunction

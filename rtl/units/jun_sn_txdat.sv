@@ -265,15 +265,16 @@ module jun_sn_txdat
       arrive_entry.flit.opcode = WRITE_DATA_CANCEL;
       arrive_entry.flit.tag_op = TAG_OP_INVALID;
     end else begin
-      arrive_entry.flit.opcode      = NON_COPY_BACK_WR_DATA;
-      arrive_entry.flit.tag_op      = arrive.tag_op;
-      arrive_entry.flit.tag         = dbuf_read_data.tag;
-      arrive_entry.flit.tag_update  = {TAG_GRANULES{arrive.tag_op == TAG_OP_UPDATE}};
+      arrive_entry.flit.opcode = NON_COPY_BACK_WR_DATA;
+      arrive_entry.flit.tag_op = arrive.tag_op;
+      arrive_entry.flit.tag = (arrive.tag_op != TAG_OP_INVALID) ? dbuf_read_data.tag : '0;
+      arrive_entry.flit.tag_update  = (arrive.tag_op == TAG_OP_UPDATE) ?
+          dbuf_read_data.tag_update : '0;
       arrive_entry.flit.byte_enable = dbuf_read_data.byte_enable;
-      arrive_entry.partial          = !(&dbuf_read_data.byte_enable);
-      arrive_entry.flit.poison      = dbuf_read_data.poison;
-      arrive_entry.flit.parity      = dbuf_read_data.parity;
-      arrive_entry.flit.data        = dbuf_read_data.data;
+      arrive_entry.partial = !(&dbuf_read_data.byte_enable);
+      arrive_entry.flit.poison = dbuf_read_data.poison;
+      arrive_entry.flit.parity = dbuf_read_data.parity;
+      arrive_entry.flit.data = dbuf_read_data.data;
     end
   end
 

@@ -376,6 +376,7 @@ module jun_wflow
   req_opcode_e   [  TRACKER_MAX-1:0]                entry_sn_opcode;
   logic          [  TRACKER_MAX-1:0]                entry_sn_dwt;
   logic          [  TRACKER_MAX-1:0]                entry_sn_direct;
+  logic          [  TRACKER_MAX-1:0]                entry_sn_own_data;
   logic          [  TRACKER_MAX-1:0]                entry_slc_write;
   logic          [  TRACKER_MAX-1:0][SLC_SET_W-1:0] entry_slc_set;
   logic          [  TRACKER_MAX-1:0][SLC_WAY_W-1:0] entry_slc_way;
@@ -449,6 +450,7 @@ module jun_wflow
           .sn_opcode             (entry_sn_opcode[e]),
           .sn_dwt                (entry_sn_dwt[e]),
           .sn_direct             (entry_sn_direct[e]),
+          .sn_own_data           (entry_sn_own_data[e]),
           .sn_accept             (sn_take && sn_grant[e]),
           .sn_accept_txn_id      (sn_req_txn_id),
           .sn_comp_expected      (sn_comp_expected[e]),
@@ -518,6 +520,7 @@ module jun_wflow
       assign entry_sn_opcode[e]     = WRITE_NO_SNP_FULL;
       assign entry_sn_dwt[e]        = 1'b0;
       assign entry_sn_direct[e]     = 1'b0;
+      assign entry_sn_own_data[e]   = 1'b0;
       assign sn_comp_expected[e]    = 1'b0;
       assign sn_notice_expected[e]  = 1'b0;
       assign entry_sn_read_wait[e]  = 1'b0;
@@ -599,6 +602,7 @@ module jun_wflow
       .entry_sn_opcode (entry_sn_opcode),
       .entry_sn_dwt    (entry_sn_dwt),
       .entry_sn_direct (entry_sn_direct),
+      .entry_sn_own_data(entry_sn_own_data),
       .victim_line     (victim_line),
       .victim_full     (dbuf_full[DBUF_SF_VICTIM_BASE+:SF_VICTIM_MAX]),
       .sn_req_valid    (sn_req_valid),

@@ -22,6 +22,7 @@ module jun_wflow_down
     input  req_opcode_e [  TRACKER_MAX-1:0]                  entry_sn_opcode,
     input  logic        [  TRACKER_MAX-1:0]                  entry_sn_dwt,
     input  logic        [  TRACKER_MAX-1:0]                  entry_sn_direct,
+    input  logic        [  TRACKER_MAX-1:0]                  entry_sn_own_data,
     input  logic        [SF_VICTIM_MAX-1:0][LINE_ADDR_W-1:0] victim_line,
     input  logic        [SF_VICTIM_MAX-1:0]                  victim_full,
     output logic                                             sn_req_valid,
@@ -187,14 +188,36 @@ module jun_wflow_down
   assign sn_req_valid  = sn_grant_valid;
   assign slc_req_valid = slc_grant_valid;
 
+  // REQUESTER TAGOP
+  // A write that carries the requester's data, or the direct write, takes the requester's TagOp.
+  // Match counts only on a plain Immediate write, as at the pass.
+  tag_op_e [TRACKER_MAX-1:0] entry_tag_op;
+
+  always_comb begin
+    for (int e = 0; e < TRACKER_MAX; e++) begin
+      entry_tag_op[e] = TAG_OP_INVALID;
+      if (entry_sn_own_data[e] && entry_sn_opcode[e] inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL,
+          WRITE_NO_SNP_DEF, WRITE_NO_SNP_PTL_CLEAN_SH, WRITE_NO_SNP_FULL_CLEAN_SH,
+          WRITE_NO_SNP_PTL_CLEAN_INV, WRITE_NO_SNP_FULL_CLEAN_INV, WRITE_NO_SNP_PTL_CLEAN_INV_POPA,
+          WRITE_NO_SNP_FULL_CLEAN_INV_POPA, WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP,
+          WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP}) begin
+        entry_tag_op[e] = entry_info[e].tag_op;
+      end
+      if (entry_tag_op[e] == TAG_OP_MATCH && !(entry_info[e].info.flow == FLOW_IMMEDIATE
+          && entry_info[e].info.cmo == CMO_NONE)) begin
+        entry_tag_op[e] = TAG_OP_INVALID;
+      end
+    end
+  end
+
   // SN REQUEST
   // One-hot AND-OR select of the granted requester's fields
   always_comb begin
     logic [$bits(req_opcode_e)-1:0] opcode;
-    logic                           tag_match;
-    sn_req    = '0;
-    opcode    = '0;
-    tag_match = 1'b0;
+    logic [ $bits(tag_op_e)-1:0]    tag_op;
+    sn_req = '0;
+    opcode = '0;
+    tag_op = '0;
     for (int e = 0; e < TRACKER_MAX; e++) begin
       if (sn_grant[e]) begin
         sn_req.owner |= DBUF_LINE_W'(e);
@@ -209,8 +232,7 @@ module jun_wflow_down
         sn_req.qos |= entry_info[e].qos;
         sn_req.return_nid |= entry_sn_direct[e] ? entry_info[e].src_id : HnNodeId;
         sn_req.return_txn_id |= entry_sn_direct[e] ? entry_info[e].txn_id : '0;
-        tag_match |= entry_info[e].tag_op == TAG_OP_MATCH && entry_sn_direct[e]
-            && entry_sn_opcode[e] inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL, WRITE_NO_SNP_DEF};
+        tag_op |= entry_tag_op[e];
       end
     end
     for (int k = 0; k < SF_VICTIM_MAX; k++) begin
@@ -224,7 +246,7 @@ module jun_wflow_down
       end
     end
     sn_req.opcode = req_opcode_e'(opcode);
-    sn_req.tag_op = tag_match ? TAG_OP_MATCH : TAG_OP_INVALID;
+    sn_req.tag_op = tag_op_e'(tag_op);
   end
 
   // SLC REQUEST

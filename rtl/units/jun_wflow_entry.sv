@@ -61,6 +61,7 @@ module jun_wflow_entry
     output req_opcode_e                sn_opcode,
     output logic                       sn_dwt,
     output logic                       sn_direct,
+    output logic                       sn_own_data,  // the request carries the requester's data
     input  logic                       sn_accept,
     input  logic        [TXN_ID_W-1:0] sn_accept_txn_id,
     output logic                       sn_comp_expected,
@@ -271,6 +272,8 @@ module jun_wflow_entry
       .cmo_go         (cmo_go),
       .cmo_combine_now(cmo_combine_now)
   );
+
+  assign sn_own_data = state_q.sn_dwt || cmo_own_data;
 
   // NEXT STATE
   // CompData comes from Home unless the read goes straight to memory, and with a snoop that is
