@@ -542,7 +542,7 @@ jun_snp, jun_wflow and jun_dbuf
    * - ``full``
      - dbuf to wflow
      - per line
-     - Level, every byte of both beats present.
+     - Level, every byte of both beats present and none of them memory data.
    * - ``line_clear_valid``, ``line_clear_line``
      - top to dbuf
      - line
@@ -618,6 +618,9 @@ jun_wflow and jun_sn
      - wflow to sn
      - ``sn_req_t``
      - Valid/ready. The flit is on SN TXREQ the cycle after the handshake.
+       ``tag_op`` is the requester's on a DWT write and on a write form sent
+       while the entry holds the requester's data (``sn_own_data``), and Invalid
+       otherwise. Match counts only on a plain Immediate write.
    * - ``sn_event_valid``, ``_kind``, ``_owner``, ``_resp_err``
      - sn to wflow
      - ``sn_event_e``
@@ -683,7 +686,7 @@ write whose data has started.
 ``jun_sn`` sends a failed write of Home's data again from its own slot
 (``SLOT_RESEND``) with a new generation, a failed write being one that ends with
 RespErr DERR or NDERR or whose wait was aborted. The resend is the write alone,
-without DWT and with a combined CMO dropped. A Comp of the failed attempt still reaches
+without DWT, with a combined CMO dropped and with TagOp Invalid. A Comp of the failed attempt still reaches
 ``jun_wflow`` as an SN event with its RespErr, and the resend passes on only the
 messages it has not told already. The report of the first failure goes to
 ``retry_*`` in place of a completion, so the slot completion reaches ``jun_wflow``
@@ -990,6 +993,26 @@ Merge and visibility:
   poisoned only when ``sn_error_poison`` is set.
 * Readers get the bytes present, poison and parity rebuilt from the corrected
   data.
+* A FILL byte is memory data unless the fill port has written a byte of its
+  beat since the line was cleared. Memory and SLC fills enable every byte of a
+  beat, so a beat never holds FILL bytes of both kinds. ``full`` counts memory
+  bytes out, so a line that memory completes under partial dirty data goes down
+  in the Ptl form.
+* The SN TXDAT reader writes only what memory lacks. Its byte enables leave out
+  memory bytes, its word poison comes only from the sources of the enabled bytes
+  (a mark and a SECDED error still count), and a word with no enabled byte
+  carries no poison. The data of a byte left out is not specified. SLC fill
+  bytes are dirty data and stay in.
+* Tracker lines keep the tags and tag updates of each beat of own data, whether
+  or not it enables a byte, in flops beside the rank (1,280 bits). The SN TXDAT
+  reader returns the tags of the beat it reads, and they are not specified
+  until an own beat has been written since the clear. The other readers return
+  zero tags, so data to an RN carries none. ``jun_sn`` sends the tags only when
+  the request's TagOp is not Invalid, and the tag updates only with TagOp
+  Update.
+* The memory bytes, tags and word mask of the SN TXDAT reader are looked up
+  with the request and registered beside the source poison, so nothing is added
+  to the bank read stage.
 * Source poison is kept per byte beside the byte's rank, and a word reads as
   poisoned when one of its present bytes came poisoned. A poison bit per word
   would make the result depend on arrival order, as the example under Poison in
