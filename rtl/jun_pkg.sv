@@ -1028,7 +1028,8 @@ package jun_pkg;
     OFFER_COMP_DBID,
     OFFER_COMP,
     OFFER_CMO,
-    OFFER_PERSIST
+    OFFER_PERSIST,
+    OFFER_TAG_MATCH
   } offer_e;
 
   // Flow state of one tracker entry
@@ -1042,6 +1043,7 @@ package jun_pkg;
     logic                 owe_comp;
     logic                 owe_cmo;
     logic                 owe_persist;
+    logic                 owe_tag_match;     // TagMatch after an aborted SN wait
     logic                 owe_data;
     logic [2:0]           comp_resp;
     resp_e                data_resp;

@@ -116,6 +116,7 @@ module jun_tx #(
       DBID_RESP, DBID_RESP_ORD, COMP_DBID_RESP, COMP: entry_rsp_flit.dbid = DBID_W'(rsp_entry);
       default: entry_rsp_flit.dbid = '0;
     endcase
+    entry_rsp_flit.tag_op = (entry_rsp_flit.opcode == TAG_MATCH) ? TAG_OP_MATCH : TAG_OP_INVALID;
   end
 
   // TXRSP SOURCE SELECT

@@ -391,6 +391,7 @@ module jun_wflow
       logic own_beat;
       logic own_snoop_done;
       logic receipt_due;
+      logic tag_match;
 
       assign own_result       = result_valid_q && result_q.owner == DBUF_LINE_W'(e)
           && result_q.kind != PASS_SF_VICTIM;
@@ -403,6 +404,7 @@ module jun_wflow
       assign own_snoop_done = snoop_done_valid && snoop_done_entry == ENTRY_W'(e);
       assign receipt_due = entry_info[e].opcode inside {READ_NO_SNP, READ_ONCE}
           && entry_info[e].order != ORDER_NONE;
+      assign tag_match = entry_info[e].tag_op == TAG_OP_MATCH;
 
       jun_wflow_entry #(
           .pass_result_t(pass_result_t)
@@ -416,6 +418,7 @@ module jun_wflow
           .line_poisoned         (dbuf_poisoned[e]),
           .tracker_valid         (entry_valid[e]),
           .receipt_due           (receipt_due),
+          .tag_match             (tag_match),
           .result_valid          (own_result),
           .result                (result_q),
           .second_replay         (own_replay),

@@ -15,6 +15,7 @@ module jun_wflow_entry
     input logic  line_poisoned,
     input logic  tracker_valid,
     input logic  receipt_due,  // ordered ReadNoSnp or ReadOnce
+    input logic  tag_match,    // TagOp Match
 
     // Pass results and second-pass handling
     input  logic         result_valid,
@@ -148,6 +149,7 @@ module jun_wflow_entry
       .offer               (offer),
       .home_err            (home_err),
       .poison_err          (resperr_map.poison),
+      .timeout_err         (resperr_map.sn_timeout),
       .rsp_opcode          (rsp_opcode),
       .rsp_resp_err        (rsp_resp_err),
       .rsp_resp            (rsp_resp)
@@ -229,6 +231,7 @@ module jun_wflow_entry
 
   assign release_request = state_q.active && !offer_valid && !dbid_ord_pending
       && !state_q.owe_comp && !state_q.owe_cmo && !state_q.owe_persist && !state_q.owe_data
+      && !state_q.owe_tag_match
       && (!state_q.expect_data || (data_in && state_q.placed))
       && (!state_q.fill || state_q.placed) && (!state_q.second_placing || state_q.placed)
       && (!state_q.zero_fill || state_q.placed)
@@ -473,8 +476,8 @@ module jun_wflow_entry
     // Responses
     if (rsp_grant) begin
       unique case (offer)
-        OFFER_DBID_ORD: state_d.dbid_sent = 1'b1;
-        OFFER_RECEIPT:  state_d.owe_receipt = 1'b0;
+        OFFER_DBID_ORD:  state_d.dbid_sent = 1'b1;
+        OFFER_RECEIPT:   state_d.owe_receipt = 1'b0;
         OFFER_DBID: begin
           state_d.owe_dbid  = 1'b0;
           state_d.dbid_sent = 1'b1;
@@ -488,8 +491,9 @@ module jun_wflow_entry
           state_d.owe_comp  = 1'b0;
           state_d.comp_sent = 1'b1;
         end
-        OFFER_CMO:      state_d.owe_cmo = 1'b0;
-        default:        state_d.owe_persist = 1'b0;
+        OFFER_CMO:       state_d.owe_cmo = 1'b0;
+        OFFER_TAG_MATCH: state_d.owe_tag_match = 1'b0;
+        default:         state_d.owe_persist = 1'b0;
       endcase
     end
     if (dat_grant) begin
@@ -519,6 +523,7 @@ module jun_wflow_entry
       .state_in            (state_d),
       .state_out           (state_sn),
       .data_in             (data_in),
+      .tag_match           (tag_match),
       .resperr_map         (resperr_map),
       .sn_accept           (sn_accept),
       .sn_accept_txn_id    (sn_accept_txn_id),

@@ -16,6 +16,7 @@ module jun_wflow_offer
     input logic   dbid_ord_pending,
     input logic   stream_pred_observed,
     input resp_err_e poison_err,  // RESPERR_MAP value for poisoned data
+    input resp_err_e timeout_err,  // RESPERR_MAP value for an aborted SN wait
 
     // Offer to TXRSP
     output logic              offer_valid,
@@ -81,6 +82,8 @@ module jun_wflow_offer
       offer = OFFER_COMP;
     end else if (state.owe_cmo && cmo_ready) begin
       offer = OFFER_CMO;
+    end else if (state.owe_tag_match && state.comp_sent) begin
+      offer = OFFER_TAG_MATCH;
     end else begin
       offer_valid = 1'b0;
     end
@@ -116,6 +119,10 @@ module jun_wflow_offer
       OFFER_PERSIST: begin
         rsp_opcode   = PERSIST;
         rsp_resp_err = cmo_err;
+      end
+      OFFER_TAG_MATCH: begin
+        rsp_opcode   = TAG_MATCH;
+        rsp_resp_err = timeout_err;
       end
       default: rsp_opcode = COMP;
     endcase

@@ -14,6 +14,7 @@ module jun_wflow_sn_next
     input  state_t       state_in,    // next state before the SN events
     output state_t       state_out,
     input  logic         data_in,
+    input  logic         tag_match,   // the request carries TagOp Match
     input  resperr_map_t resperr_map,
 
     // SN requests and events
@@ -45,6 +46,13 @@ module jun_wflow_sn_next
       default:        return RESP_ERR_OK;
     endcase
   endfunction
+
+  // The SN sends TagMatch with its Comp only for a plain write that carries the requester's
+  // TagOp Match and ReturnNID, so an aborted wait for that Comp leaves the TagMatch to Home.
+  logic tag_match_write;
+
+  assign tag_match_write = tag_match && state.sn_direct
+      && state.sn_opcode inside {WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL, WRITE_NO_SNP_DEF};
 
   always_comb begin
     state_out = state_in;
@@ -136,6 +144,10 @@ module jun_wflow_sn_next
       end
     end
     if (state.sn_failed && state.sn_dwt && data_in) state_out.comp_after_sn = 1'b0;
+    if (((sn_abort && !state.wait_reissue) || (sn_retry && sn_retry_aborted))
+        && state.wait_sn_comp && tag_match_write) begin
+      state_out.owe_tag_match = 1'b1;
+    end
 
     // Persist that the SN was to send the requester for a persist CMO comes from Home when the
     // CMO or the write before it failed without a Persist notice.
