@@ -654,6 +654,7 @@ module jun_wflow
       .clk               (clk),
       .rst_n             (rst_n),
       .entry_info        (entry_info),
+      .entry_valid       (entry_valid),
       .rxrsp_valid       (rxrsp_valid),
       .ack_ok            (ack_ok),
       .ack_is_direct     (ack_is_direct),

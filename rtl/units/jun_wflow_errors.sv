@@ -15,6 +15,7 @@ module jun_wflow_errors
     // verilator lint_off UNUSEDSIGNAL
     input req_info_t [TRACKER_MAX-1:0] entry_info,
     // verilator lint_on UNUSEDSIGNAL
+    input logic      [TRACKER_MAX-1:0] entry_valid,
 
     // CompAck check on RXRSP
     input logic                 rxrsp_valid,
@@ -108,6 +109,15 @@ module jun_wflow_errors
     end
   end
 
+  // ENTRIES NAMED
+  // A TxnID that names a free tracker entry names no transaction, so its record has reason 5 and
+  // no address.
+  logic ack_live;
+  logic rxdat_live;
+
+  assign ack_live   = !ack_is_direct && int'(rxrsp_txn_id) < Depth && entry_valid[ack_entry];
+  assign rxdat_live = rxdat_in_range && entry_valid[rxdat_entry];
+
   // REPORTS
   logic        [ErrorSlots-1:0] error_d;
   err_report_t                  report_d[ErrorSlots];
@@ -115,19 +125,19 @@ module jun_wflow_errors
   always_comb begin
     error_d[SlotRxrsp] = rxrsp_valid && !ack_ok;
     report_d[SlotRxrsp] = protocol_report(
-      ack_is_direct ? '0 : entry_info[ack_entry].addr[ADDR_W-1:LINE_OFFSET_W],
+      ack_live ? entry_info[ack_entry].addr[ADDR_W-1:LINE_OFFSET_W] : '0,
       rxrsp_src_id,
       rxrsp_txn_id,
-      (ack_is_direct || int'(rxrsp_txn_id) < Depth) ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID,
+      (ack_is_direct || ack_live) ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID,
       CHAN_RXRSP
     );
 
     error_d[SlotRxdat] = rxdat_valid && !rxdat_ok;
     report_d[SlotRxdat] = protocol_report(
-      rxdat_in_range ? entry_info[rxdat_entry].addr[ADDR_W-1:LINE_OFFSET_W] : '0,
+      rxdat_live ? entry_info[rxdat_entry].addr[ADDR_W-1:LINE_OFFSET_W] : '0,
       rxdat_src_id,
       rxdat_txn_id,
-      rxdat_in_range ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID,
+      rxdat_live ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID,
       CHAN_RXDAT
     );
 
