@@ -444,8 +444,6 @@ module jun_hn
   logic sn_event_valid;
   logic [DBUF_LINE_W-1:0] sn_event_owner;
   logic sn_event_comp;
-  logic sn_event_comp_cmo;
-  logic sn_event_dbid;
   logic sn_done_persist_notice;
   logic sn_retry_valid;
   logic [DBUF_LINE_W-1:0] sn_retry_owner;
@@ -454,9 +452,12 @@ module jun_hn
   logic sn_put_back_valid;
   logic [DBUF_LINE_W-1:0] sn_put_back_owner;
   logic [LINE_ADDR_W-1:0] sn_put_back_line;
-  // The flow sequencer has these from the SN events, and jun_sn logs data faults itself.
+  // The flow sequencer has these from the SN events, and jun_sn logs data faults itself. The
+  // DBID and CompCMO flags of an event serve the checks in jun_sn.
   // verilator lint_off UNUSEDSIGNAL
   logic sn_event_data_fault;
+  logic sn_event_comp_cmo;
+  logic sn_event_dbid;
   logic sn_done_comp;
   logic sn_done_comp_cmo;
   logic sn_done_data_fault;
@@ -1602,10 +1603,6 @@ module jun_hn
   parity_source_aligned :
   assert property (dbuf_error_valid[0] |-> $past(rxdat_write_valid, 2))
   else $error("jun_hn: RXDAT parity report out of step with the sender's NodeID");
-
-  sn_event_has_kind :
-  assert property (sn_event_valid |-> sn_event_owner_known || sn_event_comp_cmo || sn_event_dbid)
-  else $error("jun_hn: SN event for owner %0d with no kind", sn_event_owner);
 
   // Buffer line clears
   logic [SF_VICTIM_MAX-1:0] victim_written;

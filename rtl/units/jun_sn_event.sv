@@ -116,6 +116,20 @@ module jun_sn_event
   assert property (late_any && !late_emit |=> late_emit)
   else $error("jun_sn_event: late Comp event of slot %0d held back twice", late_slot);
 
+  // A Comp taken before its write data has left raises an event of no kind, and its own event
+  // follows as a late Comp.
+  logic event_comp_later;
+
+  always_ff @(posedge clk) begin
+    if (rsp_event) event_comp_later <= rsp_set.comp && !rsp_comp_now;
+    else if (late_emit) event_comp_later <= 1'b0;
+  end
+
+  event_has_kind :
+  assert property (event_valid |-> event_comp || event_dbid || event_comp_cmo || event_dbid_notice
+                   || event_data_notice || event_persist_notice || event_comp_later)
+  else $error("jun_sn_event: event for owner %0d with no kind", event_owner);
+
   // verilator lint_on SYNCASYNCNET
 `endif
 
