@@ -620,7 +620,9 @@ jun_wflow and jun_sn
      - ``sn_event_e``
      - One per cycle. The top encodes the kind from ``event_comp``,
        ``event_dbid_notice``, ``event_data_notice`` and
-       ``event_persist_notice``.
+       ``event_persist_notice``, and drops an event of none of these (a
+       DBIDResp to Home, a CompCMO, or a Comp taken before the write data
+       left, whose late Comp event follows).
    * - ``sn_read_done_*``
      - sn to wflow
      - owner, RespErr
@@ -647,8 +649,8 @@ jun_wflow and jun_sn
    * - ``retry_valid``, ``_owner``, ``_resp_err``, ``_aborted``
      - sn
      - owner
-     - Slot report of the first failure of a write of Home's data. No unit
-       reads it.
+     - Slot report of the first failure of a write of Home's data, in place
+       of its completion.
    * - ``put_back_valid``, ``_owner``, ``_line``
      - sn to slc_tag
      - owner, line
@@ -669,6 +671,14 @@ CompData from Home, whose buffer line reads as poisoned from the cycle after the
 abort. A DWT write without a DBIDResp SnNotice gets DBIDResp from Home, and its data
 is taken and dropped before Comp. A CMO that waited on the aborted request is not
 sent afterwards.
+
+A write whose SN request carried the requester's TagOp Match and ReturnNID (a DWT
+write, or a write-through with Match) owes the requester a TagMatch when the wait
+for the SN's Comp is aborted, because the SN sends TagMatch only with that Comp. The
+abort reaches the entry as ``sn_abort_valid`` for a DWT write and as ``retry_valid``
+with ``retry_aborted`` for a write of Home's data. The entry offers TagMatch after its
+Comp, with ``resp`` 0b000 and the ``SN_TIMEOUT`` RespErr, and ``jun_tx`` sets
+``tag_op`` Match on it. An entry that already counts the SN's Comp owes nothing.
 
 An abort taken after a write's data has started leaves its beats on their way to
 SN TXDAT, where they wait for credits as long as the SN holds them. The slot
