@@ -1130,7 +1130,10 @@ entry, and one at 64 or above follows CompData that the SN sent directly.
    * - Write data to the SN
      - ``txn_id`` is the DBID from the SN's DBIDResp or CompDBIDResp, and
        ``qos`` and ``tag_op`` are those of the SN request. ``byte_enable``,
-       ``poison`` and ``tag`` come from the buffered line, and ``parity`` is
+       ``poison`` and ``tag`` come from the buffered line, leaving out the bytes
+       that Home read from memory, and a word with no enabled byte carries no
+       poison. ``tag`` is zero with TagOp Invalid, and ``tag_update`` is the
+       requester's with TagOp Update and zero otherwise. ``parity`` is
        regenerated from corrected data.
    * - TagMatch from the slice
      - Sent only when a wait on the SN for a write with TagOp Match is

@@ -3099,6 +3099,10 @@ class jun_ref_model;
       if (down.tag_op != TAG_OP_INVALID && down.owner != null) expected_tags = down.owner.own_tags;
       expected_tags[0].tag_op = down.tag_op;
       expected_tags[1].tag_op = down.tag_op;
+      if (down.tag_op != TAG_OP_UPDATE) begin
+        expected_tags[0].tag_update = '0;
+        expected_tags[1].tag_update = '0;
+      end
       if (message.tags != expected_tags)
         fail($sformatf(
              "SN write data for line %h: TagOp %0d and %0d, tags %h and %h, updates %b and %b, expected TagOp %0d, tags %h and %h, updates %b and %b",

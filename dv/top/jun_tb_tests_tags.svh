@@ -209,6 +209,11 @@ class jun_tag_tests;
     expected = tags;
     expected[0].tag_op = tag_op;
     expected[1].tag_op = tag_op;
+    // Home's write data carries tag_update with TagOp Update only, and DWT data is the RN's own
+    if (tag_op != TAG_OP_UPDATE && !dwt) begin
+      expected[0].tag_update = '0;
+      expected[1].tag_update = '0;
+    end
     line_writes(line, first, seen);
     check(seen.size() == (fail_first ? 2 : 1), $sformatf(
           "%s: %0d SN writes with data, expected %0d, SN requests %s", what, seen.size(),
