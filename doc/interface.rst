@@ -1494,7 +1494,10 @@ of its waits. A poisoned line behaves as follows.
   free ways are all poisoned takes the path that does not allocate.
 * A CMO that reaches memory leaves it in place and writes nothing downstream
   for it, and the CMO's completion carries the ``POISON`` RespErr, because the
-  data did not reach memory. A dataless CMO that reaches Home completes with OK.
+  data did not reach memory. When that CMO is a persist CMO, the slice sends
+  Persist itself with the same RespErr, also with ``persist_from_sn`` set,
+  because the SN never sees the CMO. A dataless CMO that reaches Home completes
+  with OK.
 * A partial write merges into it and leaves it poisoned in every word, even a
   word whose eight bytes the write replaces. A full-line write, MakeUnique or
   MakeInvalid ends the poisoned state.

@@ -1378,7 +1378,8 @@ class jun_ref_model;
     end
     if (slc_valid(state) && state.slc != SLC_ST_POISONED)
       state.slc = (txn.info.cmo == CMO_CLEAN_INVALID) ? SLC_ST_INVALID : SLC_ST_CLEAN;
-    persist_sep_opcode = persist && txn.regs.mode.persist_from_sn;
+    // The SN never sees a CMO kept back by a poisoned copy, so Persist comes from Home
+    persist_sep_opcode = persist && txn.regs.mode.persist_from_sn && !txn.slc_poisoned_at_pass;
     cmo_cmo_kind(txn, cmo_kind);
     if (txn.slc_poisoned_at_pass) begin
       // Nothing reaches memory for a poisoned copy
@@ -1527,6 +1528,25 @@ class jun_ref_model;
     end
   endfunction
 
+  // A persist CMO that stays at a poisoned copy never reaches the SN, so the Persist
+  // planned from the SN comes from Home, as with persist_from_sn clear
+  function void persist_from_home(tb_txn txn);
+    if (txn.info.cmo != CMO_PERSIST_SEP || !txn.regs.mode.persist_from_sn) return;
+    if (!txn.regs.mode.rsp_combined) begin
+      void'(expect_rsp(txn, PERSIST, -1, RE_CMO, ev(EV_PERSIST_DONE)));
+      return;
+    end
+    foreach (txn.expected[index])
+    if (!txn.expected[index].done && txn.expected[index].channel == CH_TXRSP &&
+        txn.expected[index].opcode == COMP_CMO) begin
+      txn.expected[index].opcode = COMP_PERSIST;
+      txn.expected[index].name = "COMP_PERSIST";
+      txn.expected[index].needs |= ev(EV_PERSIST_DONE);
+      return;
+    end
+    fail($sformatf("%s: no CompCMO left to send as CompPersist", txn.describe()));
+  endfunction
+
   function req_opcode_e combined_opcode(tb_txn txn, bit full);
     case (txn.info.cmo)
       CMO_CLEAN_SHARED: return full ? WRITE_NO_SNP_FULL_CLEAN_SH : WRITE_NO_SNP_PTL_CLEAN_SH;
@@ -1605,6 +1625,7 @@ class jun_ref_model;
         txn.events[EV_WRITE_DOWN_DONE] = 1;
         txn.events[EV_CMO_DOWN_DONE] = 1;
         txn.events[EV_PERSIST_DONE] = 1;
+        persist_from_home(txn);
         return;
       end
     end
@@ -1945,6 +1966,7 @@ class jun_ref_model;
         txn.events[EV_WRITE_DOWN_DONE] = 1;
         txn.events[EV_CMO_DOWN_DONE] = 1;
         txn.events[EV_PERSIST_DONE] = 1;
+        persist_from_home(txn);
         return;
       end
     end
