@@ -98,6 +98,7 @@ TOP_PASSING += put_back_race
 TOP_PASSING += sf_victim_accepted_write imprecise_make_read_unique
 TOP_PASSING += clean_copy_back_snoop_race
 TOP_PASSING += silent_sn_write_def
+TOP_PASSING += poisoned_copy_persist_from_sn
 TOP_PASSING += imprecise_set_reads
 TOP_PASSING += write_zero_sn_error
 TOP_PASSING += sf_state_choices imprecise_set_choices

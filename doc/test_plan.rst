@@ -710,6 +710,16 @@ Flows and Home choices
        unpoisoned with OK, and the CompCMO carries no poison RespErr
      - CopyBack with CMO, Poisoned SLC lines (I)
      - KF
+   * - ``poisoned_copy_persist_from_sn``
+     - A line parked poisoned in the same way, then CleanSharedPersistSep, and on
+       another parked line WriteNoSnpPtlCleanShPerSep of bytes 16 to 31, each in
+       MODE 0x54 and 0x14, and a ReadNoSnp of each line
+     - the request completes, exactly one Persist or CompPersist (CompPersist with
+       ``rsp_combined`` set) comes from Home with the POISON RespErr of
+       ``RESPERR_MAP``, the line sees no SN request, and the read returns every word
+       poisoned
+     - Dataless requests, Poisoned SLC lines (I)
+     - P
    * - ``sf_state_choices``
      - With read fills off, so that every line misses the SLC: WriteUniqueZero
        allocating with the SF Empty, Self, Shared and Owned, WriteUniqueFull

@@ -35,6 +35,7 @@ class jun_fault_tests;
       "poisoned_copy_full_write_cmo": poisoned_copy_full_write_cmo();
       "poisoned_copy_partial_write_cmo": poisoned_copy_partial_write_cmo();
       "poisoned_copy_copy_back_cmo": poisoned_copy_copy_back_cmo();
+      "poisoned_copy_persist_from_sn": poisoned_copy_persist_from_sn();
       "home_cmo_holds_way": home_cmo_holds_way();
       "free_entry_messages": free_entry_messages();
       "sn_comp_before_data": sn_comp_before_data();
@@ -215,6 +216,106 @@ class jun_fault_tests;
       env.error($sformatf("read after the full CopyBack with CleanShared: RespErr %0d, expected OK",
                           done.resp_err));
     else env.scoreboard.checks++;
+  endtask
+
+  // PERSIST CMO OVER A POISONED SLC COPY
+
+  // Persist and CompPersist to one RN, counted, with the first one's source and RespErr
+  task automatic watch_persist(int rn, tb_flag stop, ref int count, ref rsp_opcode_e opcode,
+                               ref int source, ref logic [1:0] resp_err);
+    count = 0;
+    while (!stop.value) begin
+      @(env.vif.mon);
+      if (env.vif.mon.txrsp_flit_valid && env.vif.mon.txrsp_flit.tgt_id == NODE_ID_W'(rn) &&
+          env.vif.mon.txrsp_flit.opcode inside {PERSIST, COMP_PERSIST}) begin
+        if (count == 0) begin
+          opcode   = env.vif.mon.txrsp_flit.opcode;
+          source   = int'(env.vif.mon.txrsp_flit.src_id);
+          resp_err = env.vif.mon.txrsp_flit.resp_err;
+        end
+        count++;
+      end
+    end
+  endtask
+
+  // With persist_from_sn set, a persist CMO over a parked poisoned line never reaches
+  // the SN, so Home must send the Persist, or CompPersist under rsp_combined, with the
+  // poison RespErr. The partial write leaves the copy poisoned.
+  task automatic poisoned_copy_persist_from_sn();
+    req_opcode_e forms[$] = '{CLEAN_SHARED_PERSIST_SEP, WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP};
+    logic [7:0] modes[$] = '{8'h54, 8'h14};  // rsp_combined set, then clear
+    foreach (forms[form])
+    foreach (modes[mode]) begin
+      logic [ADDR_W-1:0] addr;
+      tb_line_t written;
+      tb_rn_request done;
+      tb_flag stop;
+      int persists;
+      rsp_opcode_e persist_opcode;
+      rsp_opcode_e expected_opcode;
+      int persist_source;
+      logic [1:0] persist_resp_err;
+      logic [1:0] poison_err;
+      string label;
+      addr = set_line(40 + 2 * form + mode, 0);
+      label = $sformatf("%s in MODE 0x%02h over a poisoned copy", forms[form].name(), modes[mode]);
+      park_poisoned(addr);
+      set_mode_value(modes[mode]);
+      poison_err = env.model.mapped(ERR_POISON);
+      if (poison_err == RESP_ERR_OK) env.error("RESPERR_MAP gives OK for poison");
+      expected_opcode = modes[mode][6] ? COMP_PERSIST : PERSIST;
+
+      // Bytes 16 to 31 for the write
+      written = '0;
+      if (forms[form] != CLEAN_SHARED_PERSIST_SEP) begin
+        written = tb_random::line();
+        written.valid = '0;
+        written.valid[31:16] = '1;
+      end
+      stop = new();
+      persist_source = -1;
+      persist_resp_err = RESP_ERR_OK;
+      watch_sn(addr);
+      fork
+        watch_persist(1, stop, persists, persist_opcode, persist_source, persist_resp_err);
+        begin
+          issue(1, forms[form], addr, written, done);
+          env.drain();
+          stop.value = 1;
+        end
+      join
+      stop_watch();
+
+      // Persist from Home
+      if (persists != 1)
+        env.error($sformatf("%s: %0d Persist or CompPersist messages from Home, expected one",
+                            label, persists));
+      else if (persist_opcode != expected_opcode || persist_source != cfg.hn_node_id ||
+               persist_resp_err != poison_err)
+        env.error($sformatf("%s: %s from node %0d with RespErr %0d, expected %s from node %0d with RespErr %0d",
+                            label, persist_opcode.name(), persist_source, persist_resp_err,
+                            expected_opcode.name(), cfg.hn_node_id, poison_err));
+      else env.scoreboard.checks++;
+      if (forms[form] == CLEAN_SHARED_PERSIST_SEP) begin
+        if (done.resp_err != poison_err)
+          env.error($sformatf("%s: completion RespErr %0d, expected %0d", label, done.resp_err,
+                              poison_err));
+        else env.scoreboard.checks++;
+      end
+
+      // Nothing downstream
+      if (sn_requests != 0)
+        env.error($sformatf("%s: %0d SN requests of the line, the first %s at cycle %0d", label,
+                            sn_requests, first_sn_opcode.name(), first_sn_cycle));
+      else env.scoreboard.checks++;
+
+      // Still poisoned
+      issue(2, READ_NO_SNP, addr, '0, done);
+      if (done.comp_data.poison != '1 || done.resp_err != poison_err)
+        env.error($sformatf("%s: read has poison %02h and RespErr %0d", label,
+                            done.comp_data.poison, done.resp_err));
+      else env.scoreboard.checks++;
+    end
   endtask
 
   // SLC WAY HELD FROM PASS TO RELEASE
