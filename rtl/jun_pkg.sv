@@ -849,6 +849,15 @@ package jun_pkg;
     return parity;
   endfunction
 
+  // Words of a beat with any byte enabled
+  function automatic logic [WORDS_PER_BEAT-1:0] words_of(input logic [BE_W-1:0] bytes);
+    logic [WORDS_PER_BEAT-1:0] words;
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      words[word] = |bytes[word*(WORD_W/8)+:WORD_W/8];
+    end
+    return words;
+  endfunction
+
   // FLOW AND SUBORDINATE TYPES
   // Where the data of a read comes from
   typedef enum logic [1:0] {

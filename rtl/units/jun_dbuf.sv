@@ -90,7 +90,6 @@ module jun_dbuf
   localparam int unsigned SlcReader = 2;
   localparam int unsigned SlcPort = 2;
   localparam int unsigned TagWidth = TAG_GRANULES * TAG_W;
-  localparam int unsigned WordBytes = WORD_W / 8;
   localparam logic [Readers-1:0] LineReader = {SLC_LINE_READ, 1'b0, TXDAT_LINE_READ};
 
   function automatic logic line_exists(input int unsigned line);
@@ -101,14 +100,6 @@ module jun_dbuf
 
   function automatic logic [BankWidth-1:0] bank_of(input logic line_odd, input logic beat);
     return {beat, line_odd};
-  endfunction
-
-  function automatic logic [WORDS_PER_BEAT-1:0] words_of(input logic [BE_W-1:0] bytes);
-    logic [WORDS_PER_BEAT-1:0] words;
-    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
-      words[word] = |bytes[word*WordBytes+:WordBytes];
-    end
-    return words;
   endfunction
 
   // PORT ARRAYS

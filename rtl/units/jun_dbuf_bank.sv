@@ -61,14 +61,6 @@ module jun_dbuf_bank
     return RowAddressWidth'(line >> 1);
   endfunction
 
-  function automatic logic [WORDS_PER_BEAT-1:0] words_of(input logic [BE_W-1:0] bytes);
-    logic [WORDS_PER_BEAT-1:0] words;
-    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
-      words[word] = |bytes[word*WordBytes+:WordBytes];
-    end
-    return words;
-  endfunction
-
   // WRITE QUEUE
   // Up to PORTS pushes a cycle in port order, and the head issues every cycle it is valid.
   op_t                     queue_q      [QUEUE_DEPTH];
