@@ -838,8 +838,11 @@ class jun_cover_tests;
       env.sweep_records();
       env.records.delete();
       env.apb_write(REG_IRQ_STATUS, '1);
+      // Sweep back to back. Every dirty line of the set fails twice in turn as parked
+      // victims push each other out, about forty records in 500 cycles with bursts a
+      // cycle apart, while a sweep takes about twelve cycles to free each record.
       fork
-        env.poll_records(16);
+        env.poll_records(1);
       join_none
       env.settings.sn_nderr_percent = 100;
       for (int way = cfg.slc_ways; way < cfg.slc_ways + 4; way++)
