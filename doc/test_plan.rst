@@ -663,7 +663,7 @@ Flows and Home choices
        Match, CompData with TagOp Invalid and zero tags, the reissue with TagOp
        Invalid and no tags
      - Data placement without DWT, DWT, Flit formats (I)
-     - KF
+     - P
    * - ``dropped_copy_flows``
      - More clean lines than ways in one SLC set, then CopyBacks (plain, with
        CleanSh and CleanShPerSep, WriteCleanFull, WriteEvictOrEvict with
@@ -685,7 +685,7 @@ Flows and Home choices
        every flow, one record for each failed reissue, uncontained where a read
        showed the line dropped and deferred where it was parked
      - System level cache, Failed downstream writes, Poisoned SLC lines
-     - KF
+     - P
    * - ``poisoned_copy_full_write_cmo``
      - A non-snoopable line parked poisoned by a CleanShared to memory whose write
        and reissue fail, then WriteNoSnpFullCleanSh of the whole line from RN1 and a
@@ -693,7 +693,7 @@ Flows and Home choices
      - the full write ends the poisoned state, so the read returns RN1's data
        unpoisoned with OK, and the CompCMO carries no poison RespErr
      - Dataless requests, Poisoned SLC lines (I)
-     - KF
+     - P
    * - ``poisoned_copy_partial_write_cmo``
      - The same set-up, then WriteNoSnpPtlCleanSh, WriteNoSnpPtlCleanShPerSep and
        WriteNoSnpPtlCleanInvPoPA of bytes 16 to 31, each on its own parked line,
@@ -701,7 +701,7 @@ Flows and Home choices
      - no SN request of the line, the CompCMO or CompPersist carries the POISON
        RespErr of ``RESPERR_MAP``, and the read returns every word poisoned
      - Dataless requests, Poisoned SLC lines (I)
-     - KF
+     - P
    * - ``poisoned_copy_copy_back_cmo``
      - A snoopable line parked poisoned in the same way, which RN1 then reads with
        ReadUnique, writes whole and copies back with WriteBackFullCleanSh, and a
@@ -709,7 +709,7 @@ Flows and Home choices
      - the full CopyBack ends the poisoned state, so the read returns RN1's data
        unpoisoned with OK, and the CompCMO carries no poison RespErr
      - CopyBack with CMO, Poisoned SLC lines (I)
-     - KF
+     - P
    * - ``poisoned_copy_persist_from_sn``
      - A line parked poisoned in the same way, then CleanSharedPersistSep, and on
        another parked line WriteNoSnpPtlCleanShPerSep of bytes 16 to 31, each in
@@ -853,27 +853,27 @@ Shared lines and races
      - the snoop answer is SnpRespDataPtl_I_PD, memory is read, the snooped bytes go
        down as WriteNoSnpPtl, and memory holds them over its old bytes
      - SLC allocation
-     - KF
+     - P
    * - ``partial_snoop_read_once``
      - ReadOnce from RN10 on a line that RN2 holds UDP with bytes 41 to 46, with
        ``ALLOC`` 0x1A and the SLC missing
      - one SN write, WriteNoSnpPtl with only the snooped bytes enabled, memory holds
        them over its old bytes
      - SLC allocation
-     - KF
+     - P
    * - ``partial_snoop_poisoned_memory``
      - The same with words 0, 5 and 6 of memory poisoned, and RN2 holding all of
        word 5 and bytes 50 to 52
      - as above, and word 5 reaches memory unpoisoned while words 0 and 6 stay
        poisoned
      - SLC allocation, Poison (I)
-     - KF
+     - P
    * - ``partial_snoop_sn_derr``
      - The same as ``partial_snoop_read_once`` with the memory read answered with
        DERR under ``sn_error_poison``
      - as above, and no word of memory is poisoned
      - SLC allocation, Poison (I)
-     - KF
+     - P
    * - ``shared_line_cmo``
      - The same with the CMOs
      - snoops, downstream CMO
@@ -1088,7 +1088,7 @@ change.
      - at least 15 evictions while the request waits, none of its own line before
        it completes, and a later read returns the line's data
      - Snoop filter, SLC allocation
-     - KF
+     - P
    * - ``victim_write_after_drain``
      - A set of dirty lines, then CleanShared on a line only an RN holds dirty, as
        the last request
@@ -1242,14 +1242,14 @@ Errors and recovery
        that names a free entry (one or two records for write data), reason 4 with
        the read's line for the live entry, no other record
      - Error records (I)
-     - KF
+     - P
    * - ``sn_comp_before_data``
      - CleanInvalid and CleanShared with MODE 0x44 on a line dirty in the SLC, the
        SN answering Home's write with DBIDResp and then Comp before the data
      - the run ends with no assertion fired in the design, memory holds the line,
        and a later read returns it
      - Immediate Write, Subordinate contract (I)
-     - KF
+     - P
    * - ``dbuf_bit_flip``
      - Single and double flips in the buffered data of a WriteNoSnpFull that waits
        for the SN's DBIDResp
@@ -1294,7 +1294,7 @@ Errors and recovery
        with Home's return IDs and TagOp Invalid and no second TagMatch. One TagMatch
        from the SN and none from Home where the SN answers.
      - Silent subordinate, Flit formats (I)
-     - KF
+     - P
    * - ``silent_sn_dmt``
      - Reads the SN may answer straight to the requester, each hit by a silent SN
      - one SN_TIMEOUT record each, at least one read sent with DMT, responses as
