@@ -1528,6 +1528,15 @@ class jun_ref_model;
     end
   endfunction
 
+  // A poisoned copy that a write or CopyBack with a CMO leaves in place: nothing goes
+  // downstream for the line
+  function void keep_poisoned_copy(tb_txn txn);
+    txn.events[EV_WRITE_DOWN_DONE] = 1;
+    txn.events[EV_CMO_DOWN_DONE] = 1;
+    txn.events[EV_PERSIST_DONE] = 1;
+    persist_from_home(txn);
+  endfunction
+
   // A persist CMO that stays at a poisoned copy never reaches the SN, so the Persist
   // planned from the SN comes from Home, as with persist_from_sn clear
   function void persist_from_home(tb_txn txn);
@@ -1622,10 +1631,7 @@ class jun_ref_model;
         state.slc = SLC_ST_CLEAN;
         state.slc_data = txn.own_line;
       end else begin
-        txn.events[EV_WRITE_DOWN_DONE] = 1;
-        txn.events[EV_CMO_DOWN_DONE] = 1;
-        txn.events[EV_PERSIST_DONE] = 1;
-        persist_from_home(txn);
+        keep_poisoned_copy(txn);
         return;
       end
     end
@@ -1963,10 +1969,7 @@ class jun_ref_model;
         state.slc = SLC_ST_CLEAN;
         state.slc_data = txn.own_line;
       end else begin
-        txn.events[EV_WRITE_DOWN_DONE] = 1;
-        txn.events[EV_CMO_DOWN_DONE] = 1;
-        txn.events[EV_PERSIST_DONE] = 1;
-        persist_from_home(txn);
+        keep_poisoned_copy(txn);
         return;
       end
     end
