@@ -173,8 +173,9 @@ The SLC is non-inclusive and holds each line in one of four states.
      - Newer than memory. Home must write it downstream before dropping it.
    * - poisoned
      - Dirty data that could not be written downstream. All its words read as
-       poisoned. It is never chosen as a victim, and leaves only when a full-line
-       write replaces it or MakeUnique or MakeInvalid discards it.
+       poisoned. It is never chosen as a victim, and leaves only when a full line
+       of newer data (written, or dirty snoop data) replaces it or MakeUnique or
+       MakeInvalid discards it.
 
 While the SF names no owner, the current data of a line is the SLC copy if it is
 valid and memory otherwise. While an owner is named, the SLC copy may be stale, and
@@ -529,9 +530,16 @@ the combined writes.
   CleanInvalidPoPA. After the SN's Comp for that write (or at once if there was
   nothing to write), Home sends the CMO downstream alone. Dataless requests do not use
   the combined downstream forms.
-- Reaching memory with a poisoned SLC copy, nothing goes downstream for the line and
-  the SLC copy stays poisoned. Comp (or CompPersist, or Persist) follows the last snoop
-  response with the RespErr mapped for poison.
+- Reaching memory with a poisoned SLC copy, the snoop data decides, once the last
+  snoop response is in. A full line of dirty snoop data ends the poisoned state, as a
+  full-line write does. It is written downstream with WriteNoSnpFull, the CMO follows
+  alone after the SN's Comp, and the SLC copy holds the new line, clean, or is
+  invalidated for CleanInvalid and CleanInvalidPoPA. Partial dirty snoop data is
+  merged into the copy, which stays poisoned in every word, and with no dirty snoop
+  data the copy is left as it is. In both of these cases nothing goes downstream for
+  the line, neither data nor the CMO. Comp (or CompPersist, or Persist) carries the
+  RespErr mapped for poison in every case, and follows the last response it waits
+  for.
 
 .. list-table::
    :header-rows: 1
@@ -834,7 +842,9 @@ Once the requester's data has arrived and been merged in the write buffer, the l
 is placed as follows:
 
 - A CMO that reaches memory sends the merged line downstream (see the CMO flows), and
-  the SLC copy is updated and made clean, or invalidated for the CleanInv forms.
+  the SLC copy is updated and made clean, or invalidated for the CleanInv forms. Over
+  a poisoned SLC copy the data decides instead, as Poisoned SLC lines in the
+  interface specification states.
 - The write-through cases send the line downstream with any dirty SLC copy merged in,
   and invalidate the SLC copy. They are writes with a TagOp other than Invalid,
   WriteNoSnpDef, writes to device memory and writes with EWA clear.
@@ -1201,6 +1211,9 @@ without CMO. CopyBack data cannot be cancelled. When Home receives WriteDataCanc
   Persist from Home, or CleanSharedPersistSep for Persist from the SN. With no dirty
   data the CMO goes alone at once. The SLC copy ends clean, or invalid for the
   CleanInv forms. CompCMO, Persist or CompPersist wait for that write and that CMO.
+  A poisoned SLC copy is not dirty data that Home can write. Only a full line of dirty
+  snoop data goes downstream over it, as Poisoned SLC lines in the interface
+  specification states.
 - A requester with ExpCompAck set still sends CompAck after Comp.
 
 With DWT the cancel goes to the SN, which still sends its Comp (and CompCMO) and may

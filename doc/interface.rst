@@ -1137,8 +1137,9 @@ entry, and one at 64 or above follows CompData that the SN sent directly.
        regenerated from corrected data.
    * - TagMatch from the slice
      - Sent only when a wait on the SN for a write with TagOp Match is
-       aborted. ``resp`` is 0b000 (no match), ``tag_op`` is Match and
-       ``resp_err`` is the ``SN_TIMEOUT`` value of ``RESPERR_MAP``. The tags
+       aborted before the SN's Comp or CompDBIDResp for that write has arrived,
+       because the SN sends its TagMatch with either. ``resp`` is 0b000 (no
+       match), ``tag_op`` is Match and ``resp_err`` is the ``SN_TIMEOUT`` value of ``RESPERR_MAP``. The tags
        were not checked, so the slice reports a failed match rather than let a
        tag fault pass unseen.
 
@@ -1495,15 +1496,24 @@ of its waits. A poisoned line behaves as follows.
   RespErr by the poison rule.
 * It is never chosen as a victim. A pass that needs a victim in a set whose
   free ways are all poisoned takes the path that does not allocate.
-* A CMO that reaches memory leaves it in place and writes nothing downstream
-  for it, and the CMO's completion carries the ``POISON`` RespErr, because the
-  data did not reach memory. When that CMO is a persist CMO, the slice sends
-  Persist itself with the same RespErr, also with ``persist_from_sn`` set,
-  because the SN never sees the CMO. A dataless CMO that reaches Home completes
-  with OK.
 * A partial write merges into it and leaves it poisoned in every word, even a
   word whose eight bytes the write replaces. A full-line write, MakeUnique or
   MakeInvalid ends the poisoned state.
+* A CMO that reaches memory, dataless or with a write or CopyBack, decides once
+  the data of its flow is in. That data is the requester's write data that was
+  neither cancelled nor dropped by its Resp, and the dirty snoop data. If it
+  covers the whole line, it ends the poisoned state as a full-line write does.
+  The line goes downstream, with the CMO after it or combined with it as for a
+  copy that is not poisoned, and the SLC copy holds the new line, clean, or is
+  invalidated for the CleanInv forms. Otherwise the copy stays in place, any
+  bytes of that data merge into it as a partial write does, and nothing goes
+  downstream for the line, neither data nor the CMO. A cancelled full write and
+  a full CopyBack whose Resp drops its data therefore leave the copy poisoned.
+* In both cases the CMO's completion carries the ``POISON`` RespErr, because the
+  copy's data did not reach memory. When nothing goes downstream and the CMO is
+  a persist CMO, the slice sends Persist itself with the same RespErr, also with
+  ``persist_from_sn`` set, because the SN never sees the CMO. A dataless CMO
+  that reaches Home completes with OK.
 
 If no way can take the failed line, the line is dropped and its record has
 severity uncontained. The put-back passes of one set need not follow the order
