@@ -32,9 +32,9 @@ module jun_dbuf
 
     // Error policy and made-up data
     input logic                   parity_poison,       // a byte with bad parity poisons its word
-    input logic                   poison_line_valid,   // the line reads as poisoned until cleared
+    input logic                   poison_line_valid,   // aborted read, all readers but SN TXDAT
     input logic [DBUF_LINE_W-1:0] poison_line,
-    input logic                   merge_poison_valid,  // and a second line, the same way
+    input logic                   merge_poison_valid,  // merge into a poisoned copy, all readers
     input logic [DBUF_LINE_W-1:0] merge_poison_line,
 
     // Readers
@@ -213,8 +213,9 @@ module jun_dbuf
 
   // DOWN READER
   // SN TXDAT writes only what memory lacks. Memory bytes leave its byte enables, a word with no
-  // byte left carries no poison, and the requester's tags of the beat come along. All of it is
-  // taken with the request and applied with the result, off the bank read stage.
+  // byte left carries no poison, the mark of an aborted read does not apply, and the requester's
+  // tags of the beat come along. All of it is taken with the request and applied with the result,
+  // off the bank read stage.
   logic [          BE_W-1:0] down_memory_q;
   logic [          BE_W-1:0] result_memory_q;
   logic [WORDS_PER_BEAT-1:0] down_words_q;

@@ -185,7 +185,8 @@ module jun_dbuf_merge
   logic       [       WRITERS-1:0][          BE_W-1:0] poison_after;
   rank_e      [       WRITERS-1:0]                     new_rank;
   logic       [          BE_W-1:0]                     byte_poison_q[Lines] [BEATS_PER_LINE];
-  logic       [         Lines-1:0]                     marked_q;
+  logic       [         Lines-1:0]                     abort_mark_q;
+  logic       [         Lines-1:0]                     merge_mark_q;
   logic       [BEATS_PER_LINE-1:0]                     slc_filled_q [Lines];
   logic       [BEATS_PER_LINE-1:0][          BE_W-1:0] memory_bytes [Lines];
 
@@ -317,7 +318,7 @@ module jun_dbuf_merge
       end
 
       assign poisoned[line] = (byte_poison_q[line][0] != '0) || (byte_poison_q[line][1] != '0) ||
-          marked_q[line];
+          abort_mark_q[line] || merge_mark_q[line];
     end else begin : gen_absent
       assign rank_next[line]     = '0;
       assign rank_q[line]        = '0;
@@ -360,18 +361,25 @@ module jun_dbuf_merge
 
   // MARKED LINES
   // A line whose SN read was aborted, or that merges into a poisoned SLC copy, reads as poisoned in
-  // every word, whatever beats it holds.
+  // every word, whatever beats it holds. The two marks are kept apart because the down reader sees
+  // only the merge mark. The aborted read stands for memory bytes that never came, and the down
+  // reader leaves memory bytes out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      marked_q <= '0;
+      abort_mark_q <= '0;
+      merge_mark_q <= '0;
     end else begin
       for (int line = 0; line < Lines; line++) begin
         if (poison_line_valid && (poison_line == DBUF_LINE_W'(line))) begin
-          marked_q[line] <= 1'b1;
-        end else if (merge_poison_valid && (merge_poison_line == DBUF_LINE_W'(line))) begin
-          marked_q[line] <= 1'b1;
+          abort_mark_q[line] <= 1'b1;
         end else if (clear_q[line]) begin
-          marked_q[line] <= 1'b0;
+          abort_mark_q[line] <= 1'b0;
+        end
+
+        if (merge_poison_valid && (merge_poison_line == DBUF_LINE_W'(line))) begin
+          merge_mark_q[line] <= 1'b1;
+        end else if (clear_q[line]) begin
+          merge_mark_q[line] <= 1'b0;
         end
       end
     end
@@ -397,17 +405,24 @@ module jun_dbuf_merge
   end
 
   // READER LOOKUP
-  // The down reader sees no poison of memory bytes, which it does not write.
+  // The down reader sees no poison of memory bytes, which it does not write, and so no mark of an
+  // aborted read either. A mark raised in the cycle of the lookup counts at once.
   always_comb begin
     logic [BE_W-1:0] source_poison;
     source_poison = '0;
     for (int reader = 0; reader < READERS; reader++) begin
       lookup_present[reader] = '0;
-      lookup_poison[reader] = '0;
-      lookup_marked[reader]  = (poison_line_valid && (poison_line == lookup_line[reader])) ||
-          (merge_poison_valid && (merge_poison_line == lookup_line[reader]));
+      lookup_poison[reader]  = '0;
+      lookup_marked[reader]  = merge_poison_valid && (merge_poison_line == lookup_line[reader]);
+      if (reader != DOWN_READER) begin
+        lookup_marked[reader] = lookup_marked[reader] ||
+            (poison_line_valid && (poison_line == lookup_line[reader]));
+      end
       if (lookup_line[reader] < DBUF_LINE_W'(Lines)) begin
-        lookup_marked[reader] = lookup_marked[reader] || marked_q[lookup_line[reader]];
+        lookup_marked[reader] = lookup_marked[reader] || merge_mark_q[lookup_line[reader]];
+        if (reader != DOWN_READER) begin
+          lookup_marked[reader] = lookup_marked[reader] || abort_mark_q[lookup_line[reader]];
+        end
         for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
           source_poison = byte_poison_q[lookup_line[reader]][beat];
           if (reader == DOWN_READER) begin
@@ -476,6 +491,20 @@ module jun_dbuf_merge
           push_bank[port]
       );
   end
+
+  logic down_merge_marked;
+
+  assign down_merge_marked =
+      (merge_poison_valid && (merge_poison_line == lookup_line[DOWN_READER])) ||
+      ((lookup_line[DOWN_READER] < DBUF_LINE_W'(Lines)) && merge_mark_q[lookup_line[DOWN_READER]]);
+
+  down_reader_merge_mark_only :
+  assert property (lookup_marked[DOWN_READER] |-> down_merge_marked)
+  else
+    $error(
+        "jun_dbuf_merge: down reader sees a mark on line %0d that no merge raised",
+        lookup_line[DOWN_READER]
+    );
   // verilator lint_on SYNCASYNCNET
 `endif
 

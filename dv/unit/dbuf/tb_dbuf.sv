@@ -17,13 +17,17 @@ module tb_dbuf #(
   localparam int ONE_BANK_PHASE = 1;
   localparam int BANK_ROWS = LINES / 2;
   localparam int WRITE_NEAR_CYCLES = 4;
+  localparam int MARK_ROUNDS = 8;
+  localparam int MARK_ROUND_CYCLES = 20;
+  localparam int MARK_LINE = 5;
 
   typedef enum int {
     MODE_TRAFFIC,
     MODE_QUIET,
     MODE_RESET,
     MODE_DRAIN,
-    MODE_SWEEP
+    MODE_SWEEP,
+    MODE_MARKS
   } mode_e;
 
   // DUT
@@ -152,6 +156,7 @@ module tb_dbuf #(
   longint last_write[LINES][2];  // edge of the last write of each line and beat
   int line_reads_near[2] = '{default: 0};  // line reads taken soon after a write of a beat
   int line_read_waits[2] = '{default: 0};  // cycles a line read waited after one
+  int mark_step = 0;
 
   // Link writers pop a beat while the buffer is ready and present it two edges later, as the
   // snoop and SN units do. This is the beat popped at the last edge.
@@ -360,11 +365,15 @@ module tb_dbuf #(
       MODE_DRAIN: begin
         if (mode_cycles <= 0) mode = MODE_SWEEP;
       end
-      default: begin
+      MODE_SWEEP: begin
         if (sweep_index >= 2 * LINES) begin
           sweep_tail++;
-          if (sweep_tail > SWEEP_TAIL_CYCLES) done = 1'b1;
+          if (sweep_tail > SWEEP_TAIL_CYCLES) mode = MODE_MARKS;
         end
+      end
+      default: begin
+        mark_step++;
+        if (mark_step > MARK_ROUNDS * MARK_ROUND_CYCLES + SWEEP_TAIL_CYCLES) done = 1'b1;
       end
     endcase
     quiet = (mode != MODE_TRAFFIC);
@@ -483,6 +492,64 @@ module tb_dbuf #(
       end
     end
 
+    // MARKED LINE ROUNDS
+    // Snoop data supplies bytes 30 to 41 of a line, which is then marked as for an aborted read or
+    // a merge into a poisoned SLC copy, and every reader reads it. SN TXDAT reads beat 0 first, in
+    // the cycle of the mark in odd rounds. Rounds 4 to 7 poison word 0 of the snoop's beat 1.
+    if (mode == MODE_MARKS && mark_step < MARK_ROUNDS * MARK_ROUND_CYCLES) begin
+      automatic int round = mark_step / MARK_ROUND_CYCLES;
+      automatic int step = mark_step % MARK_ROUND_CYCLES;
+      automatic bit same_cycle = round[0];
+      automatic bit merge_mark = round[1];
+      automatic int mark_at = same_cycle ? 8 : 6;
+      automatic int read_reader = -1;
+      automatic bit read_beat = 1'b0;
+
+      line_clear_valid <= (step == 0);
+      line_clear_line  <= DBUF_LINE_W'(MARK_LINE);
+      if (step == 1 || step == 2) begin
+        dbuf_write_t write;
+        write = '0;
+        write.line = DBUF_LINE_W'(MARK_LINE);
+        write.beat = (step == 2);
+        write.source = DBUF_SRC_SNOOP;
+        for (int index = 0; index < DATA_W / 32; index++) write.data[32*index+:32] = $urandom();
+        write.byte_enable = (step == 1) ? BE_W'(32'hc000_0000) : BE_W'(32'h0000_03ff);
+        write.poison = (step == 2 && round[2]) ? WORDS_PER_BEAT'(1) : '0;
+        write.parity = byte_parity(write.data);
+        write.check_parity = 1'b1;
+        rxdat_valid <= 1'b1;
+        rxdat_write <= write;
+      end
+      poison_line_valid  <= !merge_mark && (step == mark_at);
+      poison_line        <= DBUF_LINE_W'(MARK_LINE);
+      merge_poison_valid <= merge_mark && (step == mark_at);
+      merge_poison_line  <= DBUF_LINE_W'(MARK_LINE);
+
+      // Readers
+      case (step)
+        8: read_reader = SN_READER;
+        10: begin
+          read_reader = SN_READER;
+          read_beat   = 1'b1;
+        end
+        12: read_reader = 0;
+        14: begin
+          read_reader = 0;
+          read_beat   = 1'b1;
+        end
+        16: read_reader = SLC_READER;
+        default: read_reader = -1;
+      endcase
+      for (int reader = 0; reader < READERS; reader++) begin
+        if (!req_valid[reader] || req_ready[reader]) begin
+          next_valid[reader] = (reader == read_reader);
+          next_beat[reader]  = read_beat;
+          req_line[reader] <= DBUF_LINE_W'(MARK_LINE);
+        end
+      end
+    end
+
     // The first cycle after reset carries a write and a read.
     if (mode == MODE_TRAFFIC && !rst_n) begin
       rxdat_valid <= 1'b1;
@@ -529,6 +596,11 @@ module tb_dbuf #(
                       writer_stalls
                       ));
     end
+    $display("SN TXDAT reads of marked lines: %0d and %0d, %0d and %0d in the cycle of the mark",
+             scoreboard.down_marked_reads[0], scoreboard.down_marked_reads[1],
+             scoreboard.down_marked_bypass[0], scoreboard.down_marked_bypass[1]);
+    if (scoreboard.down_marked_bypass[0] == 0 || scoreboard.down_marked_bypass[1] == 0)
+      scoreboard.fail("no SN TXDAT read with an enabled byte was taken in the cycle of a mark");
     if (lines_marked[0] == 0 || lines_marked[1] == 0)
       scoreboard.fail($sformatf("lines marked poisoned: %0d and %0d", lines_marked[0], lines_marked[1]));
     $display("%0d merges where per-word poison would differ from the byte rule",

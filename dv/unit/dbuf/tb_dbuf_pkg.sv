@@ -168,7 +168,11 @@ package tb_dbuf_pkg;
     bit unknown[LINES][BYTES];  // uncorrectable bytes carried on as poisoned
     bit poison[LINES][WORDS];  // kept bytes were uncorrectable
     bit byte_poison[LINES][BYTES];  // the source of the byte sent its word poisoned
-    bit marked[LINES];  // reads as poisoned in every word until cleared
+    // Marks that make a line read as poisoned in every word until cleared. The mark of an aborted
+    // SN read stands for memory bytes that never came, and SN TXDAT reads leave memory bytes out,
+    // so they do not see it. A merge into a poisoned SLC copy is poisoned for every reader.
+    bit aborted[LINES];
+    bit merge_marked[LINES];
     bit slc_filled[LINES][2];  // the fill port took a byte of the beat since the clear
     bit [TAG_GRANULES*TAG_W-1:0] tag[LINES][2];  // of the last own-data beat
     bit [TAG_GRANULES-1:0] tag_update[LINES][2];
@@ -201,7 +205,10 @@ package tb_dbuf_pkg;
         word_rule_poison[line][word] = 1'b0;
         flips[line][word]  = '0;
       end
-      foreach (marked[line]) marked[line] = 1'b0;
+      foreach (aborted[line]) begin
+        aborted[line] = 1'b0;
+        merge_marked[line] = 1'b0;
+      end
       foreach (slc_filled[line, beat]) begin
         slc_filled[line][beat] = 1'b0;
         tag_known[line][beat]  = 1'b0;
@@ -219,7 +226,8 @@ package tb_dbuf_pkg;
         poison[line][word] = 1'b0;
         word_rule_poison[line][word] = 1'b0;
       end
-      marked[line] = 1'b0;
+      aborted[line] = 1'b0;
+      merge_marked[line] = 1'b0;
       for (int beat = 0; beat < 2; beat++) begin
         slc_filled[line][beat] = 1'b0;
         tag_known[line][beat]  = 1'b0;
@@ -348,6 +356,7 @@ package tb_dbuf_pkg;
       expected_read_t expected;
       bit [WORDS_PER_BEAT-1:0] present_words = '0;
       bit [WORDS_PER_BEAT-1:0] enabled_words = '0;
+      bit marked = merge_marked[line] || (!down && aborted[line]);
 
       expected.line = line;
       expected.beat = beat;
@@ -378,7 +387,7 @@ package tb_dbuf_pkg;
               !expected.memory[lane])
             supplied_poison = 1'b1;
         end
-        expected.beat_data.poison[word] = marked[line] || (present_words[word] &&
+        expected.beat_data.poison[word] = marked || (present_words[word] &&
             (poison[line][index] || uncorrectable || supplied_poison));
         if (down) expected.beat_data.poison[word] &= enabled_words[word];
         for (int lane = word * 8; lane < word * 8 + 8; lane++) begin
@@ -396,7 +405,7 @@ package tb_dbuf_pkg;
     endfunction
 
     function bit poisoned(int line);
-      if (marked[line]) return 1'b1;
+      if (aborted[line] || merge_marked[line]) return 1'b1;
       for (int lane = 0; lane < BYTES; lane++) begin
         if (byte_poison[line][lane]) return 1'b1;
       end
@@ -440,6 +449,10 @@ package tb_dbuf_pkg;
     int responses_seen;
     int down_partial_reads;  // SN TXDAT reads that left out memory bytes and kept others
     int down_tag_reads;  // SN TXDAT reads whose tags were compared, not all zero
+    // SN TXDAT reads with an enabled byte of a marked line, by mark, and those marked at the edge
+    // the read was taken
+    int down_marked_reads[2];
+    int down_marked_bypass[2];
     longint last_cycle;
 
     function new(bit line_read);
@@ -499,6 +512,17 @@ package tb_dbuf_pkg;
           ecc_report = model.write(write, parity_poison, port);
           if (ecc_report.valid) expected_reports[WRITERS+bank].push_back(ecc_report);
         end
+      end
+    endfunction
+
+    function void count_marked_read(cycle_record_t record, int line);
+      if (model.aborted[line]) begin
+        down_marked_reads[0]++;
+        if (record.poison_valid && record.poison_line == line) down_marked_bypass[0]++;
+      end
+      if (model.merge_marked[line]) begin
+        down_marked_reads[1]++;
+        if (record.merge_poison_valid && record.merge_poison_line == line) down_marked_bypass[1]++;
       end
     endfunction
 
@@ -648,8 +672,8 @@ package tb_dbuf_pkg;
         end
       end
       checks++;
-      if (record.poison_valid) model.marked[record.poison_line] = 1'b1;
-      if (record.merge_poison_valid) model.marked[record.merge_poison_line] = 1'b1;
+      if (record.poison_valid) model.aborted[record.poison_line] = 1'b1;
+      if (record.merge_poison_valid) model.merge_marked[record.merge_poison_line] = 1'b1;
 
       for (int reader = 0; reader < READERS; reader++) begin
         if (record.read_taken[reader]) begin
@@ -660,6 +684,9 @@ package tb_dbuf_pkg;
           int bank = 2 * int'(record.read_beat[reader]) + (record.read_line[reader] % 2);
           expected.due = record.cycle + 2;
           expected_reads[reader].push_back(expected);
+          if (reader == SN_READER && expected.beat_data.byte_enable != '0) begin
+            count_marked_read(record, record.read_line[reader]);
+          end
           if (report.valid) expected_reports[WRITERS+bank].push_back(report);
 
           // Beat 1 of a line read, from the other pair of banks
