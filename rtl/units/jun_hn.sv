@@ -445,6 +445,7 @@ module jun_hn
   logic [DBUF_LINE_W-1:0] sn_event_owner;
   logic sn_event_comp;
   logic sn_done_persist_notice;
+  logic sn_done_comp_arrived;
   logic sn_retry_valid;
   logic [DBUF_LINE_W-1:0] sn_retry_owner;
   resp_err_e sn_retry_resp_err;
@@ -856,6 +857,7 @@ module jun_hn
       .sn_abort_dbid_notice   (sn_done_dbid_notice),
       .sn_abort_data_notice   (sn_done_data_notice),
       .sn_persist_notice      (sn_done_persist_notice),
+      .sn_comp_arrived        (sn_done_comp_arrived),
       .dbuf_poison_valid      (abort_poison_valid),
       .dbuf_poison_line       (abort_poison_line),
       .dbuf_merge_poison_valid(merge_poison_valid),
@@ -1255,6 +1257,7 @@ module jun_hn
       .done_aborted          (sn_done_aborted),
       .done_read_data        (sn_done_read_data),
       .done_comp             (sn_done_comp),
+      .done_comp_arrived     (sn_done_comp_arrived),
       .done_comp_cmo         (sn_done_comp_cmo),
       .done_dbid_notice      (sn_done_dbid_notice),
       .done_data_notice      (sn_done_data_notice),

@@ -87,6 +87,7 @@ module jun_sn
     output logic                        done_aborted,
     output logic                        done_read_data,       // both read beats are in the line
     output logic                        done_comp,
+    output logic                        done_comp_arrived,    // any Comp or CompDBIDResp taken
     output logic                        done_comp_cmo,
     output logic                        done_dbid_notice,
     output logic                        done_data_notice,
@@ -543,6 +544,7 @@ module jun_sn
       .done_aborted       (done_aborted),
       .done_read_data     (done_read_data),
       .done_comp          (done_comp),
+      .done_comp_arrived  (done_comp_arrived),
       .done_comp_cmo      (done_comp_cmo),
       .done_dbid_notice   (done_dbid_notice),
       .done_data_notice   (done_data_notice),

@@ -32,6 +32,7 @@ module jun_sn_report
     output logic                        done_aborted,
     output logic                        done_read_data,
     output logic                        done_comp,
+    output logic                        done_comp_arrived,
     output logic                        done_comp_cmo,
     output logic                        done_dbid_notice,
     output logic                        done_data_notice,
@@ -149,6 +150,7 @@ module jun_sn_report
       done_aborted <= aborted[report_slot];
       done_read_data <= expected[report_slot].read_data && (&report_got.beats);
       done_comp <= report_got.comp && (!expected[report_slot].dbid || report_got.data_sent);
+      done_comp_arrived <= report_got.comp;
       done_comp_cmo <= report_got.comp_cmo;
       done_dbid_notice <= report_got.dbid_notice;
       done_data_notice <= report_got.data_notice;

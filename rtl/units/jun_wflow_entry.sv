@@ -81,6 +81,7 @@ module jun_wflow_entry
     input  logic         sn_abort_dbid_notice,
     input  logic         sn_abort_data_notice,
     input  logic         sn_persist_notice,  // with an abort or a retry, the SN sent Persist
+    input  logic         sn_comp_arrived,  // with an abort or a retry, the SN's Comp had arrived
     input  logic         sn_retry,  // first failure of a write of Home's data
     input  resp_err_e    sn_retry_resp_err,
     input  logic         sn_retry_aborted,
@@ -541,6 +542,7 @@ module jun_wflow_entry
       .sn_abort_dbid_notice(sn_abort_dbid_notice),
       .sn_abort_data_notice(sn_abort_data_notice),
       .sn_persist_notice   (sn_persist_notice),
+      .sn_comp_arrived     (sn_comp_arrived),
       .sn_retry            (sn_retry),
       .sn_retry_resp_err   (sn_retry_resp_err),
       .sn_retry_aborted    (sn_retry_aborted)

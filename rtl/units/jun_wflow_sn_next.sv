@@ -33,6 +33,7 @@ module jun_wflow_sn_next
     input logic      sn_abort_dbid_notice,
     input logic      sn_abort_data_notice,
     input logic      sn_persist_notice,  // with an abort or a retry, the SN sent Persist
+    input logic      sn_comp_arrived,  // with an abort or a retry, the SN's Comp had arrived
     input logic      sn_retry,
     input resp_err_e sn_retry_resp_err,
     input logic      sn_retry_aborted
@@ -49,6 +50,8 @@ module jun_wflow_sn_next
 
   // The SN sends TagMatch with its Comp only for a plain write that carries the requester's
   // TagOp Match and ReturnNID, so an aborted wait for that Comp leaves the TagMatch to Home.
+  // A CompDBIDResp went with the SN's TagMatch even when Home's data never left and the wait
+  // for the Comp is still open, so Home owes it only if neither Comp nor CompDBIDResp arrived.
   logic tag_match_write;
 
   assign tag_match_write = tag_match && state.sn_direct
@@ -145,7 +148,7 @@ module jun_wflow_sn_next
     end
     if (state.sn_failed && state.sn_dwt && data_in) state_out.comp_after_sn = 1'b0;
     if (((sn_abort && !state.wait_reissue) || (sn_retry && sn_retry_aborted))
-        && state.wait_sn_comp && tag_match_write) begin
+        && state.wait_sn_comp && tag_match_write && !sn_comp_arrived) begin
       state_out.owe_tag_match = 1'b1;
     end
 
@@ -185,6 +188,11 @@ module jun_wflow_sn_next
   default disable iff (!rst_n); a_retry_of_own_write :
   assert property (sn_retry |-> state.wait_sn_data && !state.wait_reissue)
   else $error("jun_wflow_sn_next: first failure reported with no write of Home's data waiting");
+
+  a_no_tag_match_after_sn_comp :
+  assert property ((sn_abort || sn_retry) && sn_comp_arrived |->
+                   state_out.owe_tag_match == state_in.owe_tag_match)
+  else $error("jun_wflow_sn_next: TagMatch owed although the SN sent its own with its Comp");
   // verilator lint_on SYNCASYNCNET
 `endif
 

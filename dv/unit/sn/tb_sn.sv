@@ -89,6 +89,7 @@ module tb_sn;
   logic                              done_aborted;
   logic                              done_read_data;
   logic                              done_comp;
+  logic                              done_comp_arrived;
   logic                              done_comp_cmo;
   logic                              done_dbid_notice;
   logic                              done_data_notice;
@@ -171,6 +172,7 @@ module tb_sn;
       .done_aborted          (done_aborted),
       .done_read_data        (done_read_data),
       .done_comp             (done_comp),
+      .done_comp_arrived     (done_comp_arrived),
       .done_comp_cmo         (done_comp_cmo),
       .done_dbid_notice      (done_dbid_notice),
       .done_data_notice      (done_data_notice),
@@ -300,6 +302,7 @@ module tb_sn;
   err_report_t protocol_errors[$];
   int evict_errors[$];
   int retries[$];  // owner, RespErr and aborted, packed
+  bit retry_comps[$];  // Comp or CompDBIDResp arrived, one per retry
 
   always @(posedge clk) begin
     if (rst_n && event_valid && (event_comp || event_comp_cmo || event_dbid_notice ||
@@ -314,7 +317,10 @@ module tb_sn;
     if (rst_n && error_valid[3]) failures.push_back(error_report[3]);
     if (rst_n && error_valid[0]) protocol_errors.push_back(error_report[0]);
     if (rst_n && evict_done_valid) evict_errors.push_back(int'(evict_done_error));
-    if (rst_n && retry_valid) retries.push_back({retry_aborted, retry_resp_err, retry_owner});
+    if (rst_n && retry_valid) begin
+      retries.push_back({retry_aborted, retry_resp_err, retry_owner});
+      retry_comps.push_back(done_comp_arrived);
+    end
   end
 
   // HELPERS
@@ -660,7 +666,10 @@ module tb_sn;
     check_request(again, plain, LINE_ADDR_W'(400), 1'b0, 1'b0, 30, what);
     check(retries.size() == 1 && retries[0] == {1'b0, RESP_ERR_NDERR, DBUF_LINE_W'(30)}, $sformatf(
           "%s: first failure not reported", what));
+    check(retry_comps.size() == 1 && retry_comps[0], $sformatf(
+          "%s: first failure does not report its Comp", what));
     retries.delete();
+    retry_comps.delete();
     check(again.txn_id != flit.txn_id && again.txn_id[SN_SLOT_W-1:0] == flit.txn_id[SN_SLOT_W-1:0],
           $sformatf("%s: second TxnID %0d after %0d", what, again.txn_id, flit.txn_id));
     check(again.size == flit.size && again.mem_attr == flit.mem_attr && again.qos == flit.qos,
@@ -961,6 +970,98 @@ module tb_sn;
     expect_quiet(what);
   endtask
 
+  // Direct write of Home's data with TagOp Match, aborted while SN TXDAT has no credits. The
+  // abort is a first failure, and it reports whether the CompDBIDResp, which the SN sends with
+  // the requester's TagMatch, had arrived before the wait ended.
+  task automatic abort_held_write(input bit comp_first);
+    logic [TXN_ID_W-1:0] txn_id;
+    sn_req_t request;
+    req_flit_t flit;
+    req_flit_t again;
+    sn_txn_id_t first_txn;
+    done_record_t record;
+    int unsigned start;
+    int new_beats;
+    int old_beats;
+    string what;
+    what = $sformatf("held write aborted, CompDBIDResp first %0d", comp_first);
+    txdat_hold = 1;
+
+    // Two WriteDataCancel messages use up the SN TXDAT credits.
+    for (int index = 0; index < 2; index++) begin
+      sn_txn_id_t dead;
+      dead.slot = SN_SLOT_W'(Slots - 1);
+      dead.generation = SN_GEN_W'(SN_GEN_FIRST + index);
+      send_rsp(DBID_RESP, dead, RESP_ERR_OK, DBID_W'(40 + index), '0);
+    end
+    settle(30);
+    check(txdat_seen.size() == 4, $sformatf("%s: %0d cancel beats", what, txdat_seen.size()));
+    txdat_seen.delete();
+    txdat_cycle.delete();
+    protocol_errors.delete();
+
+    request = make_req(WRITE_NO_SNP_FULL, 26, LINE_ADDR_W'(700), 1'b0, 1'b1);
+    request.tag_op = TAG_OP_MATCH;
+    issue(request, txn_id);
+    take_txreq(flit, what);
+    check_request(flit, WRITE_NO_SNP_FULL, LINE_ADDR_W'(700), 1'b0, 1'b1, 26, what);
+    check(flit.tag_op == TAG_OP_MATCH, $sformatf("%s: TagOp %s", what, flit.tag_op.name()));
+    if (comp_first) begin
+      send_rsp(COMP_DBID_RESP, flit.txn_id, RESP_ERR_OK, DBID_W'(9), '0);
+      settle(20);
+      check(events.size() == 0, $sformatf("%s: Comp event before the data left", what));
+      check(txdat_seen.size() == 0, $sformatf("%s: data left without credits", what));
+    end
+    first_txn = sn_txn_id_t'(flit.txn_id);
+    wait_abort[first_txn.slot] <= 1'b1;
+    @(posedge clk);
+    wait_abort <= '0;
+
+    // The plain write again, with Home's return IDs and no TagOp
+    take_txreq(again, what);
+    check_request(again, WRITE_NO_SNP_FULL, LINE_ADDR_W'(700), 1'b0, 1'b0, 26, what);
+    check(again.tag_op == TAG_OP_INVALID, $sformatf("%s: TagOp on the second attempt", what));
+    check(retries.size() == 1 && retries[0] == {1'b1, RESP_ERR_OK, DBUF_LINE_W'(26)}, $sformatf(
+          "%s: aborted first attempt not reported", what));
+    check(retry_comps.size() == 1 && retry_comps[0] == comp_first, $sformatf(
+          "%s: retry misreports whether the CompDBIDResp arrived", what));
+    retries.delete();
+    retry_comps.delete();
+    check(failures.size() == 1 && failures[0].err_type == ERR_SN_TIMEOUT, $sformatf(
+          "%s: record of the aborted wait", what));
+    failures.delete();
+
+    // Credits come back. Beats the first attempt had started may still leave ahead of the
+    // second attempt's.
+    send_rsp(COMP_DBID_RESP, again.txn_id, RESP_ERR_OK, DBID_W'(10), '0);
+    txdat_hold = 0;
+    start = cycle;
+    new_beats = 0;
+    old_beats = 0;
+    while (new_beats < 2 && cycle < start + Wait) begin
+      @(posedge clk);
+      while (txdat_seen.size() > 0) begin
+        dat_flit_t beat;
+        beat = txdat_seen.pop_front();
+        void'(txdat_cycle.pop_front());
+        if (comp_first && beat.txn_id == TXN_ID_W'(9)) begin
+          old_beats++;
+        end else begin
+          check(
+              beat.opcode == NON_COPY_BACK_WR_DATA && beat.txn_id == TXN_ID_W'(10) &&
+                  beat.beat == new_beats[0],
+              $sformatf("%s: beat %0d has TxnID %0d", what, new_beats, beat.txn_id));
+          new_beats++;
+        end
+      end
+    end
+    check(new_beats == 2 && old_beats <= 2, $sformatf(
+          "%s: %0d beats of the second attempt, %0d of the first", what, new_beats, old_beats));
+    expect_done(26, RESP_ERR_OK, what, record);
+    check(!record.put_back && record.comp, $sformatf("%s: completion flags", what));
+    expect_quiet(what);
+  endtask
+
   req_opcode_e combined_opcodes[8] = '{
       WRITE_NO_SNP_PTL_CLEAN_INV,
       WRITE_NO_SNP_PTL_CLEAN_SH,
@@ -1015,6 +1116,8 @@ module tb_sn;
     direct_read(0);
     cancel_flood(40);
     stale_write_data();
+    abort_held_write(0);
+    abort_held_write(1);
 
     if (errors == 0 && checks > 0) begin
       $display("tb_sn: %0d checks", checks);
