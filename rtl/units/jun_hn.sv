@@ -446,6 +446,8 @@ module jun_hn
   logic sn_event_comp;
   logic sn_done_persist_notice;
   logic sn_done_comp_arrived;
+  logic sn_ack_live;
+  logic [LINE_ADDR_W-1:0] sn_ack_line;
   logic sn_retry_valid;
   logic [DBUF_LINE_W-1:0] sn_retry_owner;
   resp_err_e sn_retry_resp_err;
@@ -838,6 +840,8 @@ module jun_hn
       .sn_req_ready           (sn_req_ready),
       .sn_req                 (sn_req),
       .sn_req_txn_id          (sn_req_txn_id),
+      .sn_ack_live            (sn_ack_live),
+      .sn_ack_line            (sn_ack_line),
       .sn_event_valid         (sn_event_valid && sn_event_owner_known),
       .sn_event_kind          (sn_event_kind),
       .sn_event_owner         (sn_event_owner),
@@ -1223,6 +1227,9 @@ module jun_hn
       .req_txn_id            (sn_req_txn_id),
       .owner_release_valid   (release_valid),
       .owner_release_entry   (release_entry),
+      .lookup_txn_id         (ack_flit.txn_id),
+      .lookup_live           (sn_ack_live),
+      .lookup_line           (sn_ack_line),
       .evict_write_valid     (evict_write_valid),
       .evict_write_ready     (evict_write_ready),
       .evict_write_index     (evict_write_index),

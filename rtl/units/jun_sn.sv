@@ -46,6 +46,11 @@ module jun_sn
     input logic               owner_release_valid,
     input logic [ENTRY_W-1:0] owner_release_entry,
 
+    // TxnID of a requester's CompAck, looked up in the slot table
+    input  logic [   TXN_ID_W-1:0] lookup_txn_id,
+    output logic                   lookup_live,    // a slot is live under the whole TxnID
+    output logic [LINE_ADDR_W-1:0] lookup_line,
+
     // Eviction queue write-backs
     input  logic                              evict_write_valid,
     output logic                              evict_write_ready,
@@ -142,6 +147,7 @@ module jun_sn
   logic       [SlotSpace-1:0]               parked_q;  // put-back done, completion owed
   logic       [SlotSpace-1:0]               free_slot;
   logic       [SlotSpace-1:0]               busy_slot;
+  logic       [SlotSpace-1:0]               live_slot;
   logic                                     report_valid;  // completion of report_slot taken
   logic       [SN_SLOT_W-1:0]               report_slot;
 
@@ -149,8 +155,19 @@ module jun_sn
     for (int slot = 0; slot < SlotSpace; slot++) begin
       free_slot[slot] = (slot < Slots) && slot_free[slot];
       busy_slot[slot] = slot_busy[slot];
+      live_slot[slot] = (slot < Slots) && !slot_free[slot];
     end
   end
+
+  // TXNID LOOKUP
+  // A direct read keeps its slot until its owner entry is released, so a live slot of a direct
+  // read also means a live tracker entry. TxnIDs below 64 carry generation 0 or 1 and never match.
+  sn_txn_id_t lookup_txn;
+
+  assign lookup_txn = sn_txn_id_t'(lookup_txn_id);
+  assign lookup_live = live_slot[lookup_txn.slot]
+      && (generation_q[lookup_txn.slot] == lookup_txn.generation);
+  assign lookup_line = info_q[lookup_txn.slot].line;
 
   // REQUEST ISSUE
   logic                       open_valid;

@@ -84,6 +84,8 @@ module jun_wflow
     input  logic                        sn_req_ready,
     output sn_req_t                     sn_req,
     input  logic      [   TXN_ID_W-1:0] sn_req_txn_id,
+    input  logic                        sn_ack_live,           // CompAck TxnID names a live SN slot
+    input  logic      [LINE_ADDR_W-1:0] sn_ack_line,
     input  logic                        sn_event_valid,
     input  sn_event_e                   sn_event_kind,
     input  logic      [DBUF_LINE_W-1:0] sn_event_owner,
@@ -667,6 +669,8 @@ module jun_wflow
       .ack_entry         (ack_entry),
       .rxrsp_txn_id      (rxrsp_flit.txn_id),
       .rxrsp_src_id      (rxrsp_flit.src_id),
+      .ack_sn_live       (sn_ack_live),
+      .ack_sn_line       (sn_ack_line),
       .rxdat_valid       (rxdat_valid),
       .rxdat_ok          (rxdat_ok),
       .rxdat_in_range    (rxdat_in_range),

@@ -25,6 +25,10 @@ module jun_wflow_errors
     input logic [ TXN_ID_W-1:0] rxrsp_txn_id,
     input logic [NODE_ID_W-1:0] rxrsp_src_id,
 
+    // SN slot that a CompAck TxnID of 64 or more names, live under the whole TxnID
+    input logic                   ack_sn_live,
+    input logic [LINE_ADDR_W-1:0] ack_sn_line,
+
     // Write data check on RXDAT
     input logic                 rxdat_valid,
     input logic                 rxdat_ok,
@@ -111,12 +115,16 @@ module jun_wflow_errors
 
   // ENTRIES NAMED
   // A TxnID that names a free tracker entry names no transaction, so its record has reason 5 and
-  // no address.
+  // no address. A CompAck TxnID of 64 or more names a live transaction only while an SN slot is
+  // live under it, generation included.
   logic ack_live;
+  logic ack_sn_named;
   logic rxdat_live;
 
   assign ack_live   = !ack_is_direct && int'(rxrsp_txn_id) < Depth && entry_valid[ack_entry];
   assign rxdat_live = rxdat_in_range && entry_valid[rxdat_entry];
+
+  assign ack_sn_named = ack_is_direct && ack_sn_live;
 
   // REPORTS
   logic        [ErrorSlots-1:0] error_d;
@@ -125,10 +133,11 @@ module jun_wflow_errors
   always_comb begin
     error_d[SlotRxrsp] = rxrsp_valid && !ack_ok;
     report_d[SlotRxrsp] = protocol_report(
-      ack_live ? entry_info[ack_entry].addr[ADDR_W-1:LINE_OFFSET_W] : '0,
+      ack_live ? entry_info[ack_entry].addr[ADDR_W-1:LINE_OFFSET_W] :
+          (ack_sn_named ? ack_sn_line : '0),
       rxrsp_src_id,
       rxrsp_txn_id,
-      (ack_is_direct || ack_live) ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID,
+      (ack_live || ack_sn_named) ? PROTO_UNEXPECTED : PROTO_UNKNOWN_ID,
       CHAN_RXRSP
     );
 
@@ -193,6 +202,11 @@ module jun_wflow_errors
   default disable iff (!rst_n); a_one_data_fault :
   assert property ($onehot0(entry_fault))
   else $error("jun_wflow_errors: data faults in several entries at once: %b", entry_fault);
+
+  a_direct_ack_names_slot :
+  assert property (ack_ok && ack_is_direct |-> ack_sn_live)
+  else
+    $error("jun_wflow_errors: CompAck %h taken with no live SN slot of that TxnID", rxrsp_txn_id);
   // verilator lint_on SYNCASYNCNET
 `endif
 

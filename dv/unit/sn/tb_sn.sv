@@ -57,6 +57,9 @@ module tb_sn;
   logic        [       TXN_ID_W-1:0] req_txn_id;
   logic                              owner_release_valid;
   logic        [        ENTRY_W-1:0] owner_release_entry;
+  logic        [       TXN_ID_W-1:0] lookup_txn_id;
+  logic                              lookup_live;
+  logic        [    LINE_ADDR_W-1:0] lookup_line;
   logic                              evict_write_valid;
   logic                              evict_write_ready;
   logic        [EvictIndexWidth-1:0] evict_write_index;
@@ -138,6 +141,9 @@ module tb_sn;
       .req_txn_id            (req_txn_id),
       .owner_release_valid   (owner_release_valid),
       .owner_release_entry   (owner_release_entry),
+      .lookup_txn_id         (lookup_txn_id),
+      .lookup_live           (lookup_live),
+      .lookup_line           (lookup_line),
       .evict_write_valid     (evict_write_valid),
       .evict_write_ready     (evict_write_ready),
       .evict_write_index     (evict_write_index),
@@ -791,6 +797,20 @@ module tb_sn;
     expect_quiet("eviction");
   endtask
 
+  // The slot table answers for a TxnID only while that slot is live under it, generation
+  // included.
+  task automatic expect_lookup(input logic [TXN_ID_W-1:0] txn_id, input bit live,
+                               input logic [LINE_ADDR_W-1:0] line, input string what);
+    lookup_txn_id = txn_id;
+    #1;
+    check(lookup_live == live, $sformatf(
+          "%s: TxnID %0d looked up live %0d", what, txn_id, lookup_live));
+    if (live) begin
+      check(lookup_line == line, $sformatf(
+            "%s: TxnID %0d looked up line %0d", what, txn_id, lookup_line));
+    end
+  endtask
+
   // A direct read keeps its slot until its owner entry is released.
   task automatic direct_read(input bit release_first);
     logic [TXN_ID_W-1:0] txn_id;
@@ -833,12 +853,19 @@ module tb_sn;
       end
       settle(10);
       check(free_slots == (SN_SLOT_W + 1)'(Slots - 1), $sformatf("%s: held slot freed", what));
+
+      // The held read's TxnID is live, and the same slot under another generation is not.
+      expect_lookup(flit.txn_id, 1'b1, LINE_ADDR_W'(600), what);
+      expect_lookup({flit.txn_id[TXN_ID_W-1:SN_SLOT_W] ^ SN_GEN_W'(1), flit.txn_id[SN_SLOT_W-1:0]},
+                    1'b0, '0, what);
+      expect_lookup(TXN_ID_W'(flit.txn_id[SN_SLOT_W-1:0]), 1'b0, '0, what);
       @(posedge clk);
       owner_release_valid <= 1'b1;
       owner_release_entry <= ENTRY_W'(40);
       @(posedge clk);
       owner_release_valid <= 1'b0;
       expect_quiet(what);
+      expect_lookup(flit.txn_id, 1'b0, '0, what);
     end
   endtask
 
@@ -1079,6 +1106,7 @@ module tb_sn;
     req                 = '0;
     owner_release_valid = 1'b0;
     owner_release_entry = '0;
+    lookup_txn_id       = '0;
     evict_write_valid   = 1'b0;
     evict_write_reissue = 1'b0;
     evict_write_index   = '0;
