@@ -648,6 +648,11 @@ module jun_pass
                    && !result.snoop_targets[requester])
   else $error("jun_pass: snoop of line %h targets %b", p3_q.line_addr, result.snoop_targets);
 
+  a_tags_never_allocate :
+  assert property (p3_live && kind inside {PASS_REQUEST, PASS_PLACE} && tag_op != TAG_OP_INVALID
+                   |-> !allocate)
+  else $error("jun_pass: %s pass of line %h with a TagOp allocates", kind.name(), p3_q.line_addr);
+
   a_dwt_only_clean :
   assert property (result_valid && result.sn_dwt |-> !slc_dirty && !ordered)
   else $error("jun_pass: DWT chosen over newer data at Home");

@@ -330,6 +330,10 @@ module jun_pass_flow
             flow.copy_back     = 1'b1;
             if (cmo_down) begin
               // Placement is decided with the CMO above
+            end else if (tag_op != TAG_OP_INVALID) begin
+              // Home keeps no tags, so tagged data is written through, also from a non-owner or
+              // onto a clean copy. Data with Resp UC, SC or I is dropped and leaves the copy.
+              flow.place = slc_hit ? PLACE_THROUGH : PLACE_DOWN;
             end else if (!sf_owner_self || (slc_valid_copy && !slc_dirty)
                          || (slc_poisoned && info.full_line)) begin
               // A clean copy stays clean unless the data comes dirty, so a place pass marks it.
@@ -432,8 +436,15 @@ module jun_pass_flow
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n); a_through_place_of_write :
-  assert property (live && kind == PASS_PLACE && place_pass == PLACE_PASS_THROUGH |-> op_immediate)
-  else $error("jun_pass_flow: write-through place pass for line %h of a non-write", line_addr);
+  assert property (live && kind == PASS_PLACE && place_pass == PLACE_PASS_THROUGH
+                   |-> op_immediate || (op_copy_back && tag_op != TAG_OP_INVALID))
+  else $error("jun_pass_flow: through place pass for line %h of an untagged write", line_addr);
+
+  a_tagged_copy_back_not_kept :
+  assert property (live && kind == PASS_REQUEST && op_copy_back && tag_op != TAG_OP_INVALID
+                   |-> !flow.allocated && !(tag_action inside {TAG_HIT_DIRTY, TAG_ALLOCATE})
+                   && !(flow.place inside {PLACE_SLC, PLACE_SLC_MERGE, PLACE_SECOND}))
+  else $error("jun_pass_flow: tagged CopyBack to line %h kept in the SLC", line_addr);
 
   a_clean_place_of_copy_back :
   assert property (live && kind == PASS_PLACE && place_pass == PLACE_PASS_CLEAN |-> op_copy_back)

@@ -52,7 +52,9 @@ module jun_wflow_place
 
   always_comb begin
     place_pass = PLACE_PASS_DIRTY;
-    if (state.place == PLACE_THROUGH && !cancelled) begin
+    // Dirty snoop data kept for a CopyBack whose own data was dropped is placed as usual
+    if (state.place == PLACE_THROUGH && !cancelled
+        && (!state.copy_back || state.copy_back_resp == RESP_UD_PD)) begin
       place_pass = PLACE_PASS_THROUGH;
     end else if (state.copy_back && state.allocated
                  && state.copy_back_resp inside {RESP_UC, RESP_SC}) begin
