@@ -1125,20 +1125,18 @@ asserts the first bound for every requester, and the fairness assertion of
 the testbench checker ``jun_tb_slc_wait`` fails the run when one requester enters
 a bank twice during another's wait for it.
 
-An earlier build had one round robin over all requesters, with the room flag
-masking the request of every requester whose bank was full. The pointer then
-passed over a blocked requester whenever grants went elsewhere, and a free slot
-went to whichever requester of the bank came first after the pointer at that
-moment, so the wait had no bound. In the two-stage pick the room flag feeds only
-the four-bank round robin, after the per-bank picks, so it drives less logic than
-when it masked all 72 requests. The earlier arbiter also moved its pointer on the
-take, so the path from the room flag through the pick, the request fields and
-the bank queue's ready came back into the pointer enables. In whole-build
-synthesis (``make synth TOP=jun_hn``, raw slack) that loop missed the clock by
-139 ps and the bank queue writes of ``jun_slc_data`` met it by 22 ps. As built,
-the per-bank pointers meet it by 328 ps and the queue writes by 107 ps, and
-``jun_wflow`` has 241 registers more (four pointers, the bank pointer and the
-held request fields, against one pointer).
+A single round robin over all 72 requesters, with the room flag masking every
+requester whose bank is full, does not bound the wait. Its pointer passes over a
+blocked requester whenever grants go elsewhere, and a free slot goes to whichever
+requester of the bank comes first after the pointer at that moment. In the
+two-stage pick the room flag feeds only the four-bank round robin, after the
+per-bank picks, so it drives less logic than a mask on all 72 requests. In
+whole-build synthesis (``make synth TOP=jun_hn``, raw slack) the per-bank pointers
+meet the clock by 328 ps and the bank queue writes of ``jun_slc_data`` by 107 ps. The two-stage pick costs ``jun_wflow`` 241 registers
+more than a single round robin (four pointers, the bank pointer and the held
+request fields, against one pointer).
+
+The table compares the two picks in the same tests.
 
 .. list-table::
    :header-rows: 1
@@ -1349,12 +1347,12 @@ With reads and writes evenly mixed in random order this averages 3 cycles an
 access, 0.33 accesses a cycle, against a load of 0.225 at the target (3.75 cycles
 and 0.27 with one return register). In the run as built the busiest bank served
 0.248 accesses a cycle. A bank head waited for its line in 30% of the bank cycles
-and for a return register in 15%, so the write fetch at the head is now the larger
+and for a return register in 15%, so the write fetch at the head is the larger
 wait.
 
 The bank queues take requests from one shared request port, loaded to 0.9 at the
 target. ``jun_wflow_down`` offers a new grant only to a requester whose bank has
-room, so a full bank queue no longer holds the port for the other three banks. The
+room, so a full bank queue never holds the port for the other three banks. The
 room flag (``bank_room``) is the queue's ready, its count register against the
 depth. That register already holds the previous cycle's push and pop, so a bank that
 takes its fourth request shows no room in the next cycle and is never granted
@@ -1364,18 +1362,18 @@ ahead of the flows at the port, has filled the bank after the grant.
 dbuf and TXDAT
 ~~~~~~~~~~~~~~
 
-``jun_tx`` used to read one beat a request, so its reader ran at one beat a cycle at
-most, exactly the rate of the TXDAT link, and a cycle in which dbuf refused it was a
-cycle lost on the link. At the target the SLC line fetch takes 0.45 line reads a
+A TXDAT reader that reads one beat a request runs at one beat a cycle at most,
+exactly the rate of the TXDAT link, so a cycle in which dbuf refuses it is a cycle
+lost on the link. At the target the SLC line fetch takes 0.45 line reads a
 cycle, each holding two of the four banks, so it meets the TXDAT reader's bank in
 about 0.225 to 0.25 of the cycles and wins half of those meetings. That caps TXDAT
 at about 0.875 to 0.89 beats a cycle, under the target whatever the SLC side does.
 Giving TXDAT priority only moves the loss to the line fetch and so to the SLC
 writes.
 
-``jun_tx`` now reads whole lines into a four-line FIFO. It needs 0.45 line reads a
-cycle, each from one bank pair, and a refused read costs no link cycle while the
-FIFO holds a line. With two line readers, dbuf arbitrates each bank pair as one, as
+``jun_tx`` therefore reads whole lines into a four-line FIFO. It needs 0.45 line
+reads a cycle, each from one bank pair, and a refused read costs no link cycle while
+the FIFO holds a line. With two line readers, dbuf arbitrates each bank pair as one, as
 described under Data path.
 
 Accesses that meet
@@ -1517,9 +1515,9 @@ A write-line prefetch into a second line register per bank, so that a write at t
 head finds its line loaded, was not built. It would remove the largest remaining
 bank wait, the head write waiting for its fetch.
 
-The fill port now runs at 0.99 beats a cycle, with only the banks' return registers
-in front of it. It can be made to write a whole line into its two dbuf banks in one
-cycle, as the line fetch reads them, if it becomes the limit.
+In the run as built the fill port runs at 0.99 beats a cycle, with only the banks'
+return registers in front of it. It can be made to write a whole line into its two
+dbuf banks in one cycle, as the line fetch reads them, if it becomes the limit.
 
 Index functions and identifiers
 ===============================
@@ -1701,19 +1699,8 @@ link buffer that reads in the cycle after a push. We have not moved any of them.
 Differences from the specification
 ==================================
 
-We know of no departure of the built units or the top from the specification. The
-three found earlier by reading the RTL are fixed.
-
-* A put-back line that no way can take writes its record with severity uncontained
-  (``jun_hn_errors``), and ``victim_write_fail`` checks the severity of every
-  put-back record.
-* The first failure of a reissued write of Home's data reaches ``jun_wflow``
-  (``sn_retry_*``), which sends the responses still owed with the mapped RespErr,
-  the time-out mapping for an aborted attempt included. The ``recovery`` test
-  checks these responses against the reference model.
-* A Write Zero allocates a zero line under ``ALLOC.write_zero`` (``jun_pass``), as
-  section SLC allocation of the flows specification gives, and
-  ``write_zero_forms`` runs every setting of it.
-
-A departure found later is listed here, with the top-level test that fails on it,
-until the RTL or the specification is fixed.
+We know of no departure of the built units or the top from the specification, and
+Known issues in the README lists none. A weakness that the specification allows is
+not a departure and is listed in the README only. A departure found later is listed
+both here and under Known issues in the README, with the top-level test that fails
+on it.
