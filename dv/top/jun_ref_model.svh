@@ -1351,11 +1351,16 @@ class jun_ref_model;
     bit have_dirty;
     bit persist;
     bit persist_sep_opcode;
+    bit kept;
     tb_down_kind_e cmo_kind;
     have_dirty = 0;
+    kept = 0;
+    // Over a poisoned copy only a full line of dirty snoop data goes down
     if (state.slc == SLC_ST_POISONED) begin
       txn.slc_poisoned_at_pass = 1;
-    end else if (txn.snoop_any_pd || state.slc == SLC_ST_DIRTY) begin
+      kept = keep_poisoned_copy(txn, state, flow_data(txn, 0));
+    end
+    if (!kept && (txn.snoop_any_pd || state.slc == SLC_ST_DIRTY)) begin
       dirty = merge_line(home_data(state), txn.snoop_any_pd ? txn.snoop_line : '0);
       have_dirty = 1;
     end
@@ -1379,16 +1384,11 @@ class jun_ref_model;
     if (slc_valid(state) && state.slc != SLC_ST_POISONED)
       state.slc = (txn.info.cmo == CMO_CLEAN_INVALID) ? SLC_ST_INVALID : SLC_ST_CLEAN;
     // The SN never sees a CMO kept back by a poisoned copy, so Persist comes from Home
-    persist_sep_opcode = persist && txn.regs.mode.persist_from_sn && !txn.slc_poisoned_at_pass;
+    persist_sep_opcode = persist && txn.regs.mode.persist_from_sn && !kept;
     cmo_cmo_kind(txn, cmo_kind);
-    if (txn.slc_poisoned_at_pass) begin
-      // Nothing reaches memory for a poisoned copy
-      txn.events[EV_CMO_DOWN_DONE] = 1;
-      txn.events[EV_PERSIST_DONE]  = 1;
-    end else begin
+    if (!kept)
       void'(expect_down(txn, cmo_alone_opcode(txn), cmo_kind,
                         ev(EV_SNOOPS_DONE, EV_WRITE_DOWN_DONE)));
-    end
     if (txn.req.opcode == CLEAN_SHARED_PERSIST_SEP) begin
       bit [31:0] comp_needs;
       comp_needs = ev(EV_SNOOPS_DONE, EV_WRITE_DOWN_DONE);
@@ -1528,13 +1528,31 @@ class jun_ref_model;
     end
   endfunction
 
-  // A poisoned copy that a write or CopyBack with a CMO leaves in place: nothing goes
-  // downstream for the line
-  function void keep_poisoned_copy(tb_txn txn);
+  // CMO to memory over a poisoned copy, once the data of its flow is in. A full line
+  // ends the poisoned state and the caller sends it down as over a clean copy. Less
+  // merges into the copy, which stays poisoned, and then nothing goes downstream for
+  // the line. Returns 1 when the copy stays.
+  function bit keep_poisoned_copy(tb_txn txn, tb_line_state state, tb_line_t data);
+    if (line_full(data)) begin
+      state.slc = SLC_ST_CLEAN;
+      state.slc_data = data;
+      return 0;
+    end
+    state.slc_data = merge_line(state.slc_data, data);
     txn.events[EV_WRITE_DOWN_DONE] = 1;
     txn.events[EV_CMO_DOWN_DONE] = 1;
     txn.events[EV_PERSIST_DONE] = 1;
-    persist_from_home(txn);
+    // A dataless CMO plans its Persist afterwards
+    if (txn.info.flow != FLOW_DATALESS) persist_from_home(txn);
+    return 1;
+  endfunction
+
+  // Requester data that is neither cancelled nor dropped, over any dirty snoop data
+  function tb_line_t flow_data(tb_txn txn, bit own_kept);
+    tb_line_t data;
+    data = txn.snoop_any_pd ? txn.snoop_line : '0;
+    if (own_kept) data = merge_line(data, txn.own_line);
+    return data;
   endfunction
 
   // A persist CMO that stays at a poisoned copy never reaches the SN, so the Persist
@@ -1611,7 +1629,15 @@ class jun_ref_model;
     tb_line_t dirty_home;
     tb_line_t dirty_bytes;
     bit have_dirty_home;
+    bit own_kept;
     drop_stale_maybe(state);
+    own_kept = !txn.own_cancelled && !(txn.req.excl && !write_unique(txn) && !txn.exclusive_pass);
+
+    // CMO to memory over a poisoned copy. Its CompCMO takes the poison RespErr either way.
+    if (txn.cmo_to_memory && state.slc == SLC_ST_POISONED && !state.slc_maybe &&
+        keep_poisoned_copy(txn, state, flow_data(txn, own_kept)))
+      return;
+
     have_dirty_home = state.slc == SLC_ST_DIRTY;
     dirty_home = state.slc_data;
     dirty_bytes = have_dirty_home ? state.slc_data : '0;
@@ -1619,21 +1645,6 @@ class jun_ref_model;
       dirty_home = merge_line(home_data(state), txn.snoop_line);
       dirty_bytes = merge_line(dirty_bytes, txn.snoop_line);
       have_dirty_home = 1;
-    end
-
-    // CMO to memory over a poisoned copy. A full line ends the poisoned state and goes
-    // down as over a clean copy, and the CompCMO still takes the poison RespErr of a copy
-    // poisoned at the pass. Anything else leaves the copy poisoned and sends nothing
-    // downstream.
-    if (txn.cmo_to_memory && state.slc == SLC_ST_POISONED && !state.slc_maybe) begin
-      if (!txn.own_cancelled && line_full(txn.own_line) &&
-          !(txn.req.excl && !write_unique(txn) && !txn.exclusive_pass)) begin
-        state.slc = SLC_ST_CLEAN;
-        state.slc_data = txn.own_line;
-      end else begin
-        keep_poisoned_copy(txn);
-        return;
-      end
     end
     if (txn.own_cancelled) begin
       // The line keeps its value. Dirty snoop data is placed, and a CMO that reaches
@@ -1962,17 +1973,10 @@ class jun_ref_model;
     txn.placed = 1;
     dirty = txn.copy_back_resp == RESP_UD_PD && txn.has(EV_DBID_SENT);
 
-    // A poisoned copy, as for a write with a CMO: only a full line of dirty data ends
-    // the poisoned state, and otherwise nothing goes downstream
-    if (state.slc == SLC_ST_POISONED && !state.slc_maybe) begin
-      if (dirty && line_full(txn.own_line)) begin
-        state.slc = SLC_ST_CLEAN;
-        state.slc_data = txn.own_line;
-      end else begin
-        keep_poisoned_copy(txn);
-        return;
-      end
-    end
+    // A poisoned copy, as for a write with a CMO
+    if (state.slc == SLC_ST_POISONED && !state.slc_maybe &&
+        keep_poisoned_copy(txn, state, flow_data(txn, dirty)))
+      return;
     have_dirty = dirty || state.slc == SLC_ST_DIRTY || txn.snoop_any_pd;
     line = home_data(state);
     if (txn.snoop_any_pd) line = merge_line(line, txn.snoop_line);
