@@ -720,6 +720,63 @@ Flows and Home choices
        poisoned
      - Dataless requests, Poisoned SLC lines (I)
      - P
+   * - ``poisoned_copy_cancelled_write_cmo``
+     - A non-snoopable line parked poisoned in the same way, then from RN1
+       WriteNoSnpFullCleanSh and WriteNoSnpFullCleanInv in MODE 0x44 and
+       WriteNoSnpFullCleanShPerSep in MODE 0x54 and 0x14, each on its own parked line,
+       with ``WDOG_TICK`` 4 and ``WDOG_LIMIT`` 40 and the data cancelled with
+       WriteDataCancel, and a ReadNoSnp of each line
+     - no SN request of the line, Comp with OK, the CompCMO or CompPersist with the
+       POISON RespErr of ``RESPERR_MAP``, one Persist or CompPersist from Home with it
+       for the persist form, and the read returns every word poisoned with no SN read
+     - WriteDataCancel, Poisoned SLC lines (I)
+     - P
+   * - ``poisoned_copy_dropped_copy_back_cmo``
+     - A snoopable line parked poisoned, with the watchdog set as above, which RN1
+       reads into UC with ReadClean and copies back with WriteBackFullCleanSh,
+       WriteCleanFullCleanSh or WriteBackFullCleanInv in MODE 0x44, or
+       WriteBackFullCleanShPerSep in MODE 0x54, each on its own line, then a ReadOnce
+       from RN2 once RN1 holds no copy
+     - the CopyBack data carries Resp UC and is dropped, no SN request of the line,
+       the CompCMO (one CompPersist from Home for the persist form) carries the POISON
+       RespErr, and the read returns every word poisoned with no SN read
+     - CopyBack with CMO, Poisoned SLC lines (I)
+     - P
+   * - ``poisoned_copy_snoop_full_cmo``
+     - A snoopable line parked poisoned, with the watchdog set as above, which RN1
+       reads with ReadUnique and writes whole, then from RN2 CleanShared and
+       CleanInvalid in MODE 0x44 and CleanSharedPersistSep in MODE 0x54, each on its
+       own line, with RN1 answering a sharing snoop with SnpRespData_SC_PD, and a
+       ReadOnce from RN3 once RN1 holds no copy
+     - the ReadUnique returns every word poisoned, WriteNoSnpFull of RN1's line
+       without poison, then the CMO alone once the SN has completed that write, Comp
+       with the POISON RespErr, Persist from the SN only, memory holds RN1's line,
+       and the read returns it with OK, from the SLC or, after CleanInvalid, from
+       memory
+     - Dataless requests, Poisoned SLC lines (I)
+     - P
+   * - ``poisoned_copy_snoop_partial_cmo``
+     - A snoopable line parked poisoned, with the watchdog set as above, RN1 in UCE
+       after RN2 took its copy and then in UDP with bytes 8 to 27 written, then from
+       RN3 CleanShared and CleanInvalid in MODE 0x44 and CleanSharedPersistSep in
+       MODE 0x14, each on its own line, and a ReadOnce from RN4
+     - no SN request of the line, Comp with the POISON RespErr, one Persist from
+       Home with it for the persist form, and the read returns every word poisoned,
+       the words the snoop data covered whole included, with no SN read
+     - Dataless requests, Poisoned SLC lines (I)
+     - P
+   * - ``poisoned_copy_cancel_snoop_cmo``
+     - A snoopable line parked poisoned, with the watchdog set as above, which RN1
+       reads with ReadUnique and writes whole, then from RN2 WriteUniqueFullCleanSh
+       cancelled and WriteUniquePtlCleanSh of bytes 16 to 31 in MODE 0x44, and
+       WriteUniquePtlCleanShPerSep cancelled in MODE 0x54, each on its own line, and a
+       ReadOnce from RN3
+     - WriteNoSnpFull of RN1's line, with RN2's bytes over it where they were sent,
+       then the CMO alone once the SN has completed that write, Comp with OK, CompCMO
+       with the POISON RespErr, Persist from the SN only, memory holds the line, and
+       the read returns it with OK and no SN read
+     - WriteDataCancel, Immediate Write with CMO, Poisoned SLC lines (I)
+     - P
    * - ``sf_state_choices``
      - With read fills off, so that every line misses the SLC: WriteUniqueZero
        allocating with the SF Empty, Self, Shared and Owned, WriteUniqueFull

@@ -36,6 +36,11 @@ class jun_fault_tests;
       "poisoned_copy_partial_write_cmo": poisoned_copy_partial_write_cmo();
       "poisoned_copy_copy_back_cmo": poisoned_copy_copy_back_cmo();
       "poisoned_copy_persist_from_sn": poisoned_copy_persist_from_sn();
+      "poisoned_copy_cancelled_write_cmo": poisoned_copy_cancelled_write_cmo();
+      "poisoned_copy_dropped_copy_back_cmo": poisoned_copy_dropped_copy_back_cmo();
+      "poisoned_copy_snoop_full_cmo": poisoned_copy_snoop_full_cmo();
+      "poisoned_copy_snoop_partial_cmo": poisoned_copy_snoop_partial_cmo();
+      "poisoned_copy_cancel_snoop_cmo": poisoned_copy_cancel_snoop_cmo();
       "home_cmo_holds_way": home_cmo_holds_way();
       "free_entry_messages": free_entry_messages();
       "sn_comp_before_data": sn_comp_before_data();
@@ -315,6 +320,581 @@ class jun_fault_tests;
         env.error($sformatf("%s: read has poison %02h and RespErr %0d", label,
                             done.comp_data.poison, done.resp_err));
       else env.scoreboard.checks++;
+    end
+  endtask
+
+  // CMO TO MEMORY DECIDED BY THE DATA OF ITS FLOW
+
+  // SN requests of one line in order, and for each write the cycle by which the SN's
+  // Comp had come and Home's last data beat had left (-1 until both)
+  req_opcode_e traced_opcodes[$];
+  int traced_cycles[$];
+  int traced_done[$];
+  int trace_serial;
+
+  task automatic trace_sn(logic [ADDR_W-1:0] addr);
+    int serial;
+    traced_opcodes.delete();
+    traced_cycles.delete();
+    traced_done.delete();
+    serial = ++trace_serial;
+    fork
+      begin
+        int by_txn_id[int];
+        int by_dbid[int];
+        int comp_cycle[int];
+        int data_cycle[int];
+        int beats[int];
+        while (trace_serial == serial) begin
+          @(env.vif.mon);
+          if (trace_serial != serial) break;
+          if (env.vif.mon.sn_txreq_flit_valid &&
+              line_of(env.vif.mon.sn_txreq_flit.addr) == line_of(addr)) begin
+            by_txn_id[int'(env.vif.mon.sn_txreq_flit.txn_id)] = traced_opcodes.size();
+            traced_opcodes.push_back(env.vif.mon.sn_txreq_flit.opcode);
+            traced_cycles.push_back(env.cycle);
+            traced_done.push_back(-1);
+          end
+          if (env.vif.mon.sn_rxrsp_flit_valid &&
+              by_txn_id.exists(int'(env.vif.mon.sn_rxrsp_flit.txn_id))) begin
+            int index;
+            index = by_txn_id[int'(env.vif.mon.sn_rxrsp_flit.txn_id)];
+            if (env.vif.mon.sn_rxrsp_flit.opcode inside {DBID_RESP, COMP_DBID_RESP})
+              by_dbid[int'(env.vif.mon.sn_rxrsp_flit.dbid)] = index;
+            if (env.vif.mon.sn_rxrsp_flit.opcode inside {COMP, COMP_DBID_RESP})
+              comp_cycle[index] = env.cycle;
+          end
+          if (env.vif.mon.sn_txdat_flit_valid &&
+              by_dbid.exists(int'(env.vif.mon.sn_txdat_flit.txn_id))) begin
+            int index;
+            index = by_dbid[int'(env.vif.mon.sn_txdat_flit.txn_id)];
+            beats[index]++;
+            if (beats[index] == 2) data_cycle[index] = env.cycle;
+          end
+          foreach (data_cycle[index])
+          if (traced_done[index] < 0 && comp_cycle.exists(index))
+            traced_done[index] = comp_cycle[index] > data_cycle[index] ? comp_cycle[index] :
+                data_cycle[index];
+        end
+      end
+    join_none
+  endtask
+
+  task automatic stop_trace();
+    trace_serial++;
+    @(env.vif.mon);
+  endtask
+
+  function string traced_text();
+    string text;
+    if (traced_opcodes.size() == 0) return "none";
+    text = "";
+    foreach (traced_opcodes[index])
+      text = {text, index > 0 ? ", " : "", $sformatf("%s at cycle %0d",
+              traced_opcodes[index].name(), traced_cycles[index])};
+    return text;
+  endfunction
+
+  task automatic set_watchdog();
+    env.apb_write(REG_WDOG_TICK, 32'd4);
+    env.apb_write(REG_WDOG_LIMIT, 32'd40);
+  endtask
+
+  task automatic issue_write(int rn, req_opcode_e opcode, logic [ADDR_W-1:0] addr, tb_line_t data,
+                             bit cancel, output tb_rn_request done);
+    req_flit_t flit;
+    flit = env.rns[rn].make_request(opcode, addr);
+    env.rns[rn].transact_request(flit, data, cancel, done);
+  endtask
+
+  // ReadUnique of a parked poisoned line, then a store of all 64 bytes
+  task automatic own_dirty(int rn, logic [ADDR_W-1:0] addr, string label, output tb_line_t written);
+    tb_rn_request done;
+    line_addr_t line;
+    line = line_of(addr);
+    issue(rn, READ_UNIQUE, addr, '0, done);
+    if (done.comp_data.poison != '1 || done.resp_err != env.model.mapped(ERR_POISON))
+      env.error($sformatf("%s: ReadUnique of the poisoned copy has poison %02h and RespErr %0d",
+                          label, done.comp_data.poison, done.resp_err));
+    else env.scoreboard.checks++;
+    written = tb_random::line();
+    env.rns[rn].state[line] = RN_UD;
+    env.rns[rn].cache[line] = written;
+  endtask
+
+  // The line went down once, as WriteNoSnpFull of the expected data, and the CMO
+  // followed alone once the SN had completed that write
+  function void expect_write_then_cmo(string label, logic [ADDR_W-1:0] addr, req_opcode_e cmo,
+                                      tb_line_t expected, int first_record);
+    tb_sn_write_record_t writes[$];
+    string why;
+    if (traced_opcodes.size() != 2 || traced_opcodes[0] != WRITE_NO_SNP_FULL ||
+        traced_opcodes[1] != cmo) begin
+      env.error($sformatf("%s: SN requests of the line %s, expected WRITE_NO_SNP_FULL then %s",
+                          label, traced_text(), cmo.name()));
+      return;
+    end
+    env.scoreboard.checks++;
+    if (traced_done[0] < 0 || traced_cycles[1] <= traced_done[0])
+      env.error($sformatf("%s: %s at cycle %0d, the write completed at cycle %0d", label,
+                          cmo.name(), traced_cycles[1], traced_done[0]));
+    else env.scoreboard.checks++;
+    for (int index = first_record; index < env.sn.write_records.size(); index++)
+    if (env.sn.write_records[index].line == line_of(addr))
+      writes.push_back(env.sn.write_records[index]);
+    if (writes.size() != 1)
+      env.error($sformatf("%s: %0d SN writes of the line with data, expected one", label,
+                          writes.size()));
+    else if (!lines_match(expected, writes[0].data, why))
+      env.error($sformatf("%s: SN write data: %s", label, why));
+    else env.scoreboard.checks++;
+  endfunction
+
+  // A read of the line, with the SN requests it makes. The copy is either poisoned in
+  // every word with the poison RespErr, or holds the expected line with OK.
+  task automatic check_read(string label, int rn, req_opcode_e opcode, logic [ADDR_W-1:0] addr,
+                            bit poisoned, tb_line_t expected, int sn_reads);
+    tb_rn_request done;
+    logic [1:0] poison_err;
+    string why;
+    poison_err = env.model.mapped(ERR_POISON);
+    trace_sn(addr);
+    issue(rn, opcode, addr, '0, done);
+    env.drain();
+    stop_trace();
+    if (poisoned && (done.comp_data.poison != '1 || done.resp_err != poison_err))
+      env.error($sformatf("%s: %s has poison %02h and RespErr %0d, expected %02h and %0d", label,
+                          opcode.name(), done.comp_data.poison, done.resp_err, 8'hFF, poison_err));
+    else if (!poisoned && !lines_match(expected, done.comp_data, why))
+      env.error($sformatf("%s: %s: %s", label, opcode.name(), why));
+    else if (!poisoned && done.resp_err != RESP_ERR_OK)
+      env.error($sformatf("%s: %s RespErr %0d, expected OK", label, opcode.name(), done.resp_err));
+    else env.scoreboard.checks++;
+    if (traced_opcodes.size() != sn_reads)
+      env.error($sformatf("%s: %s made SN requests %s, expected %0d", label, opcode.name(),
+                          traced_text(), sn_reads));
+    else env.scoreboard.checks++;
+  endtask
+
+  // Full writes with a CMO to memory over a parked poisoned line, each cancelled with
+  // WriteDataCancel. No data of the flow comes, so nothing goes downstream and the copy
+  // stays poisoned. The persist forms get Persist from Home with persist_from_sn set.
+  task automatic poisoned_copy_cancelled_write_cmo();
+    req_opcode_e forms[$] = '{
+        WRITE_NO_SNP_FULL_CLEAN_SH,
+        WRITE_NO_SNP_FULL_CLEAN_INV,
+        WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP,
+        WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP
+    };
+    logic [7:0] modes[$] = '{8'h44, 8'h44, 8'h54, 8'h14};
+    foreach (forms[form]) begin
+      logic [ADDR_W-1:0] addr;
+      tb_rn_request done;
+      tb_flag cmo_seen;
+      tb_flag stop;
+      logic [1:0] cmo_resp_err;
+      int persists;
+      rsp_opcode_e persist_opcode;
+      int persist_source;
+      logic [1:0] persist_resp_err;
+      logic [1:0] poison_err;
+      string label;
+      addr = set_line(50 + form, 0);
+      label = $sformatf("cancelled %s in MODE 0x%02h", forms[form].name(), modes[form]);
+      park_poisoned(addr);
+      set_mode_value(modes[form]);
+      set_watchdog();
+      poison_err = env.model.mapped(ERR_POISON);
+
+      cmo_seen = new();
+      stop = new();
+      cmo_resp_err = RESP_ERR_OK;
+      persist_source = -1;
+      persist_resp_err = RESP_ERR_OK;
+      trace_sn(addr);
+      fork
+        watch_cmo_comp(1, cmo_seen, cmo_resp_err);
+        watch_persist(1, stop, persists, persist_opcode, persist_source, persist_resp_err);
+        begin
+          issue_write(1, forms[form], addr, tb_random::line(), 1, done);
+          env.drain();
+          cmo_seen.value = 1;
+          stop.value = 1;
+        end
+      join
+      stop_trace();
+
+      // Nothing downstream, Comp OK and the CMO's completion poisoned
+      if (traced_opcodes.size() != 0)
+        env.error($sformatf("%s: SN requests of the line %s, expected none", label, traced_text()));
+      else env.scoreboard.checks++;
+      if (done.resp_err != RESP_ERR_OK)
+        env.error($sformatf("%s: Comp RespErr %0d, expected OK", label, done.resp_err));
+      else env.scoreboard.checks++;
+      if (cmo_resp_err != poison_err)
+        env.error($sformatf("%s: CMO completion RespErr %0d, expected %0d", label, cmo_resp_err,
+                            poison_err));
+      else env.scoreboard.checks++;
+
+      // Persist from Home
+      if (op_info(forms[form]).cmo == CMO_PERSIST_SEP) begin
+        rsp_opcode_e expected_opcode;
+        expected_opcode = modes[form][6] ? COMP_PERSIST : PERSIST;
+        if (persists != 1)
+          env.error($sformatf("%s: %0d Persist or CompPersist messages from Home, expected one",
+                              label, persists));
+        else if (persist_opcode != expected_opcode || persist_source != cfg.hn_node_id ||
+                 persist_resp_err != poison_err)
+          env.error($sformatf("%s: %s from node %0d with RespErr %0d, expected %s from node %0d with RespErr %0d",
+                              label, persist_opcode.name(), persist_source, persist_resp_err,
+                              expected_opcode.name(), cfg.hn_node_id, poison_err));
+        else env.scoreboard.checks++;
+      end
+
+      check_read(label, 2, READ_NO_SNP, addr, 1, '0, 0);
+    end
+  endtask
+
+  // RN1 reads a parked poisoned line clean and copies it back with a CMO to memory.
+  // The CopyBack data carries Resp UC and is dropped, so no data of the flow comes,
+  // nothing goes downstream and the copy stays poisoned.
+  task automatic poisoned_copy_dropped_copy_back_cmo();
+    req_opcode_e forms[$] = '{
+        WRITE_BACK_FULL_CLEAN_SH,
+        WRITE_CLEAN_FULL_CLEAN_SH,
+        WRITE_BACK_FULL_CLEAN_INV,
+        WRITE_BACK_FULL_CLEAN_SH_PER_SEP
+    };
+    logic [7:0] modes[$] = '{8'h44, 8'h44, 8'h44, 8'h54};
+    foreach (forms[form]) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      tb_rn_request done;
+      tb_flag cmo_seen;
+      tb_flag stop;
+      tb_flag data_seen;
+      logic [1:0] cmo_resp_err;
+      int persists;
+      rsp_opcode_e persist_opcode;
+      int persist_source;
+      logic [1:0] persist_resp_err;
+      logic [2:0] data_resp;
+      logic [1:0] poison_err;
+      string label;
+      addr = set_line(54 + form, 0);
+      line = line_of(addr);
+      label = $sformatf("%s from UC in MODE 0x%02h", forms[form].name(), modes[form]);
+      park_poisoned(addr, WRITE_UNIQUE_FULL);
+      set_mode_value(modes[form]);
+      set_watchdog();
+      poison_err = env.model.mapped(ERR_POISON);
+      issue(1, READ_CLEAN, addr, '0, done);
+      if (env.rns[1].line_state(line) != RN_UC) begin
+        env.error($sformatf("%s: RN1 holds the line in %s after ReadClean, not UC", label,
+                            env.rns[1].line_state(line).name()));
+        continue;
+      end
+
+      cmo_seen = new();
+      stop = new();
+      data_seen = new();
+      cmo_resp_err = RESP_ERR_OK;
+      persist_source = -1;
+      persist_resp_err = RESP_ERR_OK;
+      data_resp = RESP_I;
+      trace_sn(addr);
+      fork
+        watch_cmo_comp(1, cmo_seen, cmo_resp_err);
+        watch_persist(1, stop, persists, persist_opcode, persist_source, persist_resp_err);
+        watch_copy_back_resp(1, data_seen, data_resp);
+        begin
+          issue(1, forms[form], addr, '0, done);
+          env.drain();
+          cmo_seen.value = 1;
+          stop.value = 1;
+          data_seen.value = 1;
+        end
+      join
+      stop_trace();
+
+      if (data_resp != RESP_UC)
+        env.error($sformatf("%s: CopyBack data Resp %s, expected UC", label, resp_name(data_resp)));
+      if (traced_opcodes.size() != 0)
+        env.error($sformatf("%s: SN requests of the line %s, expected none", label, traced_text()));
+      else env.scoreboard.checks++;
+      if (cmo_resp_err != poison_err)
+        env.error($sformatf("%s: CMO completion RespErr %0d, expected %0d", label, cmo_resp_err,
+                            poison_err));
+      else env.scoreboard.checks++;
+      if (op_info(forms[form]).cmo == CMO_PERSIST_SEP) begin
+        if (persists != 1 || persist_opcode != COMP_PERSIST || persist_source != cfg.hn_node_id ||
+            persist_resp_err != poison_err)
+          env.error($sformatf("%s: %0d Persist or CompPersist messages from Home, the first %s from node %0d with RespErr %0d, expected one COMP_PERSIST with RespErr %0d",
+                              label, persists, persist_opcode.name(), persist_source,
+                              persist_resp_err, poison_err));
+        else env.scoreboard.checks++;
+      end
+
+      // WriteCleanFull leaves RN1 in UC, and it drops the line so the read finds the SLC
+      env.rns[1].state.delete(line);
+      check_read(label, 2, READ_ONCE, addr, 1, '0, 0);
+    end
+  endtask
+
+  // Resp of the first CopyBack data beat from one RN
+  task automatic watch_copy_back_resp(int rn, tb_flag seen, ref logic [2:0] resp);
+    while (!seen.value) begin
+      @(env.vif.mon);
+      if (env.vif.mon.rxdat_flit_valid && env.vif.mon.rxdat_flit.src_id == NODE_ID_W'(rn) &&
+          env.vif.mon.rxdat_flit.opcode == COPY_BACK_WR_DATA) begin
+        resp = env.vif.mon.rxdat_flit.resp;
+        seen.value = 1;
+      end
+    end
+  endtask
+
+  // RN1 holds a parked poisoned line dirty with all 64 bytes written, and RN2 sends a
+  // dataless CMO to memory. RN1's full line comes as snoop data and ends the poisoned
+  // state: it goes down, the CMO follows alone, and the line reads back as RN1 wrote it.
+  task automatic poisoned_copy_snoop_full_cmo();
+    req_opcode_e forms[$] = '{CLEAN_SHARED, CLEAN_INVALID, CLEAN_SHARED_PERSIST_SEP};
+    logic [7:0] modes[$] = '{8'h44, 8'h44, 8'h54};
+    env.rns[1].snoop_keeps_shared = 1;
+    foreach (forms[form]) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      tb_line_t written;
+      tb_rn_request done;
+      tb_flag stop;
+      int persists;
+      rsp_opcode_e persist_opcode;
+      int persist_source;
+      logic [1:0] persist_resp_err;
+      logic [1:0] poison_err;
+      int first_record;
+      bit invalidating;
+      string label;
+      string why;
+      addr = set_line(58 + form, 0);
+      line = line_of(addr);
+      label = $sformatf("%s in MODE 0x%02h over RN1's full dirty line", forms[form].name(),
+                        modes[form]);
+      invalidating = forms[form] == CLEAN_INVALID;
+      park_poisoned(addr, WRITE_UNIQUE_FULL);
+      set_mode_value(8'h40);
+      own_dirty(1, addr, label, written);
+      set_mode_value(modes[form]);
+      set_watchdog();
+      poison_err = env.model.mapped(ERR_POISON);
+
+      stop = new();
+      persist_source = -1;
+      persist_resp_err = RESP_ERR_OK;
+      first_record = env.sn.write_records.size();
+      trace_sn(addr);
+      fork
+        watch_persist(2, stop, persists, persist_opcode, persist_source, persist_resp_err);
+        begin
+          issue(2, forms[form], addr, '0, done);
+          env.drain();
+          stop.value = 1;
+        end
+      join
+      stop_trace();
+
+      expect_write_then_cmo(label, addr, forms[form], written, first_record);
+      if (done.resp_err != poison_err)
+        env.error($sformatf("%s: Comp RespErr %0d, expected %0d", label, done.resp_err, poison_err));
+      else env.scoreboard.checks++;
+      if (forms[form] == CLEAN_SHARED_PERSIST_SEP) begin
+        if (persists != 0 || !done.persist_seen)
+          env.error($sformatf("%s: %0d Persist messages from Home, Persist %0sseen, expected the SN's only",
+                              label, persists, done.persist_seen ? "" : "not "));
+        else env.scoreboard.checks++;
+      end
+      if (invalidating && env.rns[1].line_state(line) != RN_I)
+        env.error($sformatf("%s: RN1 holds the line in %s", label,
+                            env.rns[1].line_state(line).name()));
+      if (!lines_match(written, env.sn.read_memory(line), why))
+        env.error($sformatf("%s: SN memory: %s", label, why));
+      else env.scoreboard.checks++;
+
+      // RN1 drops its clean copy, and the read hits the clean SLC copy or, after
+      // CleanInvalid, reads memory
+      env.rns[1].state.delete(line);
+      check_read(label, 3, READ_ONCE, addr, 0, written, invalidating ? 1 : 0);
+    end
+    env.rns[1].snoop_keeps_shared = 0;
+  endtask
+
+  // RN1 holds a parked poisoned line in UDP with bytes 8 to 27 written, and RN3 sends
+  // a dataless CMO to memory. The partial snoop data merges into the copy, which stays
+  // poisoned in every word, and nothing goes downstream.
+  task automatic poisoned_copy_snoop_partial_cmo();
+    req_opcode_e forms[$] = '{CLEAN_SHARED, CLEAN_INVALID, CLEAN_SHARED_PERSIST_SEP};
+    logic [7:0] modes[$] = '{8'h44, 8'h44, 8'h14};
+    foreach (forms[form]) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      tb_line_t dirty;
+      tb_rn_request done;
+      tb_flag stop;
+      int persists;
+      rsp_opcode_e persist_opcode;
+      int persist_source;
+      logic [1:0] persist_resp_err;
+      logic [1:0] poison_err;
+      string label;
+      addr = set_line(61 + form, 0);
+      line = line_of(addr);
+      label = $sformatf("%s in MODE 0x%02h over RN1's partial dirty line", forms[form].name(),
+                        modes[form]);
+      park_poisoned(addr, WRITE_UNIQUE_FULL);
+      set_mode_value(8'h40);
+
+      // RN1 in UCE once RN2 has taken its copy, then a partial store
+      issue(1, READ_SHARED, addr, '0, done);
+      issue(2, READ_SHARED, addr, '0, done);
+      issue(2, CLEAN_UNIQUE, addr, '0, done);
+      issue(1, CLEAN_UNIQUE, addr, '0, done);
+      env.drain();
+      if (env.rns[1].line_state(line) != RN_UCE) begin
+        env.error($sformatf("%s: RN1 holds the line in %s, not UCE", label,
+                            env.rns[1].line_state(line).name()));
+        continue;
+      end
+      dirty = tb_random::line();
+      dirty.valid = '0;
+      dirty.valid[27:8] = '1;
+      env.rns[1].state[line] = RN_UDP;
+      env.rns[1].cache[line] = dirty;
+      set_mode_value(modes[form]);
+      set_watchdog();
+      poison_err = env.model.mapped(ERR_POISON);
+
+      stop = new();
+      persist_source = -1;
+      persist_resp_err = RESP_ERR_OK;
+      trace_sn(addr);
+      fork
+        watch_persist(3, stop, persists, persist_opcode, persist_source, persist_resp_err);
+        begin
+          issue(3, forms[form], addr, '0, done);
+          env.drain();
+          stop.value = 1;
+        end
+      join
+      stop_trace();
+
+      if (traced_opcodes.size() != 0)
+        env.error($sformatf("%s: SN requests of the line %s, expected none", label, traced_text()));
+      else env.scoreboard.checks++;
+      if (done.resp_err != poison_err)
+        env.error($sformatf("%s: Comp RespErr %0d, expected %0d", label, done.resp_err, poison_err));
+      else env.scoreboard.checks++;
+      if (env.rns[1].line_state(line) != RN_I)
+        env.error($sformatf("%s: RN1 holds the line in %s after its partial snoop data", label,
+                            env.rns[1].line_state(line).name()));
+      if (forms[form] == CLEAN_SHARED_PERSIST_SEP) begin
+        if (persists != 1 || persist_opcode != PERSIST || persist_source != cfg.hn_node_id ||
+            persist_resp_err != poison_err)
+          env.error($sformatf("%s: %0d Persist or CompPersist messages from Home, the first %s from node %0d with RespErr %0d, expected one PERSIST with RespErr %0d",
+                              label, persists, persist_opcode.name(), persist_source,
+                              persist_resp_err, poison_err));
+        else env.scoreboard.checks++;
+      end
+
+      // Words 1 and 2, which the snoop data covered whole, stay poisoned too
+      check_read(label, 4, READ_ONCE, addr, 1, '0, 0);
+    end
+  endtask
+
+  // RN1 holds a parked poisoned line dirty with all 64 bytes written, and RN2 sends a
+  // WriteUnique with a CMO to memory. SnpUnique brings RN1's full line, which ends the
+  // poisoned state whether RN2 cancels or sends bytes 16 to 31: the line goes down, the
+  // CMO follows alone, and the line reads back with RN2's bytes, if any, over RN1's.
+  task automatic poisoned_copy_cancel_snoop_cmo();
+    req_opcode_e forms[$] = '{
+        WRITE_UNIQUE_FULL_CLEAN_SH,
+        WRITE_UNIQUE_PTL_CLEAN_SH,
+        WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP
+    };
+    logic [7:0] modes[$] = '{8'h44, 8'h44, 8'h54};
+    bit cancels[$] = '{1, 0, 1};
+    req_opcode_e downstream[$] = '{CLEAN_SHARED, CLEAN_SHARED, CLEAN_SHARED_PERSIST_SEP};
+    foreach (forms[form]) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      tb_line_t written;
+      tb_line_t own;
+      tb_line_t expected;
+      tb_rn_request done;
+      tb_flag cmo_seen;
+      tb_flag stop;
+      logic [1:0] cmo_resp_err;
+      int persists;
+      rsp_opcode_e persist_opcode;
+      int persist_source;
+      logic [1:0] persist_resp_err;
+      logic [1:0] poison_err;
+      int first_record;
+      string label;
+      string why;
+      addr = set_line(64 + form, 0);
+      line = line_of(addr);
+      label = $sformatf("%s%s in MODE 0x%02h over RN1's full dirty line",
+                        cancels[form] ? "cancelled " : "", forms[form].name(), modes[form]);
+      park_poisoned(addr, WRITE_UNIQUE_FULL);
+      set_mode_value(8'h40);
+      own_dirty(1, addr, label, written);
+      set_mode_value(modes[form]);
+      set_watchdog();
+      poison_err = env.model.mapped(ERR_POISON);
+
+      // Bytes 16 to 31 for the write that is not cancelled
+      own = tb_random::line();
+      own.valid = '0;
+      own.valid[31:16] = '1;
+      expected = cancels[form] ? written : merge_line(written, own);
+      cmo_seen = new();
+      stop = new();
+      cmo_resp_err = RESP_ERR_OK;
+      persist_source = -1;
+      persist_resp_err = RESP_ERR_OK;
+      first_record = env.sn.write_records.size();
+      trace_sn(addr);
+      fork
+        watch_cmo_comp(2, cmo_seen, cmo_resp_err);
+        watch_persist(2, stop, persists, persist_opcode, persist_source, persist_resp_err);
+        begin
+          issue_write(2, forms[form], addr, own, cancels[form], done);
+          env.drain();
+          cmo_seen.value = 1;
+          stop.value = 1;
+        end
+      join
+      stop_trace();
+
+      expect_write_then_cmo(label, addr, downstream[form], expected, first_record);
+      if (done.resp_err != RESP_ERR_OK)
+        env.error($sformatf("%s: Comp RespErr %0d, expected OK", label, done.resp_err));
+      else env.scoreboard.checks++;
+      if (cmo_resp_err != poison_err)
+        env.error($sformatf("%s: CompCMO RespErr %0d, expected %0d", label, cmo_resp_err,
+                            poison_err));
+      else env.scoreboard.checks++;
+      if (op_info(forms[form]).cmo == CMO_PERSIST_SEP) begin
+        if (persists != 0 || !done.persist_seen)
+          env.error($sformatf("%s: %0d Persist messages from Home, Persist %0sseen, expected the SN's only",
+                              label, persists, done.persist_seen ? "" : "not "));
+        else env.scoreboard.checks++;
+      end
+      if (!lines_match(expected, env.sn.read_memory(line), why))
+        env.error($sformatf("%s: SN memory: %s", label, why));
+      else env.scoreboard.checks++;
+
+      // The clean SLC copy serves the read
+      check_read(label, 3, READ_ONCE, addr, 0, expected, 0);
     end
   endtask
 
