@@ -1040,7 +1040,8 @@ matched and 0b000 when any did not.
 
 The slice has no tag store. A write with a TagOp other than Invalid is written
 through to the SN with its tags, and TagOp Match makes the SN answer the
-requester with TagMatch. Data that the slice sends to an RN always carries
+requester with TagMatch. This holds for CopyBack data with Resp UD_PD too.
+CopyBack data that its Resp drops (UC, SC or I) is dropped with its tags. Data that the slice sends to an RN always carries
 TagOp Invalid and zero tags. This is a stated subset.
 
 Data beats

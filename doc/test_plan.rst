@@ -691,7 +691,8 @@ Flows and Home choices
        and reissue fail, then WriteNoSnpFullCleanSh of the whole line from RN1 and a
        ReadNoSnp from RN2, MODE 0x44
      - the full write ends the poisoned state, so the read returns RN1's data
-       unpoisoned with OK, and the CompCMO carries no poison RespErr
+       unpoisoned with OK. The reference model checks the CompCMO, which carries
+       the POISON RespErr because the copy was poisoned at the pass
      - Dataless requests, Poisoned SLC lines (I)
      - P
    * - ``poisoned_copy_partial_write_cmo``
@@ -707,7 +708,8 @@ Flows and Home choices
        ReadUnique, writes whole and copies back with WriteBackFullCleanSh, and a
        ReadOnce from RN2
      - the full CopyBack ends the poisoned state, so the read returns RN1's data
-       unpoisoned with OK, and the CompCMO carries no poison RespErr
+       unpoisoned with OK. The reference model checks the CompCMO, which carries
+       the POISON RespErr because the copy was poisoned at the pass
      - CopyBack with CMO, Poisoned SLC lines (I)
      - P
    * - ``poisoned_copy_persist_from_sn``
