@@ -1010,7 +1010,7 @@ Merge and visibility:
   in the Ptl form.
 * The SN TXDAT reader writes only what memory lacks. Its byte enables leave out
   memory bytes, its word poison comes only from the sources of the enabled bytes
-  (a mark and a SECDED error still count), and a word with no enabled byte
+  (the merge mark and a SECDED error still count), and a word with no enabled byte
   carries no poison. The data of a byte left out is not specified. SLC fill
   bytes are dirty data and stay in.
 * Tracker lines keep the tags and tag updates of each beat of own data, whether
@@ -1030,7 +1030,9 @@ Merge and visibility:
 * A line can be marked to read as poisoned in every word until it is cleared.
   The wflow marks it through two ports, for a read whose SN wait was aborted and
   for a merge into a poisoned SLC copy, so that the merged line goes back into
-  the copy poisoned in every word.
+  the copy poisoned in every word. The two marks are kept apart, because the SN
+  TXDAT reader sees only the merge mark. The aborted read stands for memory
+  bytes that never came, and that reader leaves memory bytes out.
 
 Each bank has one RAM read and one RAM write a cycle, and its write queue
 issues its head every cycle it holds one. The queue head and the readers
