@@ -880,10 +880,12 @@ package jun_pkg;
   } place_e;
 
   // What a place pass places, as its entry tells the pass
-  typedef enum logic [1:0] {
-    PLACE_PASS_DIRTY   = 2'd0,  // kept or unplanned data, marked dirty
-    PLACE_PASS_THROUGH = 2'd1,  // write-through data, written down and the copy invalidated
-    PLACE_PASS_CLEAN   = 2'd2   // clean CopyBack data into the way it allocated
+  typedef enum logic [2:0] {
+    PLACE_PASS_DIRTY        = 3'd0,  // kept or unplanned data, marked dirty
+    PLACE_PASS_THROUGH      = 3'd1,  // write-through data, written down and the copy invalidated
+    PLACE_PASS_CLEAN        = 3'd2,  // clean CopyBack data into the way it allocated
+    PLACE_PASS_POISON_CMO   = 3'd3,  // CMO flow data, a full line replaces a poisoned copy
+    PLACE_PASS_POISON_MERGE = 3'd4   // the same padded by clean snoop data, merged only
   } place_pass_e;
 
   // Pass result, one a cycle from P3
@@ -939,7 +941,7 @@ package jun_pkg;
     req_opcode_e            cmo_opcode;        // CMO sent alone
     logic                   cmo_slc_clean;     // merged line written into the SLC copy left clean
     logic                   cmo_dirty_home;    // dirty SLC copy read at the pass goes down
-    logic                   cmo_skip;          // poisoned SLC copy, nothing goes down
+    logic                   cmo_poison_copy;   // poisoned SLC copy kept until data replaces it
     logic                   cmo_poisoned;      // CMO responses carry the poison RespErr
     logic                   comp_wait_write;   // Comp of a dataless CMO waits for the write down
     logic                   comp_wait_cmo;     // and for the SN's answer to the CMO
@@ -1116,9 +1118,11 @@ package jun_pkg;
     req_opcode_e          cmo_opcode;
     logic                 cmo_slc_clean;
     logic                 cmo_dirty_home;
-    logic                 cmo_skip;
+    logic                 cmo_poison_copy;
     logic                 cmo_poisoned;
     logic                 cmo_snoop_dirty;
+    logic                 cmo_snoop_clean;    // clean snoop data, not data of the flow
+    logic                 cmo_poison_pass;    // place pass over the poisoned copy requested
     logic                 cmo_write_wait;     // write down in flight
     logic                 cmo_alone_pending;
     logic                 cmo_alone_wait;

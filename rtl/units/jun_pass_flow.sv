@@ -90,25 +90,15 @@ module jun_pass_flow
 );
 
   // POISONED COPY UNDER A CMO TO MEMORY
-  // A full line of write or CopyBack data ends the poisoned state at the pass. If that data
-  // never comes, the copy goes down as a dirty copy would, still poisoned in every word. Any other
-  // poisoned copy stays, a partial write merges into it, and nothing goes down for the line.
-  logic poison_replaced;
-  logic poison_kept;
-  logic cmo_copy;  // copy left clean, or invalid for CleanInv
-
-  assign poison_replaced = slc_poisoned && info.full_line && !comp_alone;
-  assign poison_kept     = slc_poisoned && !poison_replaced;
-  assign cmo_copy        = slc_valid_copy || poison_replaced;
-
-  // A persist CMO that a poisoned copy keeps from the SN gets its Persist from Home, since the
-  // SN never sees the CMO whatever persist_from_sn says.
+  // The pass leaves a poisoned copy as it is, held and unread, so that the buffer line gathers
+  // only the flow's own data. The entry decides once that data is in.
+  // A persist CMO over it plans its Persist from Home, since the SN sees the CMO only if a full
+  // line of that data comes. The entry takes that plan back when the line goes down.
   logic persist_skipped;
   logic persist_local;
 
-  assign persist_skipped = cmo_down && info.cmo == CMO_PERSIST_SEP
-      && (info.flow == FLOW_DATALESS ? slc_poisoned : poison_kept);
-  assign persist_local = persist_home || persist_skipped;
+  assign persist_skipped = cmo_down && info.cmo == CMO_PERSIST_SEP && slc_poisoned;
+  assign persist_local   = persist_home || persist_skipped;
 
   always_comb begin
     flow                  = '0;
@@ -211,7 +201,7 @@ module jun_pass_flow
           if (cmo_down) begin
             flow.cmo_down = 1'b1;
             flow.cmo_gather = 1'b1;
-            flow.cmo_skip = slc_poisoned;
+            flow.cmo_poison_copy = slc_poisoned;
             flow.cmo_poisoned = slc_poisoned;
             flow.cmo_dirty_home = slc_dirty && !slc_poisoned;
             flow.resp_err = slc_poisoned ? poison_err : RESP_ERR_OK;
@@ -272,15 +262,14 @@ module jun_pass_flow
             flow.sn_opcode = WRITE_NO_SNP_ZERO;
             tag_action     = slc_hit ? TAG_HIT_INVALID : TAG_KEEP;
           end else if (cmo_down) begin
-            flow.cmo_down       = 1'b1;
-            flow.cmo_gather     = 1'b1;
-            flow.cmo_combined   = cmo_combined;
-            flow.cmo_dirty_home = slc_dirty && !poison_kept;
-            flow.cmo_skip       = poison_kept;
-            flow.slc_read_now   = slc_hit;
-            flow.cmo_slc_clean  = cmo_copy && !cmo_invalidating;
-            if (cmo_copy) tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
-            if (poison_kept) flow.place = PLACE_SLC_MERGE;
+            flow.cmo_down        = 1'b1;
+            flow.cmo_gather      = 1'b1;
+            flow.cmo_combined    = cmo_combined;
+            flow.cmo_dirty_home  = slc_dirty && !slc_poisoned;
+            flow.cmo_poison_copy = slc_poisoned;
+            flow.slc_read_now    = slc_valid_copy;
+            flow.cmo_slc_clean   = slc_valid_copy && !cmo_invalidating;
+            if (slc_valid_copy) tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
           end else if (write_through) begin
             // A copy is invalidated by a place pass once the data is in, so that a cancelled
             // write leaves a dirty copy in place.
@@ -311,14 +300,14 @@ module jun_pass_flow
             sf_action = SF_REMOVE_SELF;
           end
           if (cmo_down) begin
-            flow.cmo_down       = 1'b1;
-            flow.cmo_gather     = 1'b1;
-            flow.cmo_combined   = cmo_combined;
-            flow.cmo_dirty_home = slc_dirty && !poison_kept;
-            flow.cmo_skip       = poison_kept;
-            flow.slc_read_now   = slc_hit;
-            flow.cmo_slc_clean  = cmo_copy && !cmo_invalidating;
-            if (cmo_copy) tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
+            flow.cmo_down        = 1'b1;
+            flow.cmo_gather      = 1'b1;
+            flow.cmo_combined    = cmo_combined;
+            flow.cmo_dirty_home  = slc_dirty && !slc_poisoned;
+            flow.cmo_poison_copy = slc_poisoned;
+            flow.slc_read_now    = slc_valid_copy;
+            flow.cmo_slc_clean   = slc_valid_copy && !cmo_invalidating;
+            if (slc_valid_copy) tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
           end
           if (comp_alone) begin
             flow.rsp_comp   = 1'b1;
@@ -377,6 +366,17 @@ module jun_pass_flow
         end else if (place_pass == PLACE_PASS_CLEAN && slc_hit) begin
           flow.place = PLACE_SLC;
           tag_action = TAG_HIT_CLEAN;
+        end else if (place_pass inside {PLACE_PASS_POISON_CMO, PLACE_PASS_POISON_MERGE}) begin
+          // Only a full line of the flow's own data replaces the poisoned way that the entry has
+          // held since its request pass.
+          flow.cmo_poison_copy = !line_full || place_pass == PLACE_PASS_POISON_MERGE;
+          if (slc_hit && flow.cmo_poison_copy) begin
+            flow.place        = PLACE_SLC_MERGE;
+            flow.slc_read_now = 1'b1;
+          end else if (slc_hit) begin
+            flow.place = cmo_invalidating ? PLACE_DROP : PLACE_SLC;
+            tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
+          end
         end else if (slc_hit) begin
           flow.place        = line_full ? PLACE_SLC : PLACE_SLC_MERGE;
           flow.slc_read_now = !line_full;
@@ -440,9 +440,22 @@ module jun_pass_flow
   else $error("jun_pass_flow: clean place pass for line %h of a non-CopyBack", line_addr);
 
   a_poisoned_copy_kept_until_data :
-  assert property (live && kind == PASS_REQUEST && op_copy_back && slc_poisoned && info.full_line
-                   |-> tag_action != TAG_HIT_DIRTY && flow.place != PLACE_SLC)
-  else $error("jun_pass_flow: full CopyBack to poisoned line %h placed before its data", line_addr);
+  assert property (live && kind == PASS_REQUEST && slc_poisoned
+                   && ((op_copy_back && info.full_line) || flow.cmo_down)
+                   |-> tag_action inside {TAG_KEEP, TAG_TOUCH} && !flow.slc_read_now
+                   && !(flow.place inside {PLACE_SLC, PLACE_SLC_MERGE}))
+  else $error("jun_pass_flow: poisoned line %h placed or read before its data", line_addr);
+
+  a_poisoned_copy_not_home_data :
+  assert property (live && kind == PASS_REQUEST && slc_poisoned |-> !flow.cmo_dirty_home)
+  else $error("jun_pass_flow: poisoned line %h planned as dirty data to write down", line_addr);
+
+  a_poison_ended_by_full_line :
+  assert property (live && kind == PASS_PLACE && slc_poisoned && place_pass != PLACE_PASS_THROUGH
+                   && tag_action inside {TAG_HIT_DIRTY, TAG_HIT_CLEAN, TAG_HIT_INVALID}
+                   |-> line_full)
+  else
+    $error("jun_pass_flow: poisoned line %h ended by a place pass without a full line", line_addr);
   // verilator lint_on SYNCASYNCNET
 `endif
 

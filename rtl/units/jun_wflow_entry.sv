@@ -254,6 +254,7 @@ module jun_wflow_entry
   logic   cmo_write;
   logic   cmo_go;
   logic   cmo_combine_now;
+  logic   cmo_poison_go;
 
   jun_wflow_place u_place (
       .clk            (clk),
@@ -273,7 +274,8 @@ module jun_wflow_entry
       .cmo_own_data   (cmo_own_data),
       .cmo_write      (cmo_write),
       .cmo_go         (cmo_go),
-      .cmo_combine_now(cmo_combine_now)
+      .cmo_combine_now(cmo_combine_now),
+      .cmo_poison_go  (cmo_poison_go)
   );
 
   assign sn_own_data = state_q.sn_dwt || cmo_own_data;
@@ -338,7 +340,7 @@ module jun_wflow_entry
           state_d.cmo_opcode       = result.cmo_opcode;
           state_d.cmo_slc_clean    = result.cmo_slc_clean;
           state_d.cmo_dirty_home   = result.cmo_dirty_home;
-          state_d.cmo_skip         = result.cmo_skip;
+          state_d.cmo_poison_copy  = result.cmo_poison_copy;
           state_d.cmo_poisoned     = result.cmo_poisoned;
           state_d.cmo_write_wait   = result.cmo_write_now;
           state_d.comp_wait_write  = result.comp_wait_write;
@@ -351,12 +353,14 @@ module jun_wflow_entry
           state_d.second_placing   = 1'b1;
           state_d.place            = result.place;
           state_d.placed           = 1'b0;
-          state_d.copy_back        = 1'b0;
+          // A line that replaces a poisoned copy goes down after this pass, still by its Resp
+          state_d.copy_back        = state_q.copy_back && state_q.cmo_poison_pass;
           state_d.allocated        = 1'b0;
           state_d.slc_set          = result.slc_set;
           state_d.slc_way          = result.slc_way;
           state_d.sn_dwt           = 1'b0;
           state_d.act_slc          = result.slc_read_now;
+          if (state_q.cmo_poison_pass) state_d.cmo_poison_copy = result.cmo_poison_copy;
           // A write-through keeps the opcode and target of its first pass
           if (place_pass != PLACE_PASS_THROUGH) begin
             state_d.sn_opcode = WRITE_NO_SNP_FULL;
@@ -382,6 +386,7 @@ module jun_wflow_entry
       state_d.snoop_kept_full = snoop_data && snoop_dirty && !snoop_partial;
       state_d.snoop_kept      = snoop_dirty && !state_q.snoop_pass_dirty && !state_q.cmo_gather;
       state_d.cmo_snoop_dirty = snoop_dirty;
+      state_d.cmo_snoop_clean = snoop_data && !snoop_dirty;
       if (state_q.read_source != READ_NONE) begin
         if (snoop_dirty && state_q.snoop_pass_dirty) state_d.data_resp = RESP_UD_PD;
         if (snoop_poisoned) state_d.sn_err = worse_resp_err(state_d.sn_err, resperr_map.poison);
@@ -447,6 +452,11 @@ module jun_wflow_entry
     endcase
 
     // CMO to memory
+    if (cmo_poison_go) begin
+      state_d.cmo_poison_pass = 1'b1;
+      state_d.act_second      = 1'b1;
+      state_d.second_place    = 1'b1;
+    end
     if (cmo_go) begin
       state_d.cmo_gather = 1'b0;
       if (cmo_write) begin
@@ -461,10 +471,16 @@ module jun_wflow_entry
           state_d.act_slc       = 1'b1;
           state_d.act_slc_write = 1'b1;
         end
+        // The SN now sees the persist CMO, so the Persist planned from Home is dropped
+        if (state_q.cmo_poison_pass && state_q.cmo_opcode == CLEAN_SHARED_PERSIST_SEP) begin
+          state_d.owe_persist  = 1'b0;
+          state_d.comp_persist = 1'b0;
+          state_d.cmo_persist  = 1'b0;
+        end
       end else begin
         state_d.write_down_done   = 1'b1;
-        state_d.cmo_down_done     = state_q.cmo_skip;
-        state_d.cmo_alone_pending = !state_q.cmo_skip;
+        state_d.cmo_down_done     = state_q.cmo_poison_copy;
+        state_d.cmo_alone_pending = !state_q.cmo_poison_copy;
       end
     end
     if (state_q.cmo_alone_pending && !state_q.act_sn) begin

@@ -30,7 +30,8 @@ module jun_wflow_place
     output logic cmo_own_data,
     output logic cmo_write,
     output logic cmo_go,
-    output logic cmo_combine_now
+    output logic cmo_combine_now,
+    output logic cmo_poison_go
 );
 
   // PLACEMENT
@@ -57,6 +58,9 @@ module jun_wflow_place
     end else if (state.copy_back && state.allocated
                  && state.copy_back_resp inside {RESP_UC, RESP_SC}) begin
       place_pass = PLACE_PASS_CLEAN;
+    end
+    if (state.cmo_poison_copy) begin
+      place_pass = state.cmo_snoop_clean ? PLACE_PASS_POISON_MERGE : PLACE_PASS_POISON_CMO;
     end
   end
   assign mismatch = state.beat_cancel != 2'b00 && state.beat_cancel != 2'b11;
@@ -112,15 +116,27 @@ module jun_wflow_place
   // Once the snoops, the write data and any SLC read are in, the merged line goes down if it
   // holds the requester's data or dirty data of Home, and the CMO follows alone after the
   // write's completion. A cancelled write never uses the combined form.
+  logic cmo_ready;
+  logic cmo_flow_data;
 
   assign cmo_own_data = state.expect_data && !cancelled
       && (!state.copy_back || state.copy_back_resp == RESP_UD_PD);
-  assign cmo_write = !state.cmo_skip
-      && (cmo_own_data || state.cmo_snoop_dirty || state.cmo_dirty_home);
-  assign cmo_go = state.active && state.cmo_gather && !state.act_snoop
+  assign cmo_ready = state.active && state.cmo_gather && !state.act_snoop
       && !state.wait_snoop && !state.act_slc && !state.wait_slc
       && (state.expect_data ? data_in : (flow != FLOW_COPY_BACK || state.ack_seen));
   assign cmo_combine_now = state.cmo_combined && !cancelled;
+
+  // Over a poisoned copy the buffer line holds only the flow's data, and a place pass judges it
+  // once the line has settled. A full line replaces the copy and then goes down, so that a
+  // put-back after a failed write finds the way already replaced. Less merges into the copy,
+  // which keeps it from the SN together with the CMO.
+  assign cmo_flow_data = cmo_own_data || state.cmo_snoop_dirty;
+  assign cmo_poison_go = cmo_ready && state.cmo_poison_copy && cmo_flow_data
+      && !state.cmo_poison_pass;
+  assign cmo_go = cmo_ready && !cmo_poison_go
+      && (!state.cmo_poison_pass || (state.second_placing && state.placed));
+  assign cmo_write = !state.cmo_poison_copy
+      && (cmo_own_data || state.cmo_snoop_dirty || state.cmo_dirty_home);
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -137,6 +153,10 @@ module jun_wflow_place
   assert property (place_now && !state.second_placing && state.snoop_kept |->
                    place_go != PLACE_DROP || (undo_go && cancelled))
   else $error("jun_wflow_place: dirty snoop data dropped with the write data");
+
+  a_poisoned_copy_replaced_first :
+  assert property (cmo_go && cmo_write && state.cmo_poisoned |-> state.cmo_poison_pass)
+  else $error("jun_wflow_place: line written down over a poisoned copy not yet replaced");
   // verilator lint_on SYNCASYNCNET
 `endif
 
