@@ -656,6 +656,11 @@ module jun_pass
   a_dwt_only_clean :
   assert property (result_valid && result.sn_dwt |-> !slc_dirty && !ordered)
   else $error("jun_pass: DWT chosen over newer data at Home");
+
+  // A poisoned copy left to a place pass must not be evicted before it
+  a_poisoned_copy_held :
+  assert property (p3_live && !replay && kind == PASS_REQUEST && slc_poisoned |-> slc_held)
+  else $error("jun_pass: poisoned line %h not held after its request pass", p3_q.line_addr);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -274,14 +274,15 @@ module jun_pass_flow
             // A copy is invalidated by a place pass once the data is in, so that a cancelled
             // write leaves a dirty copy in place.
             flow.place = slc_hit ? PLACE_THROUGH : PLACE_DOWN;
-          end else if (slc_valid_copy && !slc_dirty) begin
+          end else if ((slc_valid_copy && !slc_dirty) || (slc_poisoned && info.full_line)) begin
             // A clean copy is marked dirty by a place pass once the data is in, so that a
-            // cancelled write leaves it clean.
+            // cancelled write leaves it clean. A poisoned copy under a full line waits the
+            // same way, so that a cancelled write leaves it poisoned.
             flow.place = PLACE_SECOND;
           end else if (slc_hit) begin
             flow.place        = info.full_line ? PLACE_SLC : PLACE_SLC_MERGE;
             flow.slc_read_now = !info.full_line;
-            tag_action        = (slc_poisoned && !info.full_line) ? TAG_TOUCH : TAG_HIT_DIRTY;
+            tag_action        = slc_poisoned ? TAG_TOUCH : TAG_HIT_DIRTY;
           end else if (allocate) begin
             flow.place     = PLACE_SLC;
             flow.allocated = 1'b1;
@@ -450,11 +451,13 @@ module jun_pass_flow
   assert property (live && kind == PASS_PLACE && place_pass == PLACE_PASS_CLEAN |-> op_copy_back)
   else $error("jun_pass_flow: clean place pass for line %h of a non-CopyBack", line_addr);
 
+  // Only a partial write, which leaves every word poisoned, merges at the request pass
   a_poisoned_copy_kept_until_data :
   assert property (live && kind == PASS_REQUEST && slc_poisoned
-                   && ((op_copy_back && info.full_line) || flow.cmo_down)
-                   |-> tag_action inside {TAG_KEEP, TAG_TOUCH} && !flow.slc_read_now
-                   && !(flow.place inside {PLACE_SLC, PLACE_SLC_MERGE}))
+                   && (flow.expect_data || flow.cmo_down)
+                   |-> tag_action inside {TAG_KEEP, TAG_TOUCH} && flow.place != PLACE_SLC
+                   && (flow.place == PLACE_SLC_MERGE || !flow.slc_read_now)
+                   && (flow.place != PLACE_SLC_MERGE || !(info.full_line || flow.cmo_down)))
   else $error("jun_pass_flow: poisoned line %h placed or read before its data", line_addr);
 
   a_poisoned_copy_not_home_data :
