@@ -354,8 +354,7 @@ module jun_wflow_entry
           state_d.second_placing   = 1'b1;
           state_d.place            = result.place;
           state_d.placed           = 1'b0;
-          // A line that replaces a poisoned copy goes down after this pass, still by its Resp
-          state_d.copy_back        = state_q.copy_back && state_q.cmo_poison_pass;
+          state_d.copy_back        = 1'b0;
           state_d.allocated        = 1'b0;
           state_d.slc_set          = result.slc_set;
           state_d.slc_way          = result.slc_way;
@@ -647,6 +646,12 @@ module jun_wflow_entry
   a_comp_data_once :
   assert property (dat_grant |=> !dat_request)
   else $error("jun_wflow_entry: CompData requested again after its grant");
+
+  // Only the requester's own data, in and kept, goes down with its TagOp
+  a_own_data_kept :
+  assert property (sn_accept && sn_own_data && !state_q.sn_dwt |-> data_in && !cancelled
+                   && (flow != FLOW_COPY_BACK || state_q.copy_back_resp == RESP_UD_PD))
+  else $error("jun_wflow_entry: SN request with the requester's TagOp but no data of its own");
 
   a_no_event_after_release :
   assert property (release_grant |-> !beat_valid && !ack_valid && !sn_comp_valid

@@ -121,8 +121,10 @@ module jun_wflow_place
   logic cmo_ready;
   logic cmo_flow_data;
 
+  // The request's flow rather than the copy_back flag, which a place pass clears, decides
+  // whether the data came as CopyBack data with a Resp that may drop it.
   assign cmo_own_data = state.expect_data && !cancelled
-      && (!state.copy_back || state.copy_back_resp == RESP_UD_PD);
+      && (flow != FLOW_COPY_BACK || state.copy_back_resp == RESP_UD_PD);
   assign cmo_ready = state.active && state.cmo_gather && !state.act_snoop
       && !state.wait_snoop && !state.act_slc && !state.wait_slc
       && (state.expect_data ? data_in : (flow != FLOW_COPY_BACK || state.ack_seen));
