@@ -1909,6 +1909,22 @@ class jun_ref_model;
     end
     txn.events[EV_CMO_DOWN_DONE] = 1;
     txn.events[EV_PERSIST_DONE]  = 1;
+    if (dirty && txn.req.tag_op != TAG_OP_INVALID) begin
+      // Tagged data is written through. A dirty or poisoned copy is merged under it, a
+      // clean one is not, and the copy is invalidated.
+      tb_expect item;
+      tb_line_t line;
+      line = txn.own_line;
+      if (state.slc inside {SLC_ST_DIRTY, SLC_ST_POISONED} && !state.slc_maybe &&
+          !state.park_unsure)
+        line = merge_line(home_data(state), txn.own_line);
+      item = expect_down(txn, line_full(line) ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL, DOWN_WRITE,
+                         ev(EV_DATA));
+      item.down_line = line;
+      state.slc = SLC_ST_INVALID;
+      state.slc_maybe = 0;
+      return;
+    end
     if (dirty) begin
       if (slc_valid(state) && !state.slc_maybe) begin
         state.slc = (state.slc == SLC_ST_POISONED && !line_full(txn.own_line)) ? SLC_ST_POISONED :
@@ -2460,7 +2476,8 @@ class jun_ref_model;
       SNP_RESP: observe_snoop_response(flit.src_id, flit.txn_id, flit.resp, 0, 0, '0);
       COMP_ACK: begin
         if (flit.txn_id >= 64) begin
-          if (by_sn_txn.exists(flit.txn_id) && by_sn_txn[flit.txn_id].owner != null)
+          if (by_sn_txn.exists(flit.txn_id) && by_sn_txn[flit.txn_id].owner != null &&
+              by_sn_txn[flit.txn_id].owner.requester == flit.src_id)
             set_event(by_sn_txn[flit.txn_id].owner, EV_COMP_ACK);
           return;
         end
@@ -2681,7 +2698,8 @@ class jun_ref_model;
     if (flit.addr != txn.req.addr || flit.ns != txn.req.ns)
       fail($sformatf("%s: SN %s address %h", txn.describe(), flit.opcode.name(), flit.addr));
     // The requester's TagOp goes on the write that carries its data, and on a direct write
-    down.tag_op = txn.info.flow == FLOW_IMMEDIATE && !txn.own_cancelled &&
+    down.tag_op = ((txn.info.flow == FLOW_IMMEDIATE && !txn.own_cancelled) ||
+                   (txn.info.flow == FLOW_COPY_BACK && txn.copy_back_resp == RESP_UD_PD)) &&
         item.down_kind inside {DOWN_WRITE, DOWN_WRITE_CMO, DOWN_DWT, DOWN_DWT_CMO} ?
         txn.req.tag_op : TAG_OP_INVALID;
     if (flit.tag_op != down.tag_op)
@@ -3173,8 +3191,9 @@ class jun_ref_model;
     down = by_sn_txn[sn_txn_id];
     txn  = down.owner;
     if (txn != null) txn.sn_err = worse_resp_err(txn.sn_err, mapped(ERR_SN_TIMEOUT));
-    // The SN owed the requester its TagMatch, so Home reports a failed match
-    if (txn != null && down.tag_op == TAG_OP_MATCH)
+    // The SN sends TagMatch with its Comp or CompDBIDResp. Without that Comp it still
+    // owed the requester its TagMatch, so Home reports a failed match.
+    if (txn != null && down.tag_op == TAG_OP_MATCH && !down.comp_seen)
       void'(expect_rsp(txn, TAG_MATCH, RESP_I, RE_TIMEOUT, 0));
     case (down.kind)
       DOWN_DWT, DOWN_DWT_CMO:
