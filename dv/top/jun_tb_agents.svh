@@ -1204,6 +1204,7 @@ class tb_sn_write;
   bit              combined;  // CompDBIDResp already carried the completion
   logic      [1:0] resp_err;
   bit              silent;  // direct DBIDResp sent, nothing more
+  bit              tag_match_sent;
 endclass
 
 // One write as the SN received its request and data. A struct, because an object made
@@ -1353,6 +1354,8 @@ class jun_sn_model;
   int hold_cycles = 300;
   int line_write_failures;  // NDERR for this many writes, all to the first line written
   bit early_comp[line_addr_t];  // next write of the line: Comp right after DBIDResp, ahead of the data
+  bit early_tag_match[line_addr_t];  // next write of the line: CompDBIDResp with its TagMatch
+  int txdat_cap = -1;  // a test keeps the SN TXDAT credits out below link_depth
   bit failing_line_known;
   line_addr_t failing_line;
 
@@ -1425,7 +1428,7 @@ class jun_sn_model;
         end
         if (released) begin
           drive.txreq_credit = give(txreq_given);
-          drive.txdat_credit = give(txdat_given);
+          drive.txdat_credit = give(txdat_given, txdat_cap);
         end
         if (rsp_credits > 0 && rsp_queue.try_get(rsp)) begin
           drive.rxrsp_valid = 1'b1;
@@ -1461,11 +1464,23 @@ class jun_sn_model;
       error("SN RXDAT port differs from the drive of the last edge");
   endfunction
 
-  function bit give(ref int given);
-    if (given >= cfg.link_depth) return 0;
+  function bit give(ref int given, input int cap = -1);
+    if (given >= (cap >= 0 ? cap : cfg.link_depth)) return 0;
     if (!tb_random::chance(settings.credit_percent)) return 0;
     given++;
     return 1;
+  endfunction
+
+  // TagOp Transfer stores the tag of every granule, Update those whose tag_update is set
+  function void write_tags(line_addr_t line, logic [1:0] tag_op, tb_beat_tags_t [1:0] sent);
+    logic [15:0] stored;
+    if (!(tag_op inside {TAG_OP_TRANSFER, TAG_OP_UPDATE})) return;
+    stored = tags.exists(line) ? tags[line] : '0;
+    for (int beat = 0; beat < 2; beat++)
+    for (int granule = 0; granule < TAG_GRANULES; granule++)
+    if (tag_op == TAG_OP_TRANSFER || sent[beat].tag_update[granule])
+      stored[(beat*TAG_GRANULES+granule)*TAG_W+:TAG_W] = sent[beat].tag[granule*TAG_W+:TAG_W];
+    tags[line] = stored;
   endfunction
 
   task automatic delay();
@@ -1748,6 +1763,18 @@ class jun_sn_model;
       send_direct_rsp(request, DBID_RESP, NOTICE_DBID_RESP, RESP_ERR_OK, write.dbid);
       return;
     end
+    if (early_tag_match.exists(line_of(request.addr))) begin
+      early_tag_match.delete(line_of(request.addr));
+      dbid_flit = with_error(request, COMP_DBID_RESP, resp_err);
+      dbid_flit.dbid = DBID_W'(write.dbid);
+      rsp_queue.put(dbid_flit);
+      write.combined = 1;
+      if (request.tag_op == TAG_OP_MATCH) begin
+        send_tag_match(request);
+        write.tag_match_sent = 1;
+      end
+      return;
+    end
     if (early_comp.exists(line_of(request.addr))) begin
       early_comp.delete(line_of(request.addr));
       dbid_flit = response(request, DBID_RESP);
@@ -1830,8 +1857,10 @@ class jun_sn_model;
         message.line.poison[beat*WORDS_PER_BEAT+:WORDS_PER_BEAT] |= bad;
       end
     end
-    if (message.header.opcode != WRITE_DATA_CANCEL && write.resp_err == RESP_ERR_OK)
+    if (message.header.opcode != WRITE_DATA_CANCEL && write.resp_err == RESP_ERR_OK) begin
       write_memory(line, message.line);
+      write_tags(line, write.request.tag_op, message.tags);
+    end
     if (direct && scoreboard != null)
       scoreboard.model.observe_direct_write_data(
           write.request.txn_id, message.line,
@@ -1849,7 +1878,8 @@ class jun_sn_model;
       comp.data_fault = direct && fault;
       rsp_queue.put(comp);
     end
-    if (write.request.tag_op == TAG_OP_MATCH) send_tag_match(write.request);
+    if (write.request.tag_op == TAG_OP_MATCH && !write.tag_match_sent)
+      send_tag_match(write.request);
     if (op_info(write.request.opcode).cmo != CMO_NONE) begin
       if (op_info(write.request.opcode).cmo == CMO_PERSIST_SEP) begin
         persisted[line] = read_memory(line);
