@@ -664,6 +664,23 @@ Flows and Home choices
        Invalid and no tags
      - Data placement without DWT, DWT, Flit formats (I)
      - P
+   * - ``tag_copy_back_full``
+     - RN0 holds a line UD beside a clean SLC copy and sends WriteBackFull with TagOp
+       Transfer and tags 0x5A and 0xA5, then the same with TagOp Update, then with
+       TagOp Transfer on an SLC miss with ``copy_back`` allocation on. A ReadOnce
+       from RN1 follows each.
+     - one SN WriteNoSnpFull with the requester's TagOp, data and tags (tag_update
+       only with Update), the SN's memory tags, no SLC copy left, so the read goes to
+       memory
+     - Data placement without DWT, Flit formats (I)
+     - P
+   * - ``tag_copy_back_dirty_partial``
+     - RN0 holds bytes 8 to 23 and 40 to 47 of a line UDP over a dirty SLC copy and
+       sends WriteBackPtl with TagOp Transfer, then a ReadOnce from RN1
+     - one SN write of the dirty copy with RN0's bytes merged over it, Full or Ptl
+       by its bytes, with the requester's TagOp and tags, and no SLC copy left
+     - Data placement without DWT, Flit formats (I)
+     - P
    * - ``dropped_copy_flows``
      - More clean lines than ways in one SLC set, then CopyBacks (plain, with
        CleanSh and CleanShPerSep, WriteCleanFull, WriteEvictOrEvict with

@@ -49,6 +49,12 @@ class jun_tag_tests;
       "partial_snoop_read_once": partial_snoop_read_once(0);
       "partial_snoop_poisoned_memory": partial_snoop_read_once(1);
       "partial_snoop_sn_derr": partial_snoop_read_once(2);
+      "tag_copy_back_full": begin
+        tag_copy_back(0);
+        tag_copy_back(1);
+        tag_copy_back(3);
+      end
+      "tag_copy_back_dirty_partial": tag_copy_back(2);
       default: found = 0;
     endcase
   endtask
@@ -429,5 +435,154 @@ class jun_tag_tests;
     else if (!lines_match(expected, model_memory, why))
       env.error($sformatf("%s: the model's memory is not the merged line: %s", what, why));
     env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+  endtask
+
+  // TAGGED COPYBACK
+
+  function int memory_read_count(line_addr_t line);
+    int count;
+    count = 0;
+    if (requests.exists(line))
+      foreach (requests[line].opcode[index]) count += requests[line].opcode[index] == READ_NO_SNP;
+    return count;
+  endfunction
+
+  // RN0 copies a line back with tags: 0 WriteBackFull with TagOp Transfer over a clean
+  // SLC copy, 1 the same with TagOp Update, 2 WriteBackPtl over a dirty copy, 3
+  // WriteBackFull on an SLC miss with copy_back allocation on. The data is written
+  // through with its TagOp and tags, a dirty copy is merged under it, and the SLC keeps
+  // no copy, so a later read goes to memory.
+  task automatic tag_copy_back(int variant);
+    logic [ADDR_W-1:0] addr;
+    line_addr_t line;
+    tag_op_e tag_op;
+    req_opcode_e opcode;
+    slc_model_state_e copy;
+    tb_beat_tags_t [1:0] tags;
+    tb_beat_tags_t [1:0] expected_tags;
+    logic [15:0] memory_tags;
+    tb_line_t dirty_copy;
+    tb_line_t owned;
+    tb_line_t expected;
+    tb_line_state state;
+    tb_rn_request handle;
+    tb_rn_request read;
+    tb_sn_write_record_t seen[$];
+    req_flit_t flit;
+    string what;
+    string why;
+    int first;
+    int reads_before;
+    int memory_reads;
+    bit done;
+    addr = line_address(300 + variant);
+    line = line_of(addr);
+    tag_op = variant == 1 ? TAG_OP_UPDATE : TAG_OP_TRANSFER;
+    opcode = variant == 2 ? WRITE_BACK_PTL : WRITE_BACK_FULL;
+    copy = variant == 2 ? SLC_ST_DIRTY : variant == 3 ? SLC_ST_INVALID : SLC_ST_CLEAN;
+    what = $sformatf("%s TagOp %s line %h, SLC %s", opcode.name(), tag_op.name(), line,
+                     copy.name());
+    base.set_mode(MODE_RESET);
+    watching = 1;
+    fork
+      watch_sn_requests();
+    join_none
+
+    // SLC copy, and RN0 the owner
+    case (variant)
+      2: begin
+        dirty_copy = tb_random::line();
+        base.request(3, WRITE_UNIQUE_FULL, addr, dirty_copy);
+        base.request(0, READ_UNIQUE, addr);
+        owned = tb_random::line();
+        owned.valid = '0;
+        owned.valid[23:8] = '1;
+        owned.valid[47:40] = '1;
+        env.rns[0].state[line] = RN_UDP;
+        env.rns[0].cache[line] = owned;
+      end
+      3: begin
+        env.apb_write(REG_ALLOC, 32'(PartialAlloc));
+        base.make_dirty(0, addr);
+        env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+      end
+      default: base.make_dirty(0, addr);
+    endcase
+    env.drain();
+    state = env.model.line_state(line);
+    if (state.slc != copy || state.slc_maybe ||
+        !(env.rns[0].line_state(line) inside {RN_UD, RN_UDP})) begin
+      env.error($sformatf("%s: set-up left SLC %s and RN0 in %s", what, state.slc.name(),
+                          env.rns[0].line_state(line).name()));
+      watching = 0;
+      return;
+    end
+
+    // The CopyBack
+    tags = '0;
+    tags[0].tag = 8'h5A;
+    tags[1].tag = 8'hA5;
+    tags[0].tag_update = 2'b01;
+    tags[1].tag_update = 2'b10;
+    owned = env.rns[0].cache[line];
+    if (variant != 2) owned.valid = '1;
+    first = env.sn.write_records.size();
+    issue_tagged(0, opcode, addr, tag_op, tags, handle);
+    wait_done(handle, CompleteWait, done);
+    if (!done) begin
+      env.error($sformatf("%s: the CopyBack did not complete in %0d cycles", what, CompleteWait));
+      watching = 0;
+      return;
+    end
+    for (int waited = 0; waited < 1000; waited++) begin
+      line_writes(line, first, seen);
+      if (seen.size() > 0 && env.sn.waiting_data.size() == 0) break;
+      @(env.vif.cb);
+    end
+
+    // One write through to the SN with the requester's TagOp and tags
+    expected = variant == 2 ? merge_line(dirty_copy, owned) : owned;
+    expected_tags = tags;
+    for (int beat = 0; beat < 2; beat++) begin
+      expected_tags[beat].tag_op = tag_op;
+      if (tag_op != TAG_OP_UPDATE) expected_tags[beat].tag_update = '0;
+    end
+    check(seen.size() == 1, $sformatf("%s: %0d SN writes with data, expected one, SN requests %s",
+                                      what, seen.size(), requests_text(line)));
+    if (seen.size() > 0) begin
+      check(seen[0].opcode == (line_full(expected) ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL) &&
+            seen[0].request_tag_op == tag_op && seen[0].return_nid == cfg.hn_node_id &&
+            !seen[0].do_dwt, $sformatf(
+            "%s: SN %s TxnID %0d with TagOp %0d ReturnNID %0d DoDWT %0d, expected %s with TagOp %0d",
+            what, seen[0].opcode.name(), seen[0].sn_txn_id, seen[0].request_tag_op,
+            seen[0].return_nid, seen[0].do_dwt,
+            line_full(expected) ? "WRITE_NO_SNP_FULL" : "WRITE_NO_SNP_PTL", tag_op));
+      check(seen[0].tags == expected_tags, $sformatf("%s: SN write data with %s, expected %s", what,
+                                                     tags_text(seen[0].tags),
+                                                     tags_text(expected_tags)));
+      check(lines_match(expected, seen[0].data, why) && seen[0].data.valid == expected.valid,
+            $sformatf("%s: SN write data: %s, enables %h expected %h", what, why,
+                      seen[0].data.valid, expected.valid));
+    end
+    memory_tags = tag_op == TAG_OP_TRANSFER ? {tags[1].tag, tags[0].tag} :
+        {tags[1].tag[7:4], 8'h00, tags[0].tag[3:0]};
+    check(env.sn.tags.exists(line) && env.sn.tags[line] == memory_tags, $sformatf(
+          "%s: SN memory tags %h, expected %h", what,
+          env.sn.tags.exists(line) ? env.sn.tags[line] : 16'h0, memory_tags));
+    env.drain(CompleteWait);
+
+    // No copy left, so the read goes to memory
+    reads_before = memory_read_count(line);
+    flit = env.rns[1].make_request(READ_ONCE, addr);
+    env.rns[1].transact_request(flit, '0, 0, read);
+    memory_reads = memory_read_count(line) - reads_before;
+    check(memory_reads == 1, $sformatf(
+          "%s: the ReadOnce after the CopyBack made %0d memory reads, expected one as the SLC keeps no copy",
+          what, memory_reads));
+    expected.valid = '1;
+    check(lines_match(expected, read.comp_data, why), $sformatf(
+          "%s: the ReadOnce after the CopyBack: %s", what, why));
+    watching = 0;
+    env.drain();
   endtask
 endclass
