@@ -1312,6 +1312,16 @@ Errors and recovery
        from the SN and none from Home where the SN answers.
      - Silent subordinate, Flit formats (I)
      - P
+   * - ``tag_match_answered_write``
+     - WriteNoSnpFull with TagOp Match under ``WDOG_TICK`` 4 and ``WDOG_LIMIT`` 40
+       while the SN returns no SN TXDAT credit from a reset until 280 cycles after the
+       request, so Home's data is held past the limit. The SN answers at once with
+       CompDBIDResp and its TagMatch, then in a second round stays silent.
+     - exactly one TagMatch, the SN's, or Home's with Resp 0b000 and the SN_TIMEOUT
+       RespErr when the SN stayed silent, CompDBIDResp with OK, one SN_TIMEOUT
+       record marked as reissued, the reissue with TagOp Invalid
+     - Silent subordinate, Flit formats (I)
+     - P
    * - ``silent_sn_dmt``
      - Reads the SN may answer straight to the requester, each hit by a silent SN
      - one SN_TIMEOUT record each, at least one read sent with DMT, responses as

@@ -27,6 +27,7 @@ class jun_tag_tests;
   localparam int CompleteWait = 3000;  // cycles, far past an abort after 40 ticks of 4
   localparam logic [1:0] TimeoutResperr = RESP_ERR_NDERR;  // apart from the DERR of the others
   localparam logic [5:0] PartialAlloc = 6'h1A;  // read fills off
+  localparam int CreditHold = 280;  // cycles, past the abort at 40 ticks of 4
 
   function new(jun_env env, jun_tests base);
     this.env = env;
@@ -55,6 +56,7 @@ class jun_tag_tests;
         tag_copy_back(3);
       end
       "tag_copy_back_dirty_partial": tag_copy_back(2);
+      "tag_match_answered_write": tag_match_answered_write();
       default: found = 0;
     endcase
   endtask
@@ -584,5 +586,124 @@ class jun_tag_tests;
           "%s: the ReadOnce after the CopyBack: %s", what, why));
     watching = 0;
     env.drain();
+  endtask
+
+  // TAGMATCH OF A WRITE WHOSE DATA IS HELD
+
+  // The SN gives no TXDAT credit from a reset before a WriteNoSnpFull with TagOp Match
+  // until 280 cycles after it, so Home's data cannot leave before the watchdog ends the
+  // wait. In round 0 the SN answers at once with CompDBIDResp and its TagMatch, and in
+  // round 1 it stays silent. Either way the write is reissued, and RN0 gets exactly one
+  // TagMatch: the SN's, or Home's with the SN_TIMEOUT RespErr when the SN sent none.
+  task automatic tag_match_answered_write();
+    watching = 1;
+    fork
+      watch_sn_requests();
+    join_none
+    for (int round = 0; round < 2; round++) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      tb_rn_request handle;
+      tb_sn_write_record_t seen[$];
+      string what;
+      int sn_txn_id;
+      int records;
+      bit answered;
+      bit done;
+      addr = line_address(400 + round);
+      line = line_of(addr);
+      what = $sformatf("WriteNoSnpFull TagOp Match line %h with SN TXDAT credits held, SN %s", line,
+                       round == 0 ? "answering with CompDBIDResp" : "silent");
+
+      // Home left with no SN TXDAT credit
+      env.drain();
+      env.sn.txdat_cap = 0;
+      env.reset();
+      env.wait_init_done();
+      env.records.delete();
+      env.apb_write(REG_WDOG_TICK, WatchdogTick);
+      env.apb_write(REG_WDOG_LIMIT, WatchdogLimit);
+      if (round == 0) env.sn.early_tag_match[line] = 1;
+      else env.sn.line_fault[line] = SN_FAULT_SILENT;
+      fork
+        begin
+          repeat (CreditHold) @(env.vif.cb);
+          env.sn.txdat_cap = -1;
+        end
+      join_none
+      issue_tagged(0, WRITE_NO_SNP_FULL, addr, TAG_OP_MATCH, random_tags(), handle);
+
+      // The model learns of the abort from the test once it has seen the SN's answer,
+      // as it does from the SN model when the SN is silent
+      if (round == 0) begin
+        answered = 0;
+        for (int waited = 0; waited < CreditHold && !answered; waited++) begin
+          @(env.vif.cb);
+          if (requests.exists(line) && requests[line].txn_id.size() > 0) begin
+            sn_txn_id = requests[line].txn_id[0];
+            answered = env.model.by_sn_txn.exists(sn_txn_id) &&
+                env.model.by_sn_txn[sn_txn_id].comp_seen;
+          end
+        end
+        if (!answered) begin
+          env.error($sformatf("%s: no SN CompDBIDResp within %0d cycles, SN requests %s", what,
+                              CreditHold, requests_text(line)));
+          break;
+        end
+        env.scoreboard.sn_silent(sn_txn_id, 0);
+      end
+      wait_done(handle, CompleteWait, done);
+      if (!done) begin
+        env.error($sformatf("%s: the write did not complete in %0d cycles, SN requests %s, %0d TagMatch",
+                            what, CompleteWait, requests_text(line), handle.tag_matches));
+        break;
+      end
+      env.drain();
+
+      // Exactly one TagMatch, and the CompDBIDResp of the pass with OK
+      check(handle.tag_matches == 1 && handle.tag_matches_home == round, $sformatf(
+            "%s: %0d TagMatch, %0d from Home, expected one from %s, SN requests %s", what,
+            handle.tag_matches, handle.tag_matches_home, round == 0 ? "the SN" : "Home",
+            requests_text(line)));
+      if (round == 1)
+        check(handle.tag_match_resp == RESP_I &&
+              handle.tag_match_resp_err == env.model.mapped(ERR_SN_TIMEOUT), $sformatf(
+              "%s: TagMatch from Home with Resp %0d RespErr %0d, expected 0 and %0d", what,
+              handle.tag_match_resp, handle.tag_match_resp_err, env.model.mapped(ERR_SN_TIMEOUT)));
+      check(handle.resp_err == RESP_ERR_OK, $sformatf(
+            "%s: CompDBIDResp with RespErr %0d, expected OK", what, handle.resp_err));
+
+      if (!requests.exists(line)) begin
+        env.error($sformatf("%s: no SN request of the line", what));
+        break;
+      end
+
+      // One SN_TIMEOUT record for the first write, marked as reissued
+      env.sweep_records();
+      records = 0;
+      foreach (env.records[index])
+      if (env.records[index].err_type == ERR_SN_TIMEOUT) begin
+        records++;
+        check(env.records[index].addr == {line, 6'b0} &&
+              env.records[index].source == 7'(cfg.hn_node_id) &&
+              env.records[index].syndrome[9:0] == {2'b01, 8'(requests[line].txn_id[0])},
+              $sformatf("%s: SN_TIMEOUT record with address %h, source %0d, syndrome %h", what,
+                        env.records[index].addr, env.records[index].source,
+                        env.records[index].syndrome));
+      end
+      check(records == 1, $sformatf("%s: %0d SN_TIMEOUT records, expected one", what, records));
+
+      line_writes(line, 0, seen);
+      $display("tag_match_answered_write: %s, %0d TagMatch (%0d from Home), SN writes with data %0d, SN requests %s",
+               what, handle.tag_matches, handle.tag_matches_home, seen.size(), requests_text(line));
+
+      // The reissue goes with Home's return IDs and TagOp Invalid
+      check(requests[line].opcode.size() == 2 && requests[line].opcode[1] == WRITE_NO_SNP_FULL &&
+            requests[line].tag_op[1] == TAG_OP_INVALID &&
+            requests[line].return_nid[1] == cfg.hn_node_id, $sformatf(
+            "%s: SN requests %s, expected the write and its reissue with TagOp Invalid", what,
+            requests_text(line)));
+    end
+    watching = 0;
   endtask
 endclass
