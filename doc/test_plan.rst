@@ -891,6 +891,15 @@ Shared lines and races
      - as above, and no word of memory is poisoned
      - SLC allocation, Poison (I)
      - P
+   * - ``partial_snoop_read_aborted``
+     - RN1 holds bytes 30 to 41 UDP with the SLC missing and ``ALLOC`` 0x1A, and
+       RN2 reads the line with ReadOnce under ``WDOG_TICK`` 4 and ``WDOG_LIMIT`` 40
+       while the SN never answers the memory read
+     - CompData with every word poisoned and the SN_TIMEOUT RespErr, one SN_TIMEOUT
+       record, then WriteNoSnpPtl with exactly the snooped bytes enabled and no
+       poison, and memory holds them over its old bytes
+     - SLC allocation, Poison (I)
+     - P
    * - ``shared_line_cmo``
      - The same with the CMOs
      - snoops, downstream CMO

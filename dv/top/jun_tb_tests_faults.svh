@@ -39,6 +39,7 @@ class jun_fault_tests;
       "home_cmo_holds_way": home_cmo_holds_way();
       "free_entry_messages": free_entry_messages();
       "sn_comp_before_data": sn_comp_before_data();
+      "partial_snoop_read_aborted": partial_snoop_read_aborted();
       default: found = 0;
     endcase
   endtask
@@ -582,5 +583,88 @@ class jun_fault_tests;
         env.error($sformatf("%s: read of line %h: %s", forms[form].name(), line_of(addr), why));
       else env.scoreboard.checks++;
     end
+  endtask
+
+  // PARTIAL SNOOP DATA AFTER AN ABORTED READ
+
+  // RN1 holds a line UDP with bytes 30 to 41 and the SLC misses, with ALLOC 0x1A. RN2's
+  // ReadOnce snoops it, and the SN never answers the ReadNoSnp for the other bytes, so
+  // the watchdog aborts the read and RN2 gets CompData poisoned in every word. The
+  // snooped bytes still go down as WriteNoSnpPtl with only their enables and no
+  // poison, because no byte of the aborted read is in the write.
+  task automatic partial_snoop_read_aborted();
+    logic [ADDR_W-1:0] addr;
+    line_addr_t line;
+    tb_line_t old_memory;
+    tb_line_t dirty;
+    tb_line_t expected;
+    tb_rn_request done;
+    tb_sn_write_record_t seen[$];
+    string why;
+    int first;
+    addr = set_line(50, 0);
+    line = line_of(addr);
+    set_mode_value(8'h40);
+    base.write_memory_line(3, addr);
+    env.apb_write(REG_ALLOC, 32'h1A);
+    env.apb_write(REG_WDOG_TICK, 32'd4);
+    env.apb_write(REG_WDOG_LIMIT, 32'd40);
+
+    // RN1 in UCE, then a partial store
+    issue(1, READ_SHARED, addr, '0, done);
+    issue(3, READ_SHARED, addr, '0, done);
+    issue(3, CLEAN_UNIQUE, addr, '0, done);
+    issue(1, CLEAN_UNIQUE, addr, '0, done);
+    env.drain();
+    if (env.rns[1].line_state(line) != RN_UCE) begin
+      env.error($sformatf("line %h: RN1 holds it in %s, not UCE", line,
+                          env.rns[1].line_state(line).name()));
+      return;
+    end
+    dirty = tb_random::line();
+    dirty.valid = '0;
+    dirty.valid[41:30] = '1;
+    env.rns[1].state[line] = RN_UDP;
+    env.rns[1].cache[line] = dirty;
+
+    // The read, its memory read left unanswered
+    old_memory = env.sn.read_memory(line);
+    first = env.sn.write_records.size();
+    env.sn.line_fault[line] = SN_FAULT_SILENT;
+    issue(2, READ_ONCE, addr, '0, done);
+    if (done.comp_data.poison != '1 || done.resp_err != env.model.mapped(ERR_SN_TIMEOUT))
+      env.error($sformatf("ReadOnce of line %h after the abort: poison %02h RespErr %0d, expected %02h and %0d",
+                          line, done.comp_data.poison, done.resp_err, 8'hFF,
+                          env.model.mapped(ERR_SN_TIMEOUT)));
+    else env.scoreboard.checks++;
+    for (int waited = 0; waited < 1000; waited++) begin
+      seen = {};
+      for (int index = first; index < env.sn.write_records.size(); index++)
+      if (env.sn.write_records[index].line == line) seen.push_back(env.sn.write_records[index]);
+      if (seen.size() > 0 && env.sn.waiting_data.size() == 0) break;
+      @(env.vif.cb);
+    end
+
+    // The snooped bytes alone, unpoisoned
+    if (seen.size() != 1)
+      env.error($sformatf("ReadOnce of line %h after the abort: %0d SN writes, expected one", line,
+                          seen.size()));
+    else if (seen[0].opcode != WRITE_NO_SNP_PTL || seen[0].data.valid != dirty.valid ||
+             seen[0].data.poison != '0)
+      env.error($sformatf("ReadOnce of line %h after the abort: SN %s TxnID %0d with enables %h poison %02h, expected WRITE_NO_SNP_PTL with enables %h and no poison",
+                          line, seen[0].opcode.name(), seen[0].sn_txn_id, seen[0].data.valid,
+                          seen[0].data.poison, dirty.valid));
+    else if (!lines_match(dirty, seen[0].data, why))
+      env.error($sformatf("ReadOnce of line %h after the abort: SN write data: %s", line, why));
+    else env.scoreboard.checks++;
+    env.drain();
+
+    // Memory holds the snooped bytes over its old ones, and one record tells of the abort
+    expected = merge_line(old_memory, dirty);
+    if (!lines_match(expected, env.sn.read_memory(line), why))
+      env.error($sformatf("ReadOnce of line %h after the abort: SN memory: %s", line, why));
+    else env.scoreboard.checks++;
+    base.expect_records(ERR_SN_TIMEOUT, line, 1);
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
   endtask
 endclass
