@@ -118,7 +118,7 @@ TOP_PASSING += tag_write_through tag_match_silent_sn
 TOP_PASSING += poisoned_copy_full_write_cmo poisoned_copy_partial_write_cmo poisoned_copy_copy_back_cmo
 TOP_PASSING += home_cmo_holds_way free_entry_messages sn_comp_before_data
 TOP_PASSING += tag_copy_back_full tag_copy_back_dirty_partial tag_match_answered_write \
-  partial_snoop_read_aborted
+  partial_snoop_read_aborted direct_ack_names_nothing
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(SEEDS))

@@ -1269,6 +1269,15 @@ Errors and recovery
        the read's line for the live entry, no other record
      - Error records (I)
      - P
+   * - ``direct_ack_names_nothing``
+     - With the slice idle after a read, CompAcks from RN1 with TxnIDs 100, 133 and
+       255, then a read. Then with read fills off a CompAck from RN2 naming the SN
+       TxnID of a direct ReadShared of RN0 while the SN holds its CompData.
+     - PROTOCOL reason 5 with address 0 and syndrome 0x2564, 0x2585 and 0x25FF for
+       the idle CompAcks, reason 4 with the read's line for the live one, both reads
+       complete with their data, no other record
+     - Error records (I)
+     - P
    * - ``sn_comp_before_data``
      - CleanInvalid and CleanShared with MODE 0x44 on a line dirty in the SLC, the
        SN answering Home's write with DBIDResp and then Comp before the data

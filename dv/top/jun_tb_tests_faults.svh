@@ -40,6 +40,7 @@ class jun_fault_tests;
       "free_entry_messages": free_entry_messages();
       "sn_comp_before_data": sn_comp_before_data();
       "partial_snoop_read_aborted": partial_snoop_read_aborted();
+      "direct_ack_names_nothing": direct_ack_names_nothing();
       default: found = 0;
     endcase
   endtask
@@ -667,4 +668,109 @@ class jun_fault_tests;
     base.expect_records(ERR_SN_TIMEOUT, line, 1);
     env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
   endtask
+
+  // COMPACK NAMING NO SN REQUEST
+
+  // With the slice idle after a read, CompAcks from RN1 with TxnIDs 100, 133 and 255,
+  // which lie in the SN TxnID range but name no live SN request, are logged PROTOCOL
+  // reason 5 with address 0 and dropped. Then a CompAck from RN2 with the TxnID of
+  // RN0's live direct read, whose CompData the SN holds back, is reason 4 with the
+  // read's line, and the read still completes.
+  task automatic direct_ack_names_nothing();
+    int ack_ids[$] = '{100, 133, 255};
+    bit used[int];
+    tb_rn_request done;
+    logic [ADDR_W-1:0] live_addr;
+    line_addr_t live_line;
+    int sn_txn_id;
+    bit direct;
+    string why;
+
+    // Idle after a read
+    issue(1, READ_SHARED, set_line(60, 0), '0, done);
+    env.drain();
+    repeat (50) @(env.vif.cb);
+    env.sweep_records();
+    env.records.delete();
+    foreach (ack_ids[index]) begin
+      send_comp_ack(1, ack_ids[index]);
+      repeat (20) @(env.vif.cb);
+    end
+    repeat (50) @(env.vif.cb);
+    env.sweep_records();
+    foreach (ack_ids[index]) expect_ack_record(used, 1, ack_ids[index], 5, '0);
+
+    // The slice still serves a read
+    issue(1, READ_SHARED, set_line(60, 1), '0, done);
+    if (!lines_match(env.sn.read_memory(line_of(set_line(60, 1))), done.comp_data, why))
+      env.error($sformatf("read after the stray CompAcks: %s", why));
+    else env.scoreboard.checks++;
+
+    // A live direct read whose CompData the SN holds, and a CompAck for it from RN2
+    env.apb_write(REG_ALLOC, 32'h1A);
+    live_addr = set_line(60, 2);
+    live_line = line_of(live_addr);
+    env.sn.line_fault[live_line] = SN_FAULT_HOLD;
+    sn_txn_id = -1;
+    direct = 0;
+    fork
+      issue(0, READ_SHARED, live_addr, '0, done);
+      begin
+        for (int waited = 0; waited < 2000 && sn_txn_id < 0; waited++) begin
+          @(env.vif.mon);
+          if (env.vif.mon.sn_txreq_flit_valid && env.vif.mon.sn_txreq_flit.opcode == READ_NO_SNP &&
+              line_of(env.vif.mon.sn_txreq_flit.addr) == live_line) begin
+            sn_txn_id = int'(env.vif.mon.sn_txreq_flit.txn_id);
+            direct = env.vif.mon.sn_txreq_flit.return_nid != NODE_ID_W'(cfg.hn_node_id);
+          end
+        end
+        if (sn_txn_id >= 0) begin
+          repeat (20) @(env.vif.cb);
+          send_comp_ack(2, sn_txn_id);
+        end
+      end
+    join
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+    if (sn_txn_id < 0 || !direct) begin
+      env.error($sformatf("ReadShared of line %h: %s", live_line,
+                          sn_txn_id < 0 ? "no SN ReadNoSnp seen" : "the SN ReadNoSnp was not direct"));
+      return;
+    end
+    if (!lines_match(env.sn.read_memory(live_line), done.comp_data, why) ||
+        done.resp_err != RESP_ERR_OK)
+      env.error($sformatf("direct read of line %h with a stray CompAck: %s, RespErr %0d", live_line,
+                          why, done.resp_err));
+    else env.scoreboard.checks++;
+    env.drain();
+    repeat (50) @(env.vif.cb);
+    env.sweep_records();
+    expect_ack_record(used, 2, sn_txn_id, 4, {live_line, 6'b0});
+
+    foreach (env.records[index])
+    if (!used.exists(index))
+      env.error($sformatf("unexpected %s record, address %h, source %0d, syndrome %h",
+                          env.records[index].err_type.name(), env.records[index].addr,
+                          env.records[index].source, env.records[index].syndrome));
+  endtask
+
+  // The PROTOCOL record of one CompAck, compared whole: TxnID, reason, channel 1
+  function void expect_ack_record(ref bit used[int], input int source, int txn_id, int reason,
+                                  logic [51:0] addr);
+    logic [15:0] syndrome;
+    syndrome = {3'd1, 5'(reason), 8'(txn_id)};
+    foreach (env.records[index]) begin
+      if (used.exists(index) || env.records[index].err_type != ERR_PROTOCOL) continue;
+      if (env.records[index].source != 7'(source) || env.records[index].syndrome[7:0] != 8'(txn_id))
+        continue;
+      used[index] = 1;
+      if (env.records[index].syndrome != syndrome || env.records[index].addr !== addr)
+        env.error($sformatf("PROTOCOL record of the CompAck with TxnID %0d from node %0d: syndrome %h, address %h, expected syndrome %h, address %h",
+                            txn_id, source, env.records[index].syndrome, env.records[index].addr,
+                            syndrome, addr));
+      else env.scoreboard.checks++;
+      return;
+    end
+    env.error($sformatf("no PROTOCOL record of the CompAck with TxnID %0d from node %0d", txn_id,
+                        source));
+  endfunction
 endclass
