@@ -664,6 +664,23 @@ Flows and Home choices
        Invalid and no tags
      - Data placement without DWT, DWT, Flit formats (I)
      - P
+   * - ``tag_copy_back_full``
+     - RN0 holds a line UD beside a clean SLC copy and sends WriteBackFull with TagOp
+       Transfer and tags 0x5A and 0xA5, then the same with TagOp Update, then with
+       TagOp Transfer on an SLC miss with ``copy_back`` allocation on. A ReadOnce
+       from RN1 follows each.
+     - one SN WriteNoSnpFull with the requester's TagOp, data and tags (tag_update
+       only with Update), the SN's memory tags, no SLC copy left, so the read goes to
+       memory
+     - Data placement without DWT, Flit formats (I)
+     - P
+   * - ``tag_copy_back_dirty_partial``
+     - RN0 holds bytes 8 to 23 and 40 to 47 of a line UDP over a dirty SLC copy and
+       sends WriteBackPtl with TagOp Transfer, then a ReadOnce from RN1
+     - one SN write of the dirty copy with RN0's bytes merged over it, Full or Ptl
+       by its bytes, with the requester's TagOp and tags, and no SLC copy left
+     - Data placement without DWT, Flit formats (I)
+     - P
    * - ``dropped_copy_flows``
      - More clean lines than ways in one SLC set, then CopyBacks (plain, with
        CleanSh and CleanShPerSep, WriteCleanFull, WriteEvictOrEvict with
@@ -931,6 +948,15 @@ Shared lines and races
      - The same as ``partial_snoop_read_once`` with the memory read answered with
        DERR under ``sn_error_poison``
      - as above, and no word of memory is poisoned
+     - SLC allocation, Poison (I)
+     - P
+   * - ``partial_snoop_read_aborted``
+     - RN1 holds bytes 30 to 41 UDP with the SLC missing and ``ALLOC`` 0x1A, and
+       RN2 reads the line with ReadOnce under ``WDOG_TICK`` 4 and ``WDOG_LIMIT`` 40
+       while the SN never answers the memory read
+     - CompData with every word poisoned and the SN_TIMEOUT RespErr, one SN_TIMEOUT
+       record, then WriteNoSnpPtl with exactly the snooped bytes enabled and no
+       poison, and memory holds them over its old bytes
      - SLC allocation, Poison (I)
      - P
    * - ``shared_line_cmo``
@@ -1302,6 +1328,15 @@ Errors and recovery
        the read's line for the live entry, no other record
      - Error records (I)
      - P
+   * - ``direct_ack_names_nothing``
+     - With the slice idle after a read, CompAcks from RN1 with TxnIDs 100, 133 and
+       255, then a read. Then with read fills off a CompAck from RN2 naming the SN
+       TxnID of a direct ReadShared of RN0 while the SN holds its CompData.
+     - PROTOCOL reason 5 with address 0 and syndrome 0x2564, 0x2585 and 0x25FF for
+       the idle CompAcks, reason 4 with the read's line for the live one, both reads
+       complete with their data, no other record
+     - Error records (I)
+     - P
    * - ``sn_comp_before_data``
      - CleanInvalid and CleanShared with MODE 0x44 on a line dirty in the SLC, the
        SN answering Home's write with DBIDResp and then Comp before the data
@@ -1352,6 +1387,16 @@ Errors and recovery
        SN_TIMEOUT RespErr, the write completes, one SN_TIMEOUT record, the reissue
        with Home's return IDs and TagOp Invalid and no second TagMatch. One TagMatch
        from the SN and none from Home where the SN answers.
+     - Silent subordinate, Flit formats (I)
+     - P
+   * - ``tag_match_answered_write``
+     - WriteNoSnpFull with TagOp Match under ``WDOG_TICK`` 4 and ``WDOG_LIMIT`` 40
+       while the SN returns no SN TXDAT credit from a reset until 280 cycles after the
+       request, so Home's data is held past the limit. The SN answers at once with
+       CompDBIDResp and its TagMatch, then in a second round stays silent.
+     - exactly one TagMatch, the SN's, or Home's with Resp 0b000 and the SN_TIMEOUT
+       RespErr when the SN stayed silent, CompDBIDResp with OK, one SN_TIMEOUT
+       record marked as reissued, the reissue with TagOp Invalid
      - Silent subordinate, Flit formats (I)
      - P
    * - ``silent_sn_dmt``

@@ -27,6 +27,7 @@ class jun_tag_tests;
   localparam int CompleteWait = 3000;  // cycles, far past an abort after 40 ticks of 4
   localparam logic [1:0] TimeoutResperr = RESP_ERR_NDERR;  // apart from the DERR of the others
   localparam logic [5:0] PartialAlloc = 6'h1A;  // read fills off
+  localparam int CreditHold = 280;  // cycles, past the abort at 40 ticks of 4
 
   function new(jun_env env, jun_tests base);
     this.env = env;
@@ -49,6 +50,13 @@ class jun_tag_tests;
       "partial_snoop_read_once": partial_snoop_read_once(0);
       "partial_snoop_poisoned_memory": partial_snoop_read_once(1);
       "partial_snoop_sn_derr": partial_snoop_read_once(2);
+      "tag_copy_back_full": begin
+        tag_copy_back(0);
+        tag_copy_back(1);
+        tag_copy_back(3);
+      end
+      "tag_copy_back_dirty_partial": tag_copy_back(2);
+      "tag_match_answered_write": tag_match_answered_write();
       default: found = 0;
     endcase
   endtask
@@ -429,5 +437,273 @@ class jun_tag_tests;
     else if (!lines_match(expected, model_memory, why))
       env.error($sformatf("%s: the model's memory is not the merged line: %s", what, why));
     env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+  endtask
+
+  // TAGGED COPYBACK
+
+  function int memory_read_count(line_addr_t line);
+    int count;
+    count = 0;
+    if (requests.exists(line))
+      foreach (requests[line].opcode[index]) count += requests[line].opcode[index] == READ_NO_SNP;
+    return count;
+  endfunction
+
+  // RN0 copies a line back with tags: 0 WriteBackFull with TagOp Transfer over a clean
+  // SLC copy, 1 the same with TagOp Update, 2 WriteBackPtl over a dirty copy, 3
+  // WriteBackFull on an SLC miss with copy_back allocation on. The data is written
+  // through with its TagOp and tags, a dirty copy is merged under it, and the SLC keeps
+  // no copy, so a later read goes to memory.
+  task automatic tag_copy_back(int variant);
+    logic [ADDR_W-1:0] addr;
+    line_addr_t line;
+    tag_op_e tag_op;
+    req_opcode_e opcode;
+    slc_model_state_e copy;
+    tb_beat_tags_t [1:0] tags;
+    tb_beat_tags_t [1:0] expected_tags;
+    logic [15:0] memory_tags;
+    tb_line_t dirty_copy;
+    tb_line_t owned;
+    tb_line_t expected;
+    tb_line_state state;
+    tb_rn_request handle;
+    tb_rn_request read;
+    tb_sn_write_record_t seen[$];
+    req_flit_t flit;
+    string what;
+    string why;
+    int first;
+    int reads_before;
+    int memory_reads;
+    bit done;
+    addr = line_address(300 + variant);
+    line = line_of(addr);
+    tag_op = variant == 1 ? TAG_OP_UPDATE : TAG_OP_TRANSFER;
+    opcode = variant == 2 ? WRITE_BACK_PTL : WRITE_BACK_FULL;
+    copy = variant == 2 ? SLC_ST_DIRTY : variant == 3 ? SLC_ST_INVALID : SLC_ST_CLEAN;
+    what = $sformatf("%s TagOp %s line %h, SLC %s", opcode.name(), tag_op.name(), line,
+                     copy.name());
+    base.set_mode(MODE_RESET);
+    watching = 1;
+    fork
+      watch_sn_requests();
+    join_none
+
+    // SLC copy, and RN0 the owner
+    case (variant)
+      2: begin
+        dirty_copy = tb_random::line();
+        base.request(3, WRITE_UNIQUE_FULL, addr, dirty_copy);
+        base.request(0, READ_UNIQUE, addr);
+        owned = tb_random::line();
+        owned.valid = '0;
+        owned.valid[23:8] = '1;
+        owned.valid[47:40] = '1;
+        env.rns[0].state[line] = RN_UDP;
+        env.rns[0].cache[line] = owned;
+      end
+      3: begin
+        env.apb_write(REG_ALLOC, 32'(PartialAlloc));
+        base.make_dirty(0, addr);
+        env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+      end
+      default: base.make_dirty(0, addr);
+    endcase
+    env.drain();
+    state = env.model.line_state(line);
+    if (state.slc != copy || state.slc_maybe ||
+        !(env.rns[0].line_state(line) inside {RN_UD, RN_UDP})) begin
+      env.error($sformatf("%s: set-up left SLC %s and RN0 in %s", what, state.slc.name(),
+                          env.rns[0].line_state(line).name()));
+      watching = 0;
+      return;
+    end
+
+    // The CopyBack
+    tags = '0;
+    tags[0].tag = 8'h5A;
+    tags[1].tag = 8'hA5;
+    tags[0].tag_update = 2'b01;
+    tags[1].tag_update = 2'b10;
+    owned = env.rns[0].cache[line];
+    if (variant != 2) owned.valid = '1;
+    first = env.sn.write_records.size();
+    issue_tagged(0, opcode, addr, tag_op, tags, handle);
+    wait_done(handle, CompleteWait, done);
+    if (!done) begin
+      env.error($sformatf("%s: the CopyBack did not complete in %0d cycles", what, CompleteWait));
+      watching = 0;
+      return;
+    end
+    for (int waited = 0; waited < 1000; waited++) begin
+      line_writes(line, first, seen);
+      if (seen.size() > 0 && env.sn.waiting_data.size() == 0) break;
+      @(env.vif.cb);
+    end
+
+    // One write through to the SN with the requester's TagOp and tags
+    expected = variant == 2 ? merge_line(dirty_copy, owned) : owned;
+    expected_tags = tags;
+    for (int beat = 0; beat < 2; beat++) begin
+      expected_tags[beat].tag_op = tag_op;
+      if (tag_op != TAG_OP_UPDATE) expected_tags[beat].tag_update = '0;
+    end
+    check(seen.size() == 1, $sformatf("%s: %0d SN writes with data, expected one, SN requests %s",
+                                      what, seen.size(), requests_text(line)));
+    if (seen.size() > 0) begin
+      check(seen[0].opcode == (line_full(expected) ? WRITE_NO_SNP_FULL : WRITE_NO_SNP_PTL) &&
+            seen[0].request_tag_op == tag_op && seen[0].return_nid == cfg.hn_node_id &&
+            !seen[0].do_dwt, $sformatf(
+            "%s: SN %s TxnID %0d with TagOp %0d ReturnNID %0d DoDWT %0d, expected %s with TagOp %0d",
+            what, seen[0].opcode.name(), seen[0].sn_txn_id, seen[0].request_tag_op,
+            seen[0].return_nid, seen[0].do_dwt,
+            line_full(expected) ? "WRITE_NO_SNP_FULL" : "WRITE_NO_SNP_PTL", tag_op));
+      check(seen[0].tags == expected_tags, $sformatf("%s: SN write data with %s, expected %s", what,
+                                                     tags_text(seen[0].tags),
+                                                     tags_text(expected_tags)));
+      check(lines_match(expected, seen[0].data, why) && seen[0].data.valid == expected.valid,
+            $sformatf("%s: SN write data: %s, enables %h expected %h", what, why,
+                      seen[0].data.valid, expected.valid));
+    end
+    memory_tags = tag_op == TAG_OP_TRANSFER ? {tags[1].tag, tags[0].tag} :
+        {tags[1].tag[7:4], 8'h00, tags[0].tag[3:0]};
+    check(env.sn.tags.exists(line) && env.sn.tags[line] == memory_tags, $sformatf(
+          "%s: SN memory tags %h, expected %h", what,
+          env.sn.tags.exists(line) ? env.sn.tags[line] : 16'h0, memory_tags));
+    env.drain(CompleteWait);
+
+    // No copy left, so the read goes to memory
+    reads_before = memory_read_count(line);
+    flit = env.rns[1].make_request(READ_ONCE, addr);
+    env.rns[1].transact_request(flit, '0, 0, read);
+    memory_reads = memory_read_count(line) - reads_before;
+    check(memory_reads == 1, $sformatf(
+          "%s: the ReadOnce after the CopyBack made %0d memory reads, expected one as the SLC keeps no copy",
+          what, memory_reads));
+    expected.valid = '1;
+    check(lines_match(expected, read.comp_data, why), $sformatf(
+          "%s: the ReadOnce after the CopyBack: %s", what, why));
+    watching = 0;
+    env.drain();
+  endtask
+
+  // TAGMATCH OF A WRITE WHOSE DATA IS HELD
+
+  // The SN gives no TXDAT credit from a reset before a WriteNoSnpFull with TagOp Match
+  // until 280 cycles after it, so Home's data cannot leave before the watchdog ends the
+  // wait. In round 0 the SN answers at once with CompDBIDResp and its TagMatch, and in
+  // round 1 it stays silent. Either way the write is reissued, and RN0 gets exactly one
+  // TagMatch: the SN's, or Home's with the SN_TIMEOUT RespErr when the SN sent none.
+  task automatic tag_match_answered_write();
+    watching = 1;
+    fork
+      watch_sn_requests();
+    join_none
+    for (int round = 0; round < 2; round++) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      tb_rn_request handle;
+      tb_sn_write_record_t seen[$];
+      string what;
+      int sn_txn_id;
+      int records;
+      bit answered;
+      bit done;
+      addr = line_address(400 + round);
+      line = line_of(addr);
+      what = $sformatf("WriteNoSnpFull TagOp Match line %h with SN TXDAT credits held, SN %s", line,
+                       round == 0 ? "answering with CompDBIDResp" : "silent");
+
+      // Home left with no SN TXDAT credit
+      env.drain();
+      env.sn.txdat_cap = 0;
+      env.reset();
+      env.wait_init_done();
+      env.records.delete();
+      env.apb_write(REG_WDOG_TICK, WatchdogTick);
+      env.apb_write(REG_WDOG_LIMIT, WatchdogLimit);
+      if (round == 0) env.sn.early_tag_match[line] = 1;
+      else env.sn.line_fault[line] = SN_FAULT_SILENT;
+      fork
+        begin
+          repeat (CreditHold) @(env.vif.cb);
+          env.sn.txdat_cap = -1;
+        end
+      join_none
+      issue_tagged(0, WRITE_NO_SNP_FULL, addr, TAG_OP_MATCH, random_tags(), handle);
+
+      // The model learns of the abort from the test once it has seen the SN's answer,
+      // as it does from the SN model when the SN is silent
+      if (round == 0) begin
+        answered = 0;
+        for (int waited = 0; waited < CreditHold && !answered; waited++) begin
+          @(env.vif.cb);
+          if (requests.exists(line) && requests[line].txn_id.size() > 0) begin
+            sn_txn_id = requests[line].txn_id[0];
+            answered = env.model.by_sn_txn.exists(sn_txn_id) &&
+                env.model.by_sn_txn[sn_txn_id].comp_seen;
+          end
+        end
+        if (!answered) begin
+          env.error($sformatf("%s: no SN CompDBIDResp within %0d cycles, SN requests %s", what,
+                              CreditHold, requests_text(line)));
+          break;
+        end
+        env.scoreboard.sn_silent(sn_txn_id, 0);
+      end
+      wait_done(handle, CompleteWait, done);
+      if (!done) begin
+        env.error($sformatf("%s: the write did not complete in %0d cycles, SN requests %s, %0d TagMatch",
+                            what, CompleteWait, requests_text(line), handle.tag_matches));
+        break;
+      end
+      env.drain();
+
+      // Exactly one TagMatch, and the CompDBIDResp of the pass with OK
+      check(handle.tag_matches == 1 && handle.tag_matches_home == round, $sformatf(
+            "%s: %0d TagMatch, %0d from Home, expected one from %s, SN requests %s", what,
+            handle.tag_matches, handle.tag_matches_home, round == 0 ? "the SN" : "Home",
+            requests_text(line)));
+      if (round == 1)
+        check(handle.tag_match_resp == RESP_I &&
+              handle.tag_match_resp_err == env.model.mapped(ERR_SN_TIMEOUT), $sformatf(
+              "%s: TagMatch from Home with Resp %0d RespErr %0d, expected 0 and %0d", what,
+              handle.tag_match_resp, handle.tag_match_resp_err, env.model.mapped(ERR_SN_TIMEOUT)));
+      check(handle.resp_err == RESP_ERR_OK, $sformatf(
+            "%s: CompDBIDResp with RespErr %0d, expected OK", what, handle.resp_err));
+
+      if (!requests.exists(line)) begin
+        env.error($sformatf("%s: no SN request of the line", what));
+        break;
+      end
+
+      // One SN_TIMEOUT record for the first write, marked as reissued
+      env.sweep_records();
+      records = 0;
+      foreach (env.records[index])
+      if (env.records[index].err_type == ERR_SN_TIMEOUT) begin
+        records++;
+        check(env.records[index].addr == {line, 6'b0} &&
+              env.records[index].source == 7'(cfg.hn_node_id) &&
+              env.records[index].syndrome[9:0] == {2'b01, 8'(requests[line].txn_id[0])},
+              $sformatf("%s: SN_TIMEOUT record with address %h, source %0d, syndrome %h", what,
+                        env.records[index].addr, env.records[index].source,
+                        env.records[index].syndrome));
+      end
+      check(records == 1, $sformatf("%s: %0d SN_TIMEOUT records, expected one", what, records));
+
+      line_writes(line, 0, seen);
+      $display("tag_match_answered_write: %s, %0d TagMatch (%0d from Home), SN writes with data %0d, SN requests %s",
+               what, handle.tag_matches, handle.tag_matches_home, seen.size(), requests_text(line));
+
+      // The reissue goes with Home's return IDs and TagOp Invalid
+      check(requests[line].opcode.size() == 2 && requests[line].opcode[1] == WRITE_NO_SNP_FULL &&
+            requests[line].tag_op[1] == TAG_OP_INVALID &&
+            requests[line].return_nid[1] == cfg.hn_node_id, $sformatf(
+            "%s: SN requests %s, expected the write and its reissue with TagOp Invalid", what,
+            requests_text(line)));
+    end
+    watching = 0;
   endtask
 endclass
