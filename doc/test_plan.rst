@@ -779,6 +779,19 @@ Flows and Home choices
        the read returns it with OK and no SN read
      - WriteDataCancel, Immediate Write with CMO, Poisoned SLC lines (I)
      - P
+   * - ``poisoned_copy_cancelled_full_write``
+     - A non-snoopable line parked poisoned as for ``poisoned_copy_full_write_cmo``,
+       in MODE 0x44, then from RN1 a WriteNoSnpFull without CMO cancelled with
+       WriteDataCancel, a WriteNoSnpPtl of bytes 16 to 31 cancelled, or a
+       WriteNoSnpFull whose data comes, each on its own line, then a CleanShared from
+       RN2 and a ReadNoSnp from RN3
+     - no SN request during the write and Comp with OK. After a cancelled write, no SN
+       request for the CleanShared, its Comp with the POISON RespErr, and the read
+       returns every word poisoned. After the full write, WriteNoSnpFull of RN1's line
+       then CleanShared alone once the SN has completed that write, Comp with OK,
+       memory holds the line, and the read returns it with OK. No SN read.
+     - WriteDataCancel, Data placement without DWT, Poisoned SLC lines (I)
+     - P
    * - ``sf_state_choices``
      - With read fills off, so that every line misses the SLC: WriteUniqueZero
        allocating with the SF Empty, Self, Shared and Owned, WriteUniqueFull

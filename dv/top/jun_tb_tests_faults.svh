@@ -44,6 +44,7 @@ class jun_fault_tests;
       "home_cmo_holds_way": home_cmo_holds_way();
       "free_entry_messages": free_entry_messages();
       "sn_comp_before_data": sn_comp_before_data();
+      "poisoned_copy_cancelled_full_write": poisoned_copy_cancelled_full_write();
       default: found = 0;
     endcase
   endtask
@@ -1161,6 +1162,82 @@ class jun_fault_tests;
       if (!lines_match(data, done.comp_data, why))
         env.error($sformatf("%s: read of line %h: %s", forms[form].name(), line_of(addr), why));
       else env.scoreboard.checks++;
+    end
+  endtask
+
+  // WRITE WITHOUT A CMO OVER A POISONED SLC COPY
+
+  // WriteNoSnpFull and WriteNoSnpPtl from RN1 over a parked poisoned line, cancelled
+  // with WriteDataCancel, then a CleanShared to memory. The cancelled write leaves the
+  // copy poisoned, so nothing goes downstream and the CleanShared gets the poison
+  // RespErr. In the last round the full write's data comes, which ends the poisoned
+  // state, and the CleanShared writes RN1's line down and completes with OK.
+  task automatic poisoned_copy_cancelled_full_write();
+    req_opcode_e writes[3] = '{WRITE_NO_SNP_FULL, WRITE_NO_SNP_PTL, WRITE_NO_SNP_FULL};
+    bit cancels[3] = '{1, 1, 0};
+    foreach (writes[round]) begin
+      logic [ADDR_W-1:0] addr;
+      tb_line_t written;
+      tb_rn_request done;
+      logic [1:0] poison_err;
+      int first_record;
+      string label;
+      string why;
+      addr = set_line(70 + round, 0);
+      label = $sformatf("%s%s in MODE 0x44 over a poisoned copy", cancels[round] ? "cancelled " : "",
+                        writes[round].name());
+      park_poisoned(addr);
+      set_mode_value(8'h44);
+      poison_err = env.model.mapped(ERR_POISON);
+      if (poison_err == RESP_ERR_OK) env.error("RESPERR_MAP gives OK for poison");
+
+      // The write, bytes 16 to 31 for the partial form
+      written = tb_random::line();
+      written.poison = '0;
+      if (writes[round] == WRITE_NO_SNP_PTL) begin
+        written.valid = '0;
+        written.valid[31:16] = '1;
+      end
+      trace_sn(addr);
+      issue_write(1, writes[round], addr, written, cancels[round], done);
+      env.drain();
+      stop_trace();
+      if (traced_opcodes.size() != 0)
+        env.error($sformatf("%s: SN requests of the line %s during the write, expected none",
+                            label, traced_text()));
+      else env.scoreboard.checks++;
+      if (done.resp_err != RESP_ERR_OK)
+        env.error($sformatf("%s: Comp RespErr %0d, expected OK", label, done.resp_err));
+      else env.scoreboard.checks++;
+
+      // CleanShared to memory
+      first_record = env.sn.write_records.size();
+      trace_sn(addr);
+      issue(2, CLEAN_SHARED, addr, '0, done);
+      env.drain();
+      stop_trace();
+      if (cancels[round]) begin
+        if (traced_opcodes.size() != 0)
+          env.error($sformatf("%s: CleanShared made SN requests of the line %s, expected none",
+                              label, traced_text()));
+        else env.scoreboard.checks++;
+        if (done.resp_err != poison_err)
+          env.error($sformatf("%s: CleanShared Comp RespErr %0d, expected %0d", label,
+                              done.resp_err, poison_err));
+        else env.scoreboard.checks++;
+        check_read(label, 3, READ_NO_SNP, addr, 1, '0, 0);
+        continue;
+      end
+
+      // The copy is no longer poisoned at the CleanShared's pass
+      expect_write_then_cmo(label, addr, CLEAN_SHARED, written, first_record);
+      if (done.resp_err != RESP_ERR_OK)
+        env.error($sformatf("%s: CleanShared Comp RespErr %0d, expected OK", label, done.resp_err));
+      else env.scoreboard.checks++;
+      if (!lines_match(written, env.sn.read_memory(line_of(addr)), why))
+        env.error($sformatf("%s: SN memory: %s", label, why));
+      else env.scoreboard.checks++;
+      check_read(label, 3, READ_NO_SNP, addr, 0, written, 0);
     end
   endtask
 endclass
