@@ -119,7 +119,7 @@ TOP_PASSING += poisoned_copy_full_write_cmo poisoned_copy_partial_write_cmo pois
 TOP_PASSING += home_cmo_holds_way free_entry_messages sn_comp_before_data
 TOP_PASSING += poisoned_copy_cancelled_write_cmo poisoned_copy_dropped_copy_back_cmo \
   poisoned_copy_snoop_full_cmo poisoned_copy_snoop_partial_cmo poisoned_copy_cancel_snoop_cmo
-TOP_PASSING += poisoned_copy_cancelled_full_write
+TOP_PASSING += poisoned_copy_cancelled_full_write tag_copy_back_dropped_snoop_kept
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(SEEDS))

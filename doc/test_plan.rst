@@ -664,6 +664,17 @@ Flows and Home choices
        Invalid and no tags
      - Data placement without DWT, DWT, Flit formats (I)
      - P
+   * - ``tag_copy_back_dropped_snoop_kept``
+     - In MODE 0x40 with ``ALLOC`` zero, RN0 takes a snoopable line dirty and RN1
+       takes it over with ReadUnique and writes it whole, or reaches UCE and writes
+       bytes 8 to 27. RN0 then sends WriteBackFullCleanSh or WriteCleanFullCleanSh with
+       TagOp Transfer and tags, each round on its own line.
+     - the CopyBack data carries Resp I, every SN request of the line has TagOp
+       Invalid, one SN write of RN1's bytes (WriteNoSnpFull, or WriteNoSnpPtl with
+       RN1's enables) with TagOp Invalid and zero tag and tag_update, memory holds
+       RN1's bytes over the old line
+     - CopyBack with CMO, Field encodings (I), SN request table (I)
+     - P
    * - ``dropped_copy_flows``
      - More clean lines than ways in one SLC set, then CopyBacks (plain, with
        CleanSh and CleanShPerSep, WriteCleanFull, WriteEvictOrEvict with

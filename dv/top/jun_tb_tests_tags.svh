@@ -49,6 +49,7 @@ class jun_tag_tests;
       "partial_snoop_read_once": partial_snoop_read_once(0);
       "partial_snoop_poisoned_memory": partial_snoop_read_once(1);
       "partial_snoop_sn_derr": partial_snoop_read_once(2);
+      "tag_copy_back_dropped_snoop_kept": tag_copy_back_dropped_snoop_kept();
       default: found = 0;
     endcase
   endtask
@@ -429,5 +430,131 @@ class jun_tag_tests;
     else if (!lines_match(expected, model_memory, why))
       env.error($sformatf("%s: the model's memory is not the merged line: %s", what, why));
     env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+  endtask
+
+  // TAGS OF DROPPED COPYBACK DATA
+
+  // RN0 takes a line dirty and RN1 takes it over, then stores to all of it or, from
+  // UCE, to bytes 8 to 27. RN0's CopyBack with CleanShared at Home comes after that,
+  // as one sent from UD would if the mesh held it past RN1's snoop, with TagOp Transfer
+  // and tags. Its data carries Resp I and is dropped with its tags, and RN1's dirty
+  // snoop data misses the SLC and goes down with TagOp Invalid and no tags.
+  task automatic tag_copy_back_dropped_snoop_kept();
+    req_opcode_e copy_backs[3] = '{WRITE_BACK_FULL_CLEAN_SH, WRITE_CLEAN_FULL_CLEAN_SH,
+                                   WRITE_BACK_FULL_CLEAN_SH};
+    bit partial[3] = '{0, 0, 1};
+    base.set_mode(MODE_RESET);
+    env.apb_write(REG_ALLOC, 32'h0);  // nothing allocates, so every line misses the SLC
+    watching = 1;
+    fork
+      watch_sn_requests();
+    join_none
+    foreach (copy_backs[round])
+      dropped_copy_back_round(copy_backs[round], partial[round], line_address(300 + round));
+    watching = 0;
+    env.apb_write(REG_ALLOC, 32'(ALLOC_RESET));
+  endtask
+
+  task automatic dropped_copy_back_round(req_opcode_e opcode, bit partial,
+                                         logic [ADDR_W-1:0] addr);
+    line_addr_t line;
+    tb_rn_request handle;
+    tb_beat_tags_t [1:0] tags;
+    tb_line_t dirty;
+    tb_line_t expected;
+    tb_sn_write_record_t seen[$];
+    logic [2:0] data_resp;
+    bit data_seen;
+    int first_request;
+    int first;
+    bit done;
+    string what;
+    string why;
+    line = line_of(addr);
+    what = $sformatf("%s TagOp Transfer from RN0 in I, line %h, RN1 %s", opcode.name(), line,
+                     partial ? "in UDP" : "in UD");
+
+    // RN1 the owner of a line RN0 held dirty
+    base.make_dirty(0, addr);
+    if (partial) begin
+      base.request(1, READ_SHARED, addr);
+      base.request(2, READ_SHARED, addr);
+      base.request(2, CLEAN_UNIQUE, addr);
+      base.request(1, CLEAN_UNIQUE, addr);
+    end else base.request(1, READ_UNIQUE, addr);
+    env.drain();
+    if (env.rns[0].line_state(line) != RN_I || (partial && env.rns[1].line_state(line) != RN_UCE) ||
+        (!partial && !(env.rns[1].line_state(line) inside {RN_UC, RN_UD}))) begin
+      env.error($sformatf("%s: set-up left RN0 in %s and RN1 in %s", what,
+                          env.rns[0].line_state(line).name(), env.rns[1].line_state(line).name()));
+      return;
+    end
+    dirty = tb_random::line();
+    dirty.poison = '0;
+    if (partial) begin
+      dirty.valid = '0;
+      dirty.valid[27:8] = '1;
+    end
+    env.rns[1].state[line] = partial ? RN_UDP : RN_UD;
+    env.rns[1].cache[line] = dirty;
+    expected = merge_line(env.sn.read_memory(line), dirty);
+    expected.valid = '1;
+
+    // The CopyBack, and the Resp of its data
+    first = env.sn.write_records.size();
+    first_request = requests.exists(line) ? requests[line].cycle.size() : 0;
+    tags = random_tags();
+    data_seen = 0;
+    data_resp = RESP_UD_PD;
+    fork
+      while (!data_seen) begin
+        @(env.vif.mon);
+        if (env.vif.mon.rxdat_flit_valid && env.vif.mon.rxdat_flit.src_id == NODE_ID_W'(0) &&
+            env.vif.mon.rxdat_flit.opcode == COPY_BACK_WR_DATA) begin
+          data_resp = env.vif.mon.rxdat_flit.resp;
+          data_seen = 1;
+        end
+      end
+      begin
+        issue_tagged(0, opcode, addr, TAG_OP_TRANSFER, tags, handle);
+        wait_done(handle, CompleteWait, done);
+        data_seen = 1;
+      end
+    join
+    if (!done) begin
+      env.error($sformatf("%s: the CopyBack did not complete in %0d cycles, SN requests %s", what,
+                          CompleteWait, requests_text(line)));
+      return;
+    end
+    env.drain();
+    check(data_resp == RESP_I, $sformatf("%s: CopyBack data Resp %0d, expected I", what,
+                                         data_resp));
+
+    // Every SN request of the line with TagOp Invalid
+    if (requests.exists(line))
+      for (int index = first_request; index < requests[line].cycle.size(); index++)
+        check(requests[line].tag_op[index] == TAG_OP_INVALID, $sformatf(
+              "%s: SN %s TxnID %0d at cycle %0d with TagOp %0d, expected Invalid", what,
+              requests[line].opcode[index].name(), requests[line].txn_id[index],
+              requests[line].cycle[index], requests[line].tag_op[index]));
+
+    // RN1's bytes go down alone, without tags
+    line_writes(line, first, seen);
+    check(seen.size() == 1, $sformatf("%s: %0d SN writes with data, expected one, SN requests %s",
+                                      what, seen.size(), requests_text(line)));
+    if (seen.size() > 0) begin
+      check(seen[0].opcode == (partial ? WRITE_NO_SNP_PTL : WRITE_NO_SNP_FULL) &&
+            seen[0].data.valid == dirty.valid, $sformatf(
+            "%s: SN %s TxnID %0d with enables %h, expected %s with %h", what,
+            seen[0].opcode.name(), seen[0].sn_txn_id, seen[0].data.valid,
+            partial ? "WRITE_NO_SNP_PTL" : "WRITE_NO_SNP_FULL", dirty.valid));
+      check(seen[0].request_tag_op == TAG_OP_INVALID && seen[0].tags == '0, $sformatf(
+            "%s: SN %s TxnID %0d with TagOp %0d, data %s, expected TagOp Invalid and no tags (RN0's tags %h/%h)",
+            what, seen[0].opcode.name(), seen[0].sn_txn_id, seen[0].request_tag_op,
+            tags_text(seen[0].tags), tags[0].tag, tags[1].tag));
+      check(lines_match(dirty, seen[0].data, why), $sformatf("%s: SN write data: %s", what, why));
+    end
+    check(lines_match(expected, env.sn.read_memory(line), why), $sformatf("%s: SN memory: %s",
+                                                                          what, why));
   endtask
 endclass
