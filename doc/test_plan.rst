@@ -664,6 +664,17 @@ Flows and Home choices
        Invalid and no tags
      - Data placement without DWT, DWT, Flit formats (I)
      - P
+   * - ``tag_copy_back_dropped_snoop_kept``
+     - In MODE 0x40 with ``ALLOC`` zero, RN0 takes a snoopable line dirty and RN1
+       takes it over with ReadUnique and writes it whole, or reaches UCE and writes
+       bytes 8 to 27. RN0 then sends WriteBackFullCleanSh or WriteCleanFullCleanSh with
+       TagOp Transfer and tags, each round on its own line.
+     - the CopyBack data carries Resp I, every SN request of the line has TagOp
+       Invalid, one SN write of RN1's bytes (WriteNoSnpFull, or WriteNoSnpPtl with
+       RN1's enables) with TagOp Invalid and zero tag and tag_update, memory holds
+       RN1's bytes over the old line
+     - CopyBack with CMO, Field encodings (I), SN request table (I)
+     - P
    * - ``tag_copy_back_full``
      - RN0 holds a line UD beside a clean SLC copy and sends WriteBackFull with TagOp
        Transfer and tags 0x5A and 0xA5, then the same with TagOp Update, then with
@@ -795,6 +806,19 @@ Flows and Home choices
        with the POISON RespErr, Persist from the SN only, memory holds the line, and
        the read returns it with OK and no SN read
      - WriteDataCancel, Immediate Write with CMO, Poisoned SLC lines (I)
+     - P
+   * - ``poisoned_copy_cancelled_full_write``
+     - A non-snoopable line parked poisoned as for ``poisoned_copy_full_write_cmo``,
+       in MODE 0x44, then from RN1 a WriteNoSnpFull without CMO cancelled with
+       WriteDataCancel, a WriteNoSnpPtl of bytes 16 to 31 cancelled, or a
+       WriteNoSnpFull whose data comes, each on its own line, then a CleanShared from
+       RN2 and a ReadNoSnp from RN3
+     - no SN request during the write and Comp with OK. After a cancelled write, no SN
+       request for the CleanShared, its Comp with the POISON RespErr, and the read
+       returns every word poisoned. After the full write, WriteNoSnpFull of RN1's line
+       then CleanShared alone once the SN has completed that write, Comp with OK,
+       memory holds the line, and the read returns it with OK. No SN read.
+     - WriteDataCancel, Data placement without DWT, Poisoned SLC lines (I)
      - P
    * - ``sf_state_choices``
      - With read fills off, so that every line misses the SLC: WriteUniqueZero
