@@ -1794,10 +1794,10 @@ Random, reset and targets
      - P
    * - ``tx_credit_edges``
      - Three resets, each with one lone TXRSP credit seen at edge 1, 2 or 3 and no
-       other TXRSP credit until four WriteUniqueFulls have waited 400 cycles
-     - the credit seen at that edge alone, no TXRSP flit after the credit of edge 1
-       or 2 and exactly one after that of edge 3, every write answered once the
-       credits come
+       other TXRSP credit until four WriteUniqueFulls have waited 400 cycles. It
+       checks the credit seen at that edge alone, no TXRSP flit after the credit of
+       edge 1 or 2 and exactly one after that of edge 3, and every write answered
+       once the credits come.
      - Link layer (I)
      - P
    * - ``reset_carried_traffic``
