@@ -885,7 +885,8 @@ package jun_pkg;
     PLACE_PASS_THROUGH      = 3'd1,  // write-through data, written down and the copy invalidated
     PLACE_PASS_CLEAN        = 3'd2,  // clean CopyBack data into the way it allocated
     PLACE_PASS_POISON_CMO   = 3'd3,  // CMO flow data, a full line replaces a poisoned copy
-    PLACE_PASS_POISON_MERGE = 3'd4   // the same padded by clean snoop data, merged only
+    PLACE_PASS_POISON_OWN   = 3'd4,  // the same padded by clean snoop data, own full line replaces
+    PLACE_PASS_POISON_MERGE = 3'd5   // padded by clean snoop data, no own data, merged only
   } place_pass_e;
 
   // Pass result, one a cycle from P3

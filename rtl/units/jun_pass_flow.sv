@@ -371,10 +371,15 @@ module jun_pass_flow
         end else if (place_pass == PLACE_PASS_CLEAN && slc_hit) begin
           flow.place = PLACE_SLC;
           tag_action = TAG_HIT_CLEAN;
-        end else if (place_pass inside {PLACE_PASS_POISON_CMO, PLACE_PASS_POISON_MERGE}) begin
+        end else if (place_pass inside {PLACE_PASS_POISON_CMO, PLACE_PASS_POISON_OWN,
+                                        PLACE_PASS_POISON_MERGE}) begin
           // Only a full line of the flow's own data replaces the poisoned way that the entry has
           // held since its request pass.
-          flow.cmo_poison_copy = !line_full || place_pass == PLACE_PASS_POISON_MERGE;
+          unique case (place_pass)
+            PLACE_PASS_POISON_CMO: flow.cmo_poison_copy = !line_full;
+            PLACE_PASS_POISON_OWN: flow.cmo_poison_copy = !info.full_line;
+            default:               flow.cmo_poison_copy = 1'b1;
+          endcase
           if (slc_hit && flow.cmo_poison_copy) begin
             flow.place        = PLACE_SLC_MERGE;
             flow.slc_read_now = 1'b1;

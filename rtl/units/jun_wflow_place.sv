@@ -61,8 +61,12 @@ module jun_wflow_place
                  && state.copy_back_resp inside {RESP_UC, RESP_SC}) begin
       place_pass = PLACE_PASS_CLEAN;
     end
+    // Clean snoop data can fill bytes of the line that no data of the flow covers. It comes only
+    // beside a full dirty line or none, so then only the requester's own data can be full.
     if (state.cmo_poison_copy) begin
-      place_pass = state.cmo_snoop_clean ? PLACE_PASS_POISON_MERGE : PLACE_PASS_POISON_CMO;
+      if (!state.cmo_snoop_clean || state.snoop_kept_full) place_pass = PLACE_PASS_POISON_CMO;
+      else if (cmo_own_data) place_pass = PLACE_PASS_POISON_OWN;
+      else place_pass = PLACE_PASS_POISON_MERGE;
     end
   end
   assign mismatch = state.beat_cancel != 2'b00 && state.beat_cancel != 2'b11;
