@@ -1718,6 +1718,12 @@ class jun_ref_model;
   endfunction
 
   function void keep_snoop_data_after_cancel(tb_txn txn, tb_line_state state, tb_line_t dirty);
+    // Partial snoop data merges into a poisoned copy, which stays poisoned in every word.
+    // A full line ends the poisoned state as below.
+    if (state.slc == SLC_ST_POISONED && !state.slc_maybe && !line_full(txn.snoop_line)) begin
+      state.slc_data = merge_line(state.slc_data, txn.snoop_line);
+      return;
+    end
     if (slc_valid(state) && !state.slc_maybe) begin
       state.slc = SLC_ST_DIRTY;
       state.slc_data = dirty;
