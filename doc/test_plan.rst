@@ -34,7 +34,8 @@ Environment
   oldest first for each class. A write with TagOp Match completes only after exactly
   one TagMatch, from the SN or from Home, and the RN flags any TagMatch beyond it.
 * The RN model sends traffic outside the protocol only in one mode, which
-  ``snoop_data_extra`` sets for the next snoop of a line (``tb_bad_snoop``). The RN
+  ``snoop_data_extra`` and ``poisoned_copy_clean_snoop_cmo`` set for the next snoop
+  of a line (``tb_bad_snoop``). The RN
   then answers with clean data although RetToSrc is clear, claims dirty data from an
   SC copy, sends the two beats of its data message apart so other messages come
   between them, or sends its data message a second time with other bytes. A test
@@ -819,6 +820,35 @@ Flows and Home choices
        then CleanShared alone once the SN has completed that write, Comp with OK,
        memory holds the line, and the read returns it with OK. No SN read.
      - WriteDataCancel, Data placement without DWT, Poisoned SLC lines (I)
+     - P
+   * - ``poisoned_copy_cancel_snoop_partial``
+     - A snoopable line parked poisoned, with the watchdog set as above, RN1 in UDP
+       with bytes 8 to 27 written (set up as for ``poisoned_copy_snoop_partial_cmo``)
+       or in UD with the whole line written, then from RN2 a WriteUniqueFull without
+       CMO cancelled with WriteDataCancel, in MODE 0x40 and 0x44 for the partial line
+       and 0x44 for the full one, each on its own line, then a CleanShared from RN3 in
+       MODE 0x44 and a ReadOnce from RN4
+     - no SN request during the write, Comp with OK and RN1 left in I. After partial
+       snoop data, no SN request for the CleanShared, its Comp with the POISON
+       RespErr, and the read returns every word poisoned. After a full line,
+       WriteNoSnpFull of RN1's line then CleanShared alone once the SN has completed
+       that write, Comp with OK, memory holds the line, and the read returns it with
+       OK. No SN read.
+     - WriteDataCancel, Poisoned SLC lines (I)
+     - P
+   * - ``poisoned_copy_clean_snoop_cmo``
+     - A snoopable line parked poisoned, with the watchdog set as above, which RN1
+       reads with ReadShared into UC, then from RN2 in MODE 0x44
+       WriteUniqueFullCleanSh, WriteUniquePtlCleanSh of bytes 16 to 31, or
+       WriteUniqueFullCleanSh cancelled, each on its own line, with RN1 answering the
+       SnpUnique with SnpRespData_I through ``tb_bad_snoop``, and a ReadOnce from RN3
+     - the ReadShared returns every word poisoned with the POISON RespErr, Comp with
+       OK and the CompCMO with the POISON RespErr. After the full write,
+       WriteNoSnpFull of RN2's line then CleanShared alone once the SN has completed
+       that write, memory holds the line, and the read returns it with OK. After the
+       partial or cancelled write, no SN request of the line and the read returns
+       every word poisoned. No SN read.
+     - Snoop responses, Immediate Write with CMO, Poisoned SLC lines (I)
      - P
    * - ``sf_state_choices``
      - With read fills off, so that every line misses the SLC: WriteUniqueZero

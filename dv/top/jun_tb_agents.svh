@@ -510,8 +510,8 @@ class tb_rn_request;
   int              tag_match_cycle = -1;
 endclass
 
-// Snoop answers outside the protocol, for the next snoop of one line. Only
-// snoop_data_extra sets them, and no other path of the RN model sends such traffic.
+// Snoop answers outside the protocol, for the next snoop of one line. Only a test
+// sets them, and no other path of the RN model sends such traffic.
 // A test may also ask for nothing but a fixed delay of a legal answer.
 class tb_bad_snoop;
   bit clean_data;  // SnpRespData_I of the copy although RetToSrc is clear

@@ -47,6 +47,8 @@ class jun_fault_tests;
       "partial_snoop_read_aborted": partial_snoop_read_aborted();
       "direct_ack_names_nothing": direct_ack_names_nothing();
       "poisoned_copy_cancelled_full_write": poisoned_copy_cancelled_full_write();
+      "poisoned_copy_cancel_snoop_partial": poisoned_copy_cancel_snoop_partial();
+      "poisoned_copy_clean_snoop_cmo": poisoned_copy_clean_snoop_cmo();
       default: found = 0;
     endcase
   endtask
@@ -1428,6 +1430,208 @@ class jun_fault_tests;
         env.error($sformatf("%s: SN memory: %s", label, why));
       else env.scoreboard.checks++;
       check_read(label, 3, READ_NO_SNP, addr, 0, written, 0);
+    end
+  endtask
+
+  // CANCELLED WRITE WITH SNOOP DATA OVER A POISONED SLC COPY
+
+  // RN1 holds a parked poisoned line in UDP with bytes 8 to 27 written, or in UD with
+  // the whole line written, and RN2 sends a WriteUniqueFull without CMO that it cancels.
+  // The SnpUnique data is still kept. Partial data merges into the copy, which stays
+  // poisoned, so a CleanShared to memory sends nothing down and gets the poison
+  // RespErr. A full line ends the poisoned state, so the CleanShared writes it down.
+  task automatic poisoned_copy_cancel_snoop_partial();
+    logic [7:0] modes[3] = '{8'h40, 8'h44, 8'h44};
+    bit partial[3] = '{1, 1, 0};
+    foreach (modes[round]) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      tb_line_t dirty;
+      tb_rn_request done;
+      logic [1:0] poison_err;
+      int first_record;
+      string label;
+      string why;
+      addr = set_line(80 + round, 0);
+      line = line_of(addr);
+      label = $sformatf("cancelled WRITE_UNIQUE_FULL in MODE 0x%02h over RN1's %s dirty line",
+                        modes[round], partial[round] ? "partial" : "full");
+      park_poisoned(addr, WRITE_UNIQUE_FULL);
+      set_mode_value(8'h40);
+      poison_err = env.model.mapped(ERR_POISON);
+      if (poison_err == RESP_ERR_OK) env.error("RESPERR_MAP gives OK for poison");
+
+      // RN1 dirty, in UDP from UCE or in UD
+      if (partial[round]) begin
+        issue(1, READ_SHARED, addr, '0, done);
+        issue(2, READ_SHARED, addr, '0, done);
+        issue(2, CLEAN_UNIQUE, addr, '0, done);
+        issue(1, CLEAN_UNIQUE, addr, '0, done);
+        env.drain();
+        if (env.rns[1].line_state(line) != RN_UCE) begin
+          env.error($sformatf("%s: RN1 holds the line in %s, not UCE", label,
+                              env.rns[1].line_state(line).name()));
+          continue;
+        end
+        dirty = tb_random::line();
+        dirty.valid = '0;
+        dirty.valid[27:8] = '1;
+        env.rns[1].state[line] = RN_UDP;
+        env.rns[1].cache[line] = dirty;
+      end else begin
+        own_dirty(1, addr, label, dirty);
+      end
+      set_mode_value(modes[round]);
+      set_watchdog();
+
+      // The cancelled write
+      trace_sn(addr);
+      issue_write(2, WRITE_UNIQUE_FULL, addr, tb_random::line(), 1, done);
+      env.drain();
+      stop_trace();
+      if (traced_opcodes.size() != 0)
+        env.error($sformatf("%s: SN requests of the line %s during the write, expected none",
+                            label, traced_text()));
+      else env.scoreboard.checks++;
+      if (done.resp_err != RESP_ERR_OK)
+        env.error($sformatf("%s: Comp RespErr %0d, expected OK", label, done.resp_err));
+      else env.scoreboard.checks++;
+      if (env.rns[1].line_state(line) != RN_I)
+        env.error($sformatf("%s: RN1 holds the line in %s after SnpUnique", label,
+                            env.rns[1].line_state(line).name()));
+
+      // CleanShared to memory
+      set_mode_value(8'h44);
+      first_record = env.sn.write_records.size();
+      trace_sn(addr);
+      issue(3, CLEAN_SHARED, addr, '0, done);
+      env.drain();
+      stop_trace();
+      if (partial[round]) begin
+        if (traced_opcodes.size() != 0)
+          env.error($sformatf("%s: CleanShared made SN requests of the line %s, expected none",
+                              label, traced_text()));
+        else env.scoreboard.checks++;
+        if (done.resp_err != poison_err)
+          env.error($sformatf("%s: CleanShared Comp RespErr %0d, expected %0d", label,
+                              done.resp_err, poison_err));
+        else env.scoreboard.checks++;
+
+        // Words 1 and 2, which the snoop data covered whole, stay poisoned too
+        check_read(label, 4, READ_ONCE, addr, 1, '0, 0);
+        continue;
+      end
+
+      // RN1's full line is a dirty copy that is no longer poisoned
+      expect_write_then_cmo(label, addr, CLEAN_SHARED, dirty, first_record);
+      if (done.resp_err != RESP_ERR_OK)
+        env.error($sformatf("%s: CleanShared Comp RespErr %0d, expected OK", label, done.resp_err));
+      else env.scoreboard.checks++;
+      if (!lines_match(dirty, env.sn.read_memory(line), why))
+        env.error($sformatf("%s: SN memory: %s", label, why));
+      else env.scoreboard.checks++;
+      check_read(label, 4, READ_ONCE, addr, 0, dirty, 0);
+    end
+  endtask
+
+  // CLEAN SNOOP DATA BESIDE A WRITE WITH A CMO OVER A POISONED SLC COPY
+
+  // RN1 reads a parked poisoned line with ReadShared and keeps it clean in UC. RN2 then
+  // sends a WriteUnique with CleanShared to memory, whose SnpUnique RN1 answers with
+  // SnpRespData_I. Clean data is not data of the flow. RN2's full line ends the poisoned
+  // state and goes down with the CMO after it. RN2's partial write merges into the copy,
+  // and a cancelled full write leaves it as it was, so in both the copy stays poisoned
+  // and nothing goes down. The CompCMO carries the poison RespErr in every round.
+  task automatic poisoned_copy_clean_snoop_cmo();
+    req_opcode_e forms[3] = '{
+        WRITE_UNIQUE_FULL_CLEAN_SH, WRITE_UNIQUE_PTL_CLEAN_SH, WRITE_UNIQUE_FULL_CLEAN_SH
+    };
+    bit cancels[3] = '{0, 0, 1};
+    foreach (forms[round]) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      tb_line_t own;
+      tb_rn_request done;
+      tb_bad_snoop answer;
+      tb_flag cmo_seen;
+      logic [1:0] cmo_resp_err;
+      logic [1:0] poison_err;
+      bit full;
+      int first_record;
+      string label;
+      string why;
+      addr = set_line(83 + round, 0);
+      line = line_of(addr);
+      full = op_info(forms[round]).full_line && !cancels[round];
+      label = $sformatf("%s%s in MODE 0x44 beside clean snoop data", cancels[round] ?
+                        "cancelled " : "", forms[round].name());
+      park_poisoned(addr, WRITE_UNIQUE_FULL);
+      set_mode_value(8'h40);
+      poison_err = env.model.mapped(ERR_POISON);
+      if (poison_err == RESP_ERR_OK) env.error("RESPERR_MAP gives OK for poison");
+
+      // RN1 reads the poisoned line, in UC because no other RN holds it
+      issue(1, READ_SHARED, addr, '0, done);
+      if (done.comp_data.poison != '1 || done.resp_err != poison_err ||
+          env.rns[1].line_state(line) != RN_UC)
+        env.error($sformatf("%s: ReadShared has poison %02h and RespErr %0d and leaves RN1 in %s, expected %02h, %0d and UC",
+                            label, done.comp_data.poison, done.resp_err,
+                            env.rns[1].line_state(line).name(), 8'hFF, poison_err));
+      else env.scoreboard.checks++;
+      env.drain();
+      set_mode_value(8'h44);
+      set_watchdog();
+
+      // RN1 answers the SnpUnique with its clean copy
+      answer = new();
+      answer.clean_data = 1;
+      env.rns[1].bad_snoop[line] = answer;
+
+      // RN2's line, or bytes 16 to 31 of it
+      own = tb_random::line();
+      own.poison = '0;
+      if (!op_info(forms[round]).full_line) begin
+        own.valid = '0;
+        own.valid[31:16] = '1;
+      end
+      cmo_seen = new();
+      cmo_resp_err = RESP_ERR_OK;
+      first_record = env.sn.write_records.size();
+      trace_sn(addr);
+      fork
+        watch_cmo_comp(2, cmo_seen, cmo_resp_err);
+        begin
+          issue_write(2, forms[round], addr, own, cancels[round], done);
+          env.drain();
+          cmo_seen.value = 1;
+        end
+      join
+      stop_trace();
+
+      if (answer.snoop_id < 0 || answer.resp != RESP_I)
+        env.error($sformatf("%s: RN1 sent no SnpRespData_I", label));
+      if (done.resp_err != RESP_ERR_OK)
+        env.error($sformatf("%s: Comp RespErr %0d, expected OK", label, done.resp_err));
+      else env.scoreboard.checks++;
+      if (cmo_resp_err != poison_err)
+        env.error($sformatf("%s: CompCMO RespErr %0d, expected %0d", label, cmo_resp_err,
+                            poison_err));
+      else env.scoreboard.checks++;
+      if (!full) begin
+        if (traced_opcodes.size() != 0)
+          env.error($sformatf("%s: SN requests of the line %s, expected none", label,
+                              traced_text()));
+        else env.scoreboard.checks++;
+        check_read(label, 3, READ_ONCE, addr, 1, '0, 0);
+        continue;
+      end
+
+      // RN2's line down, then the CMO, and the clean SLC copy serves the read
+      expect_write_then_cmo(label, addr, CLEAN_SHARED, own, first_record);
+      if (!lines_match(own, env.sn.read_memory(line), why))
+        env.error($sformatf("%s: SN memory: %s", label, why));
+      else env.scoreboard.checks++;
+      check_read(label, 3, READ_ONCE, addr, 0, own, 0);
     end
   endtask
 endclass
