@@ -1497,9 +1497,12 @@ of its waits. A poisoned line behaves as follows.
   RespErr by the poison rule.
 * It is never chosen as a victim. A pass that needs a victim in a set whose
   free ways are all poisoned takes the path that does not allocate.
-* A partial write merges into it and leaves it poisoned in every word, even a
-  word whose eight bytes the write replaces. A full-line write, MakeUnique or
-  MakeInvalid ends the poisoned state.
+* A write is placed once its data and the dirty snoop data of its snoops are
+  in. If together they cover the whole line, they end the poisoned state as a
+  full-line write does. Otherwise they merge into it and leave it poisoned in
+  every word, even a word whose eight bytes the write replaces. A cancelled
+  write brings only the snoop data. MakeUnique and MakeInvalid end the
+  poisoned state too.
 * A CMO that reaches memory, dataless or with a write or CopyBack, decides once
   the data of its flow is in. That data is the requester's write data that was
   neither cancelled nor dropped by its Resp, and the dirty snoop data. If it

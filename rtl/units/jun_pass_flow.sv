@@ -274,10 +274,11 @@ module jun_pass_flow
             // A copy is invalidated by a place pass once the data is in, so that a cancelled
             // write leaves a dirty copy in place.
             flow.place = slc_hit ? PLACE_THROUGH : PLACE_DOWN;
-          end else if ((slc_valid_copy && !slc_dirty) || (slc_poisoned && info.full_line)) begin
+          end else if ((slc_valid_copy && !slc_dirty) || slc_poisoned) begin
             // A clean copy is marked dirty by a place pass once the data is in, so that a
-            // cancelled write leaves it clean. A poisoned copy under a full line waits the
-            // same way, so that a cancelled write leaves it poisoned.
+            // cancelled write leaves it clean. A poisoned copy waits the same way, because
+            // only the data and any dirty snoop data together tell whether a full line
+            // replaces it.
             flow.place = PLACE_SECOND;
           end else if (slc_hit) begin
             flow.place        = info.full_line ? PLACE_SLC : PLACE_SLC_MERGE;
