@@ -131,6 +131,7 @@ class tb_txn;
   bit snoop_has_data;
   bit snoop_partial;
   tb_line_t snoop_line = '0;
+  tb_line_t snoop_dirty = '0;  // dirty and partial snoop data only
 
   // data
   tb_line_t own_line = '0;  // requester write data
@@ -1550,7 +1551,7 @@ class jun_ref_model;
   // Requester data that is neither cancelled nor dropped, over any dirty snoop data
   function tb_line_t flow_data(tb_txn txn, bit own_kept);
     tb_line_t data;
-    data = txn.snoop_any_pd ? txn.snoop_line : '0;
+    data = txn.snoop_dirty;
     if (own_kept) data = merge_line(data, txn.own_line);
     return data;
   endfunction
@@ -1693,9 +1694,10 @@ class jun_ref_model;
       state.slc = SLC_ST_INVALID;
       return;
     end
+    // Over a poisoned copy the write and its dirty snoop data decide together
     if ((slc_valid(state) && !state.slc_maybe) || txn.allocates) begin
-      state.slc = (state.slc == SLC_ST_POISONED && !line_full(txn.own_line)) ? SLC_ST_POISONED :
-          SLC_ST_DIRTY;
+      state.slc = (state.slc == SLC_ST_POISONED && !line_full(flow_data(txn, 1))) ?
+          SLC_ST_POISONED : SLC_ST_DIRTY;
       state.slc_maybe = 0;
       state.slc_data = merge_line(home_data(state), line);
       txn.events[EV_WRITE_DOWN_DONE] = 1;
@@ -1720,7 +1722,7 @@ class jun_ref_model;
   function void keep_snoop_data_after_cancel(tb_txn txn, tb_line_state state, tb_line_t dirty);
     // Partial snoop data merges into a poisoned copy, which stays poisoned in every word.
     // A full line ends the poisoned state as below.
-    if (state.slc == SLC_ST_POISONED && !state.slc_maybe && !line_full(txn.snoop_line)) begin
+    if (state.slc == SLC_ST_POISONED && !state.slc_maybe && !line_full(txn.snoop_dirty)) begin
       state.slc_data = merge_line(state.slc_data, txn.snoop_line);
       return;
     end
@@ -2522,6 +2524,7 @@ class jun_ref_model;
       if (resp[2] || partial) begin
         txn.snoop_any_pd = 1;
         txn.snoop_line   = merge_line(txn.snoop_line, data);
+        txn.snoop_dirty  = merge_line(txn.snoop_dirty, data);
       end
       if (!txn.snoop_has_data || resp[2]) begin
         txn.snoop_line = merge_line(txn.snoop_line, data);
