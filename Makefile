@@ -123,6 +123,7 @@ TOP_PASSING += tag_copy_back_full tag_copy_back_dirty_partial tag_match_answered
   partial_snoop_read_aborted direct_ack_names_nothing
 TOP_PASSING += poisoned_copy_cancelled_full_write tag_copy_back_dropped_snoop_kept
 TOP_PASSING += poisoned_copy_cancel_snoop_partial poisoned_copy_clean_snoop_cmo
+TOP_PASSING += poisoned_copy_partial_write_snoop
 top_runs = $(if $(wildcard rtl/jun_hn.f),$(foreach test,$(1),$(foreach seed,$(2),$(BUILD)/top/$(test)/seed$(seed).result)))
 TOP_RESULTS = $(call top_runs,$(TOP_PASSING),$(SEEDS))
 KNOWN_RESULTS = $(call top_runs,$(TOP_KNOWN_FAIL),$(SEEDS))

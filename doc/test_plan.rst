@@ -850,6 +850,22 @@ Flows and Home choices
        every word poisoned. No SN read.
      - Snoop responses, Immediate Write with CMO, Poisoned SLC lines (I)
      - P
+   * - ``poisoned_copy_partial_write_snoop``
+     - A snoopable line parked poisoned, with the watchdog set as above, RN1 in UD
+       with the whole line written or in UDP with bytes 8 to 27 written, then from
+       RN2 in MODE 0x40 a WriteUniquePtl of bytes 16 to 31 without CMO, sent or
+       cancelled with WriteDataCancel over the full line and sent over the partial
+       one, each on its own line, then a ReadOnce from RN3 and a CleanShared from RN4
+       in MODE 0x44
+     - no SN request during the write, Comp with OK and RN1 left in I. Over the full
+       line, the dirty snoop data ends the poisoned state with the write's bytes, if
+       any, over it, so the read returns that line with OK, then WriteNoSnpFull of
+       it and CleanShared alone once the SN has completed that write, Comp with OK,
+       and memory holds the line. Over bytes 8 to 31, the read returns every word
+       poisoned, and the CleanShared makes no SN request and gets the POISON
+       RespErr. No SN read.
+     - Poisoned SLC lines, WriteDataCancel (I)
+     - P
    * - ``sf_state_choices``
      - With read fills off, so that every line misses the SLC: WriteUniqueZero
        allocating with the SF Empty, Self, Shared and Owned, WriteUniqueFull

@@ -49,6 +49,7 @@ class jun_fault_tests;
       "poisoned_copy_cancelled_full_write": poisoned_copy_cancelled_full_write();
       "poisoned_copy_cancel_snoop_partial": poisoned_copy_cancel_snoop_partial();
       "poisoned_copy_clean_snoop_cmo": poisoned_copy_clean_snoop_cmo();
+      "poisoned_copy_partial_write_snoop": poisoned_copy_partial_write_snoop();
       default: found = 0;
     endcase
   endtask
@@ -1632,6 +1633,114 @@ class jun_fault_tests;
         env.error($sformatf("%s: SN memory: %s", label, why));
       else env.scoreboard.checks++;
       check_read(label, 3, READ_ONCE, addr, 0, own, 0);
+    end
+  endtask
+
+  // PARTIAL WRITE WITH SNOOP DATA OVER A POISONED SLC COPY
+
+  // RN1 holds a parked poisoned line in UD with the whole line written, or in UDP with
+  // bytes 8 to 27 written, and RN2 sends a WriteUniquePtl of bytes 16 to 31 without CMO.
+  // The write is placed with the SnpUnique data under it. RN1's full line with RN2's
+  // bytes over it, or RN1's full line alone when RN2 cancels, ends the poisoned state,
+  // so the read returns it and a CleanShared to memory writes it down. Bytes 8 to 31
+  // leave the copy poisoned, so the read returns every word poisoned and the
+  // CleanShared sends nothing down and gets the poison RespErr.
+  task automatic poisoned_copy_partial_write_snoop();
+    bit partial[3] = '{0, 1, 0};
+    bit cancels[3] = '{0, 0, 1};
+    foreach (partial[round]) begin
+      logic [ADDR_W-1:0] addr;
+      line_addr_t line;
+      tb_line_t dirty;
+      tb_line_t own;
+      tb_line_t expected;
+      tb_rn_request done;
+      logic [1:0] poison_err;
+      bit poisoned;
+      int first_record;
+      string label;
+      string why;
+      addr = set_line(86 + round, 0);
+      line = line_of(addr);
+      poisoned = partial[round];
+      label = $sformatf("%sWRITE_UNIQUE_PTL over RN1's %s dirty line",
+                        cancels[round] ? "cancelled " : "", partial[round] ? "partial" : "full");
+      park_poisoned(addr, WRITE_UNIQUE_FULL);
+      set_mode_value(8'h40);
+      poison_err = env.model.mapped(ERR_POISON);
+      if (poison_err == RESP_ERR_OK) env.error("RESPERR_MAP gives OK for poison");
+
+      // RN1 dirty, in UDP from UCE or in UD
+      if (partial[round]) begin
+        issue(1, READ_SHARED, addr, '0, done);
+        issue(2, READ_SHARED, addr, '0, done);
+        issue(2, CLEAN_UNIQUE, addr, '0, done);
+        issue(1, CLEAN_UNIQUE, addr, '0, done);
+        env.drain();
+        if (env.rns[1].line_state(line) != RN_UCE) begin
+          env.error($sformatf("%s: RN1 holds the line in %s, not UCE", label,
+                              env.rns[1].line_state(line).name()));
+          continue;
+        end
+        dirty = tb_random::line();
+        dirty.valid = '0;
+        dirty.valid[27:8] = '1;
+        env.rns[1].state[line] = RN_UDP;
+        env.rns[1].cache[line] = dirty;
+      end else begin
+        own_dirty(1, addr, label, dirty);
+      end
+      set_watchdog();
+
+      // RN2's bytes 16 to 31
+      own = tb_random::line();
+      own.poison = '0;
+      own.valid = '0;
+      own.valid[31:16] = '1;
+      expected = cancels[round] ? dirty : merge_line(dirty, own);
+      trace_sn(addr);
+      issue_write(2, WRITE_UNIQUE_PTL, addr, own, cancels[round], done);
+      env.drain();
+      stop_trace();
+      if (traced_opcodes.size() != 0)
+        env.error($sformatf("%s: SN requests of the line %s during the write, expected none",
+                            label, traced_text()));
+      else env.scoreboard.checks++;
+      if (done.resp_err != RESP_ERR_OK)
+        env.error($sformatf("%s: Comp RespErr %0d, expected OK", label, done.resp_err));
+      else env.scoreboard.checks++;
+      if (env.rns[1].line_state(line) != RN_I)
+        env.error($sformatf("%s: RN1 holds the line in %s after SnpUnique", label,
+                            env.rns[1].line_state(line).name()));
+
+      // The SLC copy serves the read either way
+      check_read(label, 3, READ_ONCE, addr, poisoned, expected, 0);
+
+      // CleanShared to memory
+      set_mode_value(8'h44);
+      first_record = env.sn.write_records.size();
+      trace_sn(addr);
+      issue(4, CLEAN_SHARED, addr, '0, done);
+      env.drain();
+      stop_trace();
+      if (poisoned) begin
+        if (traced_opcodes.size() != 0)
+          env.error($sformatf("%s: CleanShared made SN requests of the line %s, expected none",
+                              label, traced_text()));
+        else env.scoreboard.checks++;
+        if (done.resp_err != poison_err)
+          env.error($sformatf("%s: CleanShared Comp RespErr %0d, expected %0d", label,
+                              done.resp_err, poison_err));
+        else env.scoreboard.checks++;
+        continue;
+      end
+      expect_write_then_cmo(label, addr, CLEAN_SHARED, expected, first_record);
+      if (done.resp_err != RESP_ERR_OK)
+        env.error($sformatf("%s: CleanShared Comp RespErr %0d, expected OK", label, done.resp_err));
+      else env.scoreboard.checks++;
+      if (!lines_match(expected, env.sn.read_memory(line), why))
+        env.error($sformatf("%s: SN memory: %s", label, why));
+      else env.scoreboard.checks++;
     end
   endtask
 endclass
