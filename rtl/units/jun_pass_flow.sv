@@ -100,6 +100,20 @@ module jun_pass_flow
   assign persist_skipped = cmo_down && info.cmo == CMO_PERSIST_SEP && slc_poisoned;
   assign persist_local   = persist_home || persist_skipped;
 
+  // CMO TO MEMORY OF A WRITE OR COPYBACK
+  // The merged line goes down once all is in. A valid copy is read under it and left clean, or
+  // invalid for CleanInv, and dirty SLC data goes down with it.
+  function automatic pass_result_t with_cmo_down(input pass_result_t plan);
+    plan.cmo_down        = 1'b1;
+    plan.cmo_gather      = 1'b1;
+    plan.cmo_combined    = cmo_combined;
+    plan.cmo_dirty_home  = slc_dirty && !slc_poisoned;
+    plan.cmo_poison_copy = slc_poisoned;
+    plan.slc_read_now    = slc_valid_copy;
+    plan.cmo_slc_clean   = slc_valid_copy && !cmo_invalidating;
+    return plan;
+  endfunction
+
   always_comb begin
     flow                  = '0;
     flow.kind             = kind;
@@ -262,13 +276,7 @@ module jun_pass_flow
             flow.sn_opcode = WRITE_NO_SNP_ZERO;
             tag_action     = slc_hit ? TAG_HIT_INVALID : TAG_KEEP;
           end else if (cmo_down) begin
-            flow.cmo_down        = 1'b1;
-            flow.cmo_gather      = 1'b1;
-            flow.cmo_combined    = cmo_combined;
-            flow.cmo_dirty_home  = slc_dirty && !slc_poisoned;
-            flow.cmo_poison_copy = slc_poisoned;
-            flow.slc_read_now    = slc_valid_copy;
-            flow.cmo_slc_clean   = slc_valid_copy && !cmo_invalidating;
+            flow = with_cmo_down(flow);
             if (slc_valid_copy) tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
           end else if (write_through) begin
             // A copy is invalidated by a place pass once the data is in, so that a cancelled
@@ -302,13 +310,7 @@ module jun_pass_flow
             sf_action = SF_REMOVE_SELF;
           end
           if (cmo_down) begin
-            flow.cmo_down        = 1'b1;
-            flow.cmo_gather      = 1'b1;
-            flow.cmo_combined    = cmo_combined;
-            flow.cmo_dirty_home  = slc_dirty && !slc_poisoned;
-            flow.cmo_poison_copy = slc_poisoned;
-            flow.slc_read_now    = slc_valid_copy;
-            flow.cmo_slc_clean   = slc_valid_copy && !cmo_invalidating;
+            flow = with_cmo_down(flow);
             if (slc_valid_copy) tag_action = cmo_invalidating ? TAG_HIT_INVALID : TAG_HIT_CLEAN;
           end
           if (comp_alone) begin
