@@ -914,6 +914,22 @@ module tb_sn;
     expect_quiet("cancel flood");
   endtask
 
+  // Holds SN TXDAT credits and uses the two left up with WriteDataCancel messages
+  task automatic use_up_txdat_credits(input string what);
+    txdat_hold = 1;
+    for (int index = 0; index < 2; index++) begin
+      sn_txn_id_t dead;
+      dead.slot = SN_SLOT_W'(Slots - 1);
+      dead.generation = SN_GEN_W'(SN_GEN_FIRST + index);
+      send_rsp(DBID_RESP, dead, RESP_ERR_OK, DBID_W'(40 + index), '0);
+    end
+    settle(30);
+    check(txdat_seen.size() == 4, $sformatf("%s: %0d cancel beats", what, txdat_seen.size()));
+    txdat_seen.delete();
+    txdat_cycle.delete();
+    protocol_errors.delete();
+  endtask
+
   // Write data of an aborted write that waits on SN TXDAT while its slot goes round all six
   // generations. The next write of that slot and generation counts as sent only once its own
   // last beat has left, so its Comp event and completion come after that beat.
@@ -927,20 +943,7 @@ module tb_sn;
     int unsigned last_beat;
     string what;
     what = "write data left from an aborted write";
-    txdat_hold = 1;
-
-    // Two WriteDataCancel messages use up the SN TXDAT credits.
-    for (int index = 0; index < 2; index++) begin
-      sn_txn_id_t dead;
-      dead.slot = SN_SLOT_W'(Slots - 1);
-      dead.generation = SN_GEN_W'(SN_GEN_FIRST + index);
-      send_rsp(DBID_RESP, dead, RESP_ERR_OK, DBID_W'(40 + index), '0);
-    end
-    settle(30);
-    check(txdat_seen.size() == 4, $sformatf("%s: %0d cancel beats", what, txdat_seen.size()));
-    txdat_seen.delete();
-    txdat_cycle.delete();
-    protocol_errors.delete();
+    use_up_txdat_credits(what);
 
     // An eviction write gets its DBID, and its data waits for credits until the wait is aborted.
     evict_write_index <= EvictIndexWidth'(1);
@@ -1012,20 +1015,7 @@ module tb_sn;
     int old_beats;
     string what;
     what = $sformatf("held write aborted, CompDBIDResp first %0d", comp_first);
-    txdat_hold = 1;
-
-    // Two WriteDataCancel messages use up the SN TXDAT credits.
-    for (int index = 0; index < 2; index++) begin
-      sn_txn_id_t dead;
-      dead.slot = SN_SLOT_W'(Slots - 1);
-      dead.generation = SN_GEN_W'(SN_GEN_FIRST + index);
-      send_rsp(DBID_RESP, dead, RESP_ERR_OK, DBID_W'(40 + index), '0);
-    end
-    settle(30);
-    check(txdat_seen.size() == 4, $sformatf("%s: %0d cancel beats", what, txdat_seen.size()));
-    txdat_seen.delete();
-    txdat_cycle.delete();
-    protocol_errors.delete();
+    use_up_txdat_credits(what);
 
     request = make_req(WRITE_NO_SNP_FULL, 26, LINE_ADDR_W'(700), 1'b0, 1'b1);
     request.tag_op = TAG_OP_MATCH;
