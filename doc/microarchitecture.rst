@@ -441,6 +441,35 @@ jun_pass, jun_pocq and jun_wflow
      - ``pass_result_t``
      - P3. wflow registers it and the entry acts on it one cycle later.
 
+A request pass leaves a poisoned SLC copy as it is under a write or a CMO to memory
+(tag touched, way held, nothing read), because only the data that comes can tell
+whether a full line replaces it. Once the data is in, the entry asks for a place
+pass whose kind (``place_pass_e``) says what the pass judges:
+
+* ``PLACE_PASS_DIRTY``, a write without a CMO. A full buffer line, the requester's
+  data over any dirty snoop data, replaces the copy (``TAG_HIT_DIRTY``), and a
+  partial one merges into it poisoned (``slc_merge_poisoned``).
+* ``PLACE_PASS_POISON_CMO``, a CMO to memory with no clean snoop data in the
+  buffer, or with a full dirty snoop line. A full buffer line replaces the copy,
+  which is left clean or invalidated for the CleanInv forms, and the entry then
+  writes the line down with the CMO. Otherwise the bytes merge into the copy and
+  the entry sends nothing down.
+* ``PLACE_PASS_POISON_OWN`` and ``PLACE_PASS_POISON_MERGE``, the same when clean
+  snoop data, which is no data of the flow, fills bytes of the buffer. A full-line
+  request whose data came replaces the copy, and anything else merges.
+
+The pass returns ``cmo_poison_copy`` to tell the entry whether the copy stays
+poisoned. A persist CMO over a poisoned copy plans its Persist from Home at the
+request pass, and the entry drops that plan when the line goes down, because the
+SN then sees the CMO.
+
+A CopyBack with a TagOp other than Invalid is a write-through case. On a hit its
+UD_PD data goes down by a ``PLACE_PASS_THROUGH`` place pass with any dirty copy
+merged under it, and the copy is invalidated. Data with another Resp is dropped
+with its tags, and any dirty snoop data kept beside it goes down with TagOp
+Invalid, because ``sn_own_data`` follows the request's flow and Resp, not the
+``copy_back`` flag that a place pass clears.
+
 jun_wflow and jun_pocq
 ----------------------
 
@@ -642,6 +671,17 @@ jun_wflow and jun_sn
      - owner
      - Slot completion with ``done_aborted`` set, with the SnNotices the slot
        received before the abort.
+   * - ``sn_done_comp_arrived``
+     - sn to wflow
+     - level
+     - With ``sn_abort_valid`` and ``retry_valid``. The slot took the SN's Comp
+       or CompDBIDResp, whether or not it counted as the Comp yet.
+   * - ``sn_ack_live``, ``sn_ack_line``
+     - sn to wflow
+     - line
+     - Same cycle as the RXRSP flit. An SN slot is live under the flit's whole
+       TxnID, generation included, and holds that line. A CompAck of 64 or more
+       that names no live slot is reason 5.
    * - ``dbuf_poison_valid``, ``_line``
      - wflow to dbuf
      - line
@@ -680,11 +720,12 @@ sent afterwards.
 
 A write whose SN request carried the requester's TagOp Match and ReturnNID (a DWT
 write, or a write-through with Match) owes the requester a TagMatch when the wait
-for the SN's Comp is aborted, because the SN sends TagMatch only with that Comp. The
+for the SN's Comp is aborted before its Comp or CompDBIDResp arrived
+(``sn_done_comp_arrived``), because the SN sends TagMatch with either. The
 abort reaches the entry as ``sn_abort_valid`` for a DWT write and as ``retry_valid``
 with ``retry_aborted`` for a write of Home's data. The entry offers TagMatch after its
 Comp, with ``resp`` 0b000 and the ``SN_TIMEOUT`` RespErr, and ``jun_tx`` sets
-``tag_op`` Match on it. An entry that already counts the SN's Comp owes nothing.
+``tag_op`` Match on it.
 
 An abort taken after a write's data has started leaves its beats on their way to
 SN TXDAT, where they wait for credits as long as the SN holds them. The slot
