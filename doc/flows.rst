@@ -1079,6 +1079,12 @@ WriteBackPtl data (UD_PD with byte enables) is merged into the SLC copy on a hit
 written downstream as WriteNoSnpPtl on a miss. Any Resp not listed is a protocol
 error, and the data is dropped.
 
+UD_PD data of a CopyBack with a TagOp other than Invalid is a write-through case
+instead (Data placement without DWT). It goes downstream with its TagOp and tags,
+any dirty or poisoned SLC copy merged under it, and the copy is invalidated. Data
+that the table drops is dropped with its tags, and the SLC is never allocated for
+a CopyBack with tags.
+
 Immediate Write with CMO
 ------------------------
 
