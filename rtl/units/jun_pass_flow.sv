@@ -291,7 +291,7 @@ module jun_pass_flow
           end else if (slc_hit) begin
             flow.place        = info.full_line ? PLACE_SLC : PLACE_SLC_MERGE;
             flow.slc_read_now = !info.full_line;
-            tag_action        = slc_poisoned ? TAG_TOUCH : TAG_HIT_DIRTY;
+            tag_action        = TAG_HIT_DIRTY;
           end else if (allocate) begin
             flow.place     = PLACE_SLC;
             flow.allocated = 1'b1;
@@ -376,7 +376,7 @@ module jun_pass_flow
           tag_action = TAG_HIT_CLEAN;
         end else if (place_pass inside {PLACE_PASS_POISON_CMO, PLACE_PASS_POISON_OWN,
                                         PLACE_PASS_POISON_MERGE}) begin
-          // Only a full line of the flow's own data replaces the poisoned way that the entry has
+          // Only a full line of the flow's data replaces the poisoned way that the entry has
           // held since its request pass.
           unique case (place_pass)
             PLACE_PASS_POISON_CMO: flow.cmo_poison_copy = !line_full;
@@ -459,7 +459,7 @@ module jun_pass_flow
   assert property (live && kind == PASS_PLACE && place_pass == PLACE_PASS_CLEAN |-> op_copy_back)
   else $error("jun_pass_flow: clean place pass for line %h of a non-CopyBack", line_addr);
 
-  // Only a partial write, which leaves every word poisoned, merges at the request pass
+  // Only a partial CopyBack, which leaves every word poisoned, merges at the request pass
   a_poisoned_copy_kept_until_data :
   assert property (live && kind == PASS_REQUEST && slc_poisoned
                    && (flow.expect_data || flow.cmo_down)
