@@ -650,8 +650,9 @@ data from an RN that is not the named owner.
 The hit and miss handling is:
 
 - A write that hits is merged into the SLC copy, whatever the allocation register
-  says, and the copy becomes dirty. A full-line write clears the poisoned state, and
-  a partial write leaves a poisoned copy poisoned. DWT writes, the write-through
+  says, and the copy becomes dirty. Over a poisoned copy the write is placed by a
+  place pass once its data and any dirty snoop data are in. A full line of them
+  clears the poisoned state, and less leaves the copy poisoned. DWT writes, the write-through
   cases and writes whose CMO reaches memory are handled as Write flows describes.
 - Data that Home keeps but does not allocate is written downstream if it is dirty
   and dropped if it is clean, because memory already holds clean data. Partial dirty
