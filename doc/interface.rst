@@ -1140,9 +1140,9 @@ entry, and one at 64 or above follows CompData that the SN sent directly.
      - Sent only when a wait on the SN for a write with TagOp Match is
        aborted before the SN's Comp or CompDBIDResp for that write has arrived,
        because the SN sends its TagMatch with either. ``resp`` is 0b000 (no
-       match), ``tag_op`` is Match and ``resp_err`` is the ``SN_TIMEOUT`` value of ``RESPERR_MAP``. The tags
-       were not checked, so the slice reports a failed match rather than let a
-       tag fault pass unseen.
+       match), ``tag_op`` is Match and ``resp_err`` is the ``SN_TIMEOUT`` value
+       of ``RESPERR_MAP``. The tags were not checked, so the slice reports a
+       failed match rather than let a tag fault pass unseen.
 
 The SN fills its direct messages as follows. DBIDResp, Persist and TagMatch go
 to ``return_nid`` with ``return_txn_id`` as TxnID. Direct CompData also sets
