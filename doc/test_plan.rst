@@ -329,23 +329,15 @@ Some logic is in no figure, because Verilator gives it no point:
 Coverage run
 ------------
 
-We built ``tb_jun_hn`` and the unit tests ``rxreq``, ``pocq``, ``ram``, ``sn`` and
-``slc_scrub`` with ``COVERAGE=1`` through the Makefile's rules, ran every test of
-``TOP_PASSING`` once on seed 1, and counted the passing runs with
-``dv/coverage/summary.py``. A ``make coverage`` run on the same builds then gave the
-same figures. The ``dbuf`` unit test failed in the coverage build and is out of the
-figures. Its model read the poison policy in a call whose argument order is not
-defined, and the coverage build's order gave it the policy of the wrong edge. That
-is fixed, the test passes in the coverage build on seed 1 and it is back in
-``COVERAGE_UNITS``, but the coverage run has not been repeated. ``bandwidth`` and
-``mode_sweep`` were stopped after more than two minutes each, so
-``COVERAGE_TOP_TESTS`` left them out. ``bandwidth`` has ended in Verilator since and
-passed in the coverage build on seed 1 in 118 s, so it is back in the list, but not
-in the figures below. ``mode_sweep`` passed there in 368 s and stays out.
-``dbuf_bit_flip`` and ``direct_data_faults`` then failed in Verilator and are out of
-the figures. They pass there since the testbench race below was fixed and are back
-in ``COVERAGE_TOP_TESTS``. The other 72 top-level runs and the five unit runs
-passed:
+``make coverage`` builds ``tb_jun_hn`` and the unit tests of ``COVERAGE_UNITS`` with
+``COVERAGE=1``, runs every test of ``COVERAGE_TOP_TESTS`` (every test of
+``TOP_PASSING`` but ``mode_sweep``, which needs over ten minutes of CPU in a
+Verilator build) and every unit test of ``COVERAGE_UNITS`` in Verilator on seed 1,
+and merges the counts with ``dv/coverage/summary.py``. A run that fails, a unit
+under 90% of lines or branches, or a bin neither hit nor excluded fails the target.
+
+The coverage step of ``.ci/run`` on the release commit passed all 162 runs and
+gave:
 
 .. list-table::
    :header-rows: 1
@@ -355,156 +347,60 @@ passed:
      - Lines
      - Branches
    * - common
-     - 121 of 123 (98.4%)
-     - 64 of 65 (98.5%)
+     - 147 of 149 (98.7%)
+     - 71 of 73 (97.3%)
    * - dbuf
-     - 334 of 337 (99.1%)
-     - 95 of 100 (95%)
+     - 484 of 493 (98.2%)
+     - 142 of 149 (95.3%)
    * - jun_hn
-     - 178 of 181 (98.3%)
-     - 71 of 76 (93.4%)
+     - 190 of 192 (99.0%)
+     - 76 of 78 (97.4%)
    * - pass
-     - 362 of 371 (97.6%)
-     - 192 of 208 (92.3%)
+     - 380 of 387 (98.2%)
+     - 208 of 222 (93.7%)
    * - pocq
-     - 318 of 318 (100%)
-     - 123 of 123 (100%)
+     - 323 of 323 (100%)
+     - 129 of 129 (100%)
    * - ras
-     - 169 of 172 (98.3%)
-     - 50 of 58 (86.2%)
+     - 225 of 226 (99.6%)
+     - 70 of 76 (92.1%)
    * - regs
-     - 100 of 108 (92.6%)
-     - 48 of 57 (84.2%)
+     - 107 of 108 (99.1%)
+     - 56 of 57 (98.2%)
    * - rxreq
-     - 307 of 307 (100%)
-     - 124 of 124 (100%)
+     - 320 of 324 (98.8%)
+     - 127 of 127 (100%)
    * - sf
-     - 140 of 141 (99.3%)
+     - 144 of 145 (99.3%)
      - 49 of 51 (96.1%)
    * - sf/slc_tag
      - 34 of 34 (100%)
      - 14 of 14 (100%)
    * - slc_data
-     - 236 of 236 (100%)
-     - 124 of 127 (97.6%)
+     - 261 of 261 (100%)
+     - 141 of 144 (97.9%)
    * - slc_tag
-     - 208 of 211 (98.6%)
-     - 97 of 99 (98%)
+     - 237 of 238 (99.6%)
+     - 105 of 106 (99.1%)
    * - sn
-     - 439 of 445 (98.7%)
-     - 122 of 125 (97.6%)
+     - 458 of 462 (99.1%)
+     - 136 of 138 (98.6%)
    * - snp
-     - 248 of 257 (96.5%)
-     - 93 of 99 (93.9%)
+     - 261 of 270 (96.7%)
+     - 100 of 107 (93.5%)
    * - tx
-     - 96 of 96 (100%)
-     - 24 of 24 (100%)
+     - 110 of 110 (100%)
+     - 30 of 30 (100%)
    * - wflow
-     - 667 of 693 (96.2%)
-     - 263 of 280 (93.9%)
+     - 738 of 759 (97.2%)
+     - 306 of 320 (95.6%)
    * - All RTL
-     - 3,957 of 4,030 (98.2%)
-     - 1,553 of 1,630 (95.3%)
+     - 4,419 of 4,481 (98.6%)
+     - 1,760 of 1,821 (96.7%)
 
-Branches of jun_ras and jun_regs are under the 90% target, so ``make coverage``
-fails today. Their holes are register accesses no test makes (IRQ_ENABLE, VERSION,
-CONFIG0, CONFIG1, the CE counters and a record beyond the last), a RESPERR_MAP field
-set to the EXOKAY encoding, a watchdog tick or limit of zero, CE counter saturation,
-and watchdog reports that must wait for the record path. The cover properties were
-all hit. Of the bins that no exclusion names, ``cg_exclusive`` hit 22 of 22,
-``cg_snoop`` 71 of 72 (SnpCleanInvalid answered with clean data is missing) and
-``cg_pass`` 212 of 343. The ``cg_pass`` bins missed are three-way crosses that
-still need a test or a reason to exclude them.
-
-A later run with the register, watchdog and flow corner tests (the 94 passing runs
-of the same list) gave jun_ras 184 of 184 lines and 58 of 62 branches (93.5%),
-jun_regs 107 of 108 lines and 56 of 57 branches (98.2%), and 98.3% of lines and
-95.7% of branches for all RTL. ``recovery`` failed on seed 1 in that run, as it does
-in the simulator on the same base, so its run is out of those figures and the
-summary was taken with ``recovery`` left out of ``COVERAGE_TOP_TESTS``. With the
-exclusions for SF classes that no dataless or CopyBack pass sees, dataless
-allocation, DWT over newer data at Home, allocation on a hit and SnpCleanInvalid
-with data, ``cg_snoop`` hit 71 of 71 and ``cg_pass`` 248 of 303. The 55 bins left
-are allocation on CopyBack and Write Zero passes (never reported by the model),
-flows on poisoned lines (``poisoned_line_flows`` fails), Comp alone with an empty,
-imprecise or owned SF or an invalid or poisoned SLC line, and a few SF classes of
-the CMO, DWT and allocation choices, some of which ``recovery`` hits when it passes.
-
-The run before the cover-bin work (``make coverage``, 94 top-level runs and five unit
-runs, all passing) left 51 bins of ``cg_pass`` neither hit nor excluded. We sorted
-them as follows:
-
-* Allocation by CopyBack and Write Zero passes was reachable but never reported by
-  the model. The model now reports it (see Cover points), and ``write_zero_forms``,
-  ``copy_back_resp_i_miss``, the random tests and ``sf_state_choices`` hit those
-  bins.
-* A read fill over a clean copy that may have been dropped is now sampled when the
-  read finishes, and the dropped-copy, victim and pressure tests hit it.
-* Comp alone with the SF Empty, Owned or Imprecise or the SLC line invalid, CopyBacks
-  with a CMO with the SF Owned or Imprecise, and several SF classes of the
-  allocation, CMO and plain choices had no test. ``sf_state_choices`` and
-  ``imprecise_set_choices`` drive them, and the reference model checks every message
-  of both.
-* CopyBack allocation with any SF class but Self is unreachable, and allocation by a
-  write, Write Zero or CopyBack over a possibly dropped copy cannot be observed.
-  Both are excluded with their reasons.
-* The 16 bins of flows on a poisoned SLC line, and Comp alone on one, are reachable
-  and are hit in the simulator by ``poisoned_line_flows``, which now also sends a
-  WriteEvictOrEvict answered with Comp alone. That test fails in the Verilator
-  coverage build (README, known issues) and is out of the coverage run, so these 17
-  bins stay missed in the figures.
-
-The closing ``make JOBS=3 coverage`` passed all 101 runs (96 top-level, five unit)
-and gave 4,121 of 4,189 lines (98.4%) and 1,625 of 1,696 branches (95.8%), every
-unit at 90% or more of both. Cover points were 379 of 396: the seven cover
-properties, ``cg_exclusive`` 22 of 22, ``cg_snoop`` 71 of 71 and ``cg_pass`` 279 of
-296. The 17 bins missed are the poisoned-line bins above, so the target still fails
-on cover bins alone until ``poisoned_line_flows`` passes in the coverage build.
-
-Once ``poisoned_line_flows`` passed in the coverage build, the release run missed one
-bin of ``cg_pass``, an Immediate write that allocates while the SF names only the
-requester (``immediate_x_allocate_x_self_only``). The flows allow it. An RN drops a
-clean copy silently and the SF keeps its bit, so its WriteUniqueFull then finds the
-SF Self, and with the SLC missing, ``write_unique`` set and ``dwt`` clear the pass
-allocates. The closing run above had hit it, but no directed test sent that write.
-On the testbench and RTL of that run, every top-level test of its list but
-``bandwidth`` and ``mode_sweep`` ran in the simulator on seed 1 without such a pass,
-and so did the random and recovery tests of the release. The earlier hit therefore
-came from random choices of that Verilator run (traffic, RN delays or initial state),
-which the simulator does not repeat, and we did not trace it to one test.
-``write_unique_self_allocate`` now sends the write directly.
-
-The bins are no longer reported apart from the other shortfalls, so a bin neither hit
-nor excluded fails ``make coverage`` and CI. The last ``make JOBS=3 coverage`` passed
-all 117 runs (111 top-level, six unit) and gave 4,200 of 4,264 lines (98.5%) and
-1,660 of 1,723 branches (96.3%), every unit at 96.6% of lines and 93.5% of branches
-or more. Cover points were 410 of 410: the seven cover properties, ``cg_pass`` 296 of
-296, ``cg_exclusive`` 22 of 22, ``cg_snoop`` 71 of 71, ``cg_copy_back_fill`` 3 of 3
-and ``cg_ordered_read`` 11 of 11. ``immediate_x_allocate_x_self_only`` was hit six
-times, all by ``write_unique_self_allocate``, and ``copy_back_clean_fill`` filled the
-seven ways counted clean in ``cg_copy_back_fill``.
-
-The random and reset tests, ``own_write_fail``, ``rn_timeout``, ``ram_flip_sweep``
-and the ``slc_scrub`` unit test failed in Verilator in an earlier run and pass now.
-``rn_timeout`` and ``ram_flip_sweep`` met a testbench race. A thread of the test
-that started an APB access in the time step in which another thread had set the bus
-idle drove ``psel`` and ``penable`` through the clocking block in the same step, and
-Verilator applied the two threads' drives out of order, which left ``penable``
-without ``psel``. A thread now takes the bus a clock after another thread set it
-idle. The others pass without a change of ours. The ``dbuf`` unit test failed in the
-coverage build alone, from the argument order of a call in its model, and passes
-there since that call was split.
-
-``dbuf_bit_flip`` and ``direct_data_faults`` met a second APB race in Verilator.
-The test thread was woken at a clock edge by a flag that the response thread set in
-the clocking event, and Verilator applied its clocking-block drive of ``psel`` an
-edge late while its next wait on the clocking block ended on time. ``psel`` and
-``penable`` then rose together, jun_regs registered the read data of an idle cycle,
-and the first read of the sweep saw record 0 as free. The slice wrote the record
-correctly in both tests. The APB tasks now drive the access phase only after an
-edge at which the bus shows the setup phase, and the checker asserts that every
-access phase follows a setup phase (``a_apb_setup_first``), which fails both tests
-in Verilator without the wait.
+Cover points were 410 of 410: the seven cover properties, ``cg_pass`` 296 of 296,
+``cg_exclusive`` 22 of 22, ``cg_snoop`` 71 of 71, ``cg_copy_back_fill`` 3 of 3 and
+``cg_ordered_read`` 11 of 11.
 
 Run time
 --------
