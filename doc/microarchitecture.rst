@@ -1173,10 +1173,8 @@ requester whose bank is full, does not bound the wait. Its pointer passes over a
 blocked requester whenever grants go elsewhere, and a free slot goes to whichever
 requester of the bank comes first after the pointer at that moment. In the
 two-stage pick the room flag feeds only the four-bank round robin, after the
-per-bank picks, so it drives less logic than a mask on all 72 requests. In
-whole-build synthesis (``make synth TOP=jun_hn``, raw slack) the per-bank pointers
-meet the clock by 328 ps and the bank queue writes of ``jun_slc_data`` by 107 ps.
-The two-stage pick costs ``jun_wflow`` 241 registers more than a single round
+per-bank picks, so it drives less logic than a mask on all 72 requests. The
+two-stage pick costs ``jun_wflow`` 241 registers more than a single round
 robin (four pointers, the bank pointer and the held request fields, against one
 pointer).
 
