@@ -251,7 +251,7 @@ module jun_wflow_entry
   logic   cancelled;
   place_e place_go;
   logic   undo_go;
-  logic   cmo_own_data;
+  logic   own_data;
   logic   cmo_write;
   logic   cmo_go;
   logic   cmo_combine_now;
@@ -272,14 +272,14 @@ module jun_wflow_entry
       .place_pass     (place_pass),
       .fault_valid    (fault_valid),
       .fault_reason   (fault_reason),
-      .cmo_own_data   (cmo_own_data),
+      .own_data       (own_data),
       .cmo_write      (cmo_write),
       .cmo_go         (cmo_go),
       .cmo_combine_now(cmo_combine_now),
       .cmo_poison_go  (cmo_poison_go)
   );
 
-  assign sn_own_data = state_q.sn_dwt || cmo_own_data;
+  assign sn_own_data = state_q.sn_dwt || own_data;
 
   // NEXT STATE
   // CompData comes from Home unless the read goes straight to memory, and with a snoop that is
@@ -467,7 +467,7 @@ module jun_wflow_entry
             WRITE_NO_SNP_FULL;
         state_d.cmo_combined = cmo_combine_now;
         state_d.cmo_write_wait = 1'b1;
-        if (state_q.cmo_slc_clean && (cmo_own_data || state_q.cmo_snoop_dirty)) begin
+        if (state_q.cmo_slc_clean && (own_data || state_q.cmo_snoop_dirty)) begin
           state_d.act_slc       = 1'b1;
           state_d.act_slc_write = 1'b1;
         end

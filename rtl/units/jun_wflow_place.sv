@@ -27,7 +27,7 @@ module jun_wflow_place
     output proto_reason_e fault_reason,
 
     // CMO to memory
-    output logic cmo_own_data,
+    output logic own_data,
     output logic cmo_write,
     output logic cmo_go,
     output logic cmo_combine_now,
@@ -54,8 +54,7 @@ module jun_wflow_place
   always_comb begin
     place_pass = PLACE_PASS_DIRTY;
     // Dirty snoop data kept for a CopyBack whose own data was dropped is placed as usual
-    if (state.place == PLACE_THROUGH && !cancelled
-        && (!state.copy_back || state.copy_back_resp == RESP_UD_PD)) begin
+    if (state.place == PLACE_THROUGH && own_data) begin
       place_pass = PLACE_PASS_THROUGH;
     end else if (state.copy_back && state.allocated
                  && state.copy_back_resp inside {RESP_UC, RESP_SC}) begin
@@ -65,7 +64,7 @@ module jun_wflow_place
     // beside a full dirty line or none, so then only the requester's own data can be full.
     if (state.cmo_poison_copy) begin
       if (!state.cmo_snoop_clean || state.snoop_kept_full) place_pass = PLACE_PASS_POISON_CMO;
-      else if (cmo_own_data) place_pass = PLACE_PASS_POISON_OWN;
+      else if (own_data) place_pass = PLACE_PASS_POISON_OWN;
       else place_pass = PLACE_PASS_POISON_MERGE;
     end
   end
@@ -125,9 +124,9 @@ module jun_wflow_place
   logic cmo_ready;
   logic cmo_flow_data;
 
-  // The request's flow rather than the copy_back flag, which a place pass clears, decides
-  // whether the data came as CopyBack data with a Resp that may drop it.
-  assign cmo_own_data = state.expect_data && !cancelled
+  // The requester's data, neither cancelled nor dropped. The request's flow rather than the
+  // copy_back flag, which a place pass clears, tells CopyBack data with a Resp that drops it.
+  assign own_data = state.expect_data && !cancelled
       && (flow != FLOW_COPY_BACK || state.copy_back_resp == RESP_UD_PD);
   assign cmo_ready = state.active && state.cmo_gather && !state.act_snoop
       && !state.wait_snoop && !state.act_slc && !state.wait_slc
@@ -138,13 +137,13 @@ module jun_wflow_place
   // once the line has settled. A full line replaces the copy and then goes down, so that a
   // put-back after a failed write finds the way already replaced. Less merges into the copy,
   // which keeps it from the SN together with the CMO.
-  assign cmo_flow_data = cmo_own_data || state.cmo_snoop_dirty;
+  assign cmo_flow_data = own_data || state.cmo_snoop_dirty;
   assign cmo_poison_go = cmo_ready && state.cmo_poison_copy && cmo_flow_data
       && !state.cmo_poison_pass;
   assign cmo_go = cmo_ready && !cmo_poison_go
       && (!state.cmo_poison_pass || (state.second_placing && state.placed));
   assign cmo_write = !state.cmo_poison_copy
-      && (cmo_own_data || state.cmo_snoop_dirty || state.cmo_dirty_home);
+      && (own_data || state.cmo_snoop_dirty || state.cmo_dirty_home);
 
 `ifndef SYNTHESIS
   // ASSERTIONS
