@@ -392,10 +392,10 @@ gave:
      - 110 of 110 (100%)
      - 30 of 30 (100%)
    * - wflow
-     - 738 of 759 (97.2%)
+     - 737 of 758 (97.2%)
      - 306 of 320 (95.6%)
    * - All RTL
-     - 4,419 of 4,481 (98.6%)
+     - 4,418 of 4,480 (98.6%)
      - 1,760 of 1,821 (96.7%)
 
 Cover points were 410 of 410: the seven cover properties, ``cg_pass`` 296 of 296,
